@@ -1,0 +1,370 @@
+Ilex-LPM interface
+==================
+
+What is seen at the ports, registers and SRAM macro ports of ``ilx_top``.
+Types are the packed structs of ``rtl/ilx_pkg.sv``; bit positions below are
+those of the packed layouts (MSB first in the struct, so the first field sits
+at the top).
+
+Ports
+-----
+
+=================== ===== ===================================================
+port                dir   meaning
+=================== ===== ===================================================
+clk                 in    one clock, 400 MHz
+rst_ni              in    asynchronous active-low reset; deassertion is
+                          synchronized inside
+key_valid_i/ready_o       key stream, ``ilx_key_t`` (320 bits) on key_i
+result_valid_o/     out   result stream, ``ilx_result_t`` (84 bits) on
+result_ready_i            result_o
+cmd_t*              in    AXI4-Stream commands: tvalid, tready, tdata 256,
+                          tlast
+cpl_t*              out   AXI4-Stream completions, one beat each, tlast = 1
+psel_i .. pslverr_o       APB4, 12-bit byte address, 32-bit data; pready is
+                          always 1
+irq_o               out   level interrupt
+=================== ===== ===================================================
+
+Streams follow the usual valid/ready rules: a transfer happens in a cycle with
+valid and ready high; valid, once high, stays high with stable data until the
+transfer. The block holds its outputs to these rules; the testbench must hold
+its inputs to them.
+
+Key
+---
+
+======== ========= ==========================================================
+bits     field     meaning
+======== ========= ==========================================================
+319:304  tag       returned in the result
+303:292  vrf       VRF; ``vrf >= VRF_COUNT`` gives ``bad_vrf``
+291:286  acl_table ACL table 0..63
+285      af        0 IPv4, 1 IPv6
+284:157  dst       destination, MSB-aligned (IPv4 in dst[127:96])
+156:93   src       upper 64 bits of the source (IPv4 in src[63:32])
+92:77    sport
+76:61    dport
+60:53    proto
+52:47    dscp
+46:39    tcp_flags
+38:0     reserved  ignored
+======== ========= ==========================================================
+
+Route lookup uses ``dst`` bits [127:96] (IPv4) or [127:64] (IPv6); other dst
+bits are ignored by the route lookup but seen by ACL rules.
+
+Result
+------
+
+======= ============= ========================================================
+bits    field         meaning
+======= ============= ========================================================
+83:68   tag           from the key
+67:48   next_hop      of the longest matching route; default when only the
+                      VRF default matches; 0 when nothing matches
+47:41   route_len     matched length; 0 for the VRF default
+40      route_hit     a route or the VRF default matched
+39:24   acl_action    of the winning rule, else the table's default action
+23:13   acl_rule      rule number of the winner (0 when no hit)
+12      acl_hit       a rule matched
+11:4    epoch         low 8 bits of the key's entry epoch
+3       lpm_ecc       an uncorrectable word on the route path
+2       acl_ecc       an uncorrectable word on the ACL path
+1       bad_vrf       vrf >= VRF_COUNT: route_hit 0, next_hop 0
+0       bad_acl_table table never flipped valid: action 0, acl_hit 0
+======= ============= ========================================================
+
+Route answer: the longest prefix in the key's (vrf, af) table that covers the
+address; IPv4 prefixes to /32, IPv6 to /64; length 0 is the VRF default.
+
+ACL answer: among the valid rules of the key's table that match, the lowest
+``prio`` value wins; a tie goes to the rule in the lowest rule bank of the
+bucket. A rule matches when: ``af_care`` is 0 or ``af`` equals the key's;
+the top ``src_len`` bits of ``src_prefix`` equal those of the key's 64-bit
+src; the top ``dst_len`` bits of ``dst_prefix`` equal those of the 128-bit
+dst; ``sport_lo <= sport <= sport_hi`` and likewise dport; proto, dscp and
+tcp_flags are equal under their masks. No match: the table's default action,
+acl_hit 0. The tree the host compiles decides which rules a key meets (its
+bucket); the block compares exactly the rules of that bucket.
+
+Errors on lookup:
+
+* uncorrectable VRF entry: ``lpm_ecc``, route_hit 0, next_hop 0;
+* uncorrectable node word at level k: ``lpm_ecc``, the answer is the deepest
+  match above level k (or the default);
+* uncorrectable result word: ``lpm_ecc``, route_hit 0, next_hop 0, route_len
+  the matched length;
+* uncorrectable cut node or any uncorrectable rule word of the bucket:
+  ``acl_ecc``, the table's default action, acl_hit 0;
+* correctable errors are corrected and do not change the answer.
+
+Every error is logged (see ECC log).
+
+Timing
+------
+
+* A key accepted in cycle t has its result valid in cycle t+40 when the
+  result FIFO is empty and ``result_ready_i`` has been high (fixed latency,
+  both families). After an output stall the latency with the output ready
+  again is at most 46.
+* The block accepts a key in every cycle except: before init is done, when it
+  has no output credit (46 results in the pipe or in the 48-entry result
+  FIFO), and in one reserved cycle in every SLOT_RATIO cycles while update
+  work is pending. At the default SLOT_RATIO 64 that is at least 63 keys in
+  every 64 cycles under route churn and ACL commits.
+* Results leave in key order. No key is lost or duplicated.
+
+Epochs and consistency
+----------------------
+
+The block keeps a 32-bit epoch (register EPOCH), 0 after reset. Every visible
+change (a route insert or delete that changes the table, a flush, an ACL flip)
+increments it by one; its completion carries the new epoch. A key's entry
+epoch is the epoch in force in the cycle it is accepted. Each result equals the
+answer of the tables at one epoch between its entry epoch and the epoch at the
+time it leaves the block, never a mix of two.
+
+Commands
+--------
+
+A command packet is one or two 256-bit beats. Beat 0, tdata[31:0]:
+
+====== ======== ============================================================
+bits   field    meaning
+====== ======== ============================================================
+3:0    code     opcode (table below)
+5:4    beats    1, or 2 for ACL_WRITE_RULE
+7:6    --       0
+23:8   tag      returned in the completion
+31:24  --       0
+====== ======== ============================================================
+
+Beat 1 (ACL_WRITE_RULE only) carries code 0xF (continuation) in tdata[3:0]; no
+opcode uses 0xF. A packet whose beat count, continuation code and tlast
+disagree (tlast early or late), whose code is unknown (0, 9..15 at a packet
+start; a packet starting with 0xF is a stray continuation) completes
+BAD_COMMAND with the code and tag of its first beat, and its beats are dropped
+through the one with tlast. Nothing else happens for it.
+
+==== ================= ==========================================================
+code opcode            body fields (tdata bits)
+==== ================= ==========================================================
+1    ROUTE_INSERT      next_hop [51:32], prefix [115:52] (64 bits, MSB-aligned;
+                       IPv4 in [115:84]), len [122:116], af [123], vrf [135:124]
+2    ROUTE_DELETE      as ROUTE_INSERT (next_hop ignored)
+3    ROUTE_FLUSH       default_nh [51:32], default_valid [52], af [53],
+                       vrf [65:54]
+4    ACL_ALLOC         order [34:32], pool [37:35]
+5    ACL_FREE          order [34:32], base [46:35], pool [49:47]
+6    ACL_WRITE_NODE    node [71:32] (cut node word), row [83:72], level [86:84]
+7    ACL_WRITE_RULE    beat 0: rule[356:252] at [136:32], row [146:137],
+                       bank [149:147]; beat 1: rule[251:0] at [255:4]
+8    ACL_FLIP          root [62:32] (valid [62], kind [61:60], row [59:48],
+                       default_action [47:32]), table [68:63]
+==== ================= ==========================================================
+
+All other body bits are 0. ACL pools: 0..5 the cut bank of that level, 6 the
+rule rows (buckets). Orders 0..6 (1 to 64 words or rows).
+
+Completion (one beat, tlast 1):
+
+======= ======== ============================================================
+bits    field    meaning
+======= ======== ============================================================
+3:0     opcode   of the command (the received code for BAD_COMMAND)
+7:4     status   below
+23:8    tag      of the command
+55:24   epoch    route commands and ACL_FLIP: the epoch after their visible
+                 write; otherwise the epoch when the command completed
+87:56   data     ACL_ALLOC: base of the block; otherwise 0
+255:88  --       0
+======= ======== ============================================================
+
+====== ============== =========================================================
+status name           when
+====== ============== =========================================================
+0      OK
+1      REPLACED       insert of an existing (vrf, af, prefix, len): next hop
+                      changed
+2      NOT_FOUND      delete of an absent route or default
+3      OUT_OF_MEMORY  insert or ACL_ALLOC that found no room; nothing changed
+4      BAD_LENGTH     IPv4 len > 32, IPv6 len > 64
+5      BAD_VRF        vrf >= VRF_COUNT
+6      BAD_COMMAND    framing error, unknown opcode, ACL field out of range
+7      ECC_ERROR      route command that met an uncorrectable word; nothing
+                      changed
+8      BAD_BLOCK      ACL_FREE of anything but an exact allocated block
+====== ============== =========================================================
+
+Route commands
+~~~~~~~~~~~~~~
+
+* ROUTE_INSERT (vrf, af, len, prefix, next_hop): adds or replaces a route.
+  Prefix bits past len are ignored. len 0 sets the VRF default.
+* ROUTE_DELETE (vrf, af, len, prefix): removes a route (len 0: the default).
+  Deletes never fail for memory.
+* ROUTE_FLUSH (vrf, af, default_valid, default_nh): empties the (vrf, af)
+  table and sets its default, whatever the old table held, even when it is
+  unreadable. Blocks the flush cannot read stay allocated and are counted in
+  LOST_WORDS.
+* Route commands run one at a time, in order; each completes only after its
+  change is visible and the epoch has incremented.
+
+ACL commands
+~~~~~~~~~~~~
+
+ACL memory is written by the host into blocks it allocates; a table changes
+only when its root flips.
+
+* ACL_ALLOC (pool, order) returns the base of a free aligned block, or
+  OUT_OF_MEMORY.
+* ACL_FREE (pool, base, order) returns the block once no key that started
+  before the command can still read it. BAD_BLOCK for anything but an exact
+  allocated block (nothing changes).
+* ACL_WRITE_NODE (level, row, node) and ACL_WRITE_RULE (bank, row, rule) write
+  one word; the completion comes when the word is in memory. The host keeps at
+  most ACL_STAGE_DEPTH writes per bank outstanding (writes whose completion it
+  has not seen).
+* ACL_FLIP (table, root) makes a table live: it waits for every earlier ACL
+  write to be in memory, then replaces the root; its completion carries the
+  new epoch.
+* ACL commands take effect in order; a command after a FLIP waits until the
+  flip's epoch has incremented. Route commands are not held by ACL commands.
+* Completions within the route class come in order, and within the ACL class
+  in order except that write completions come when the write is in memory;
+  match completions to commands by tag.
+
+Cut node word (40 bits, ``ilx_cut_node_t``): kind [39:38] (0 empty, 1 cut,
+2 leaf), field_a [37:35], lsb_a [34:28], nbits_a [27:25], field_b [24:22],
+lsb_b [21:15], nbits_b [14:12], child_base [11:0]; a leaf holds its bucket in
+child_base[9:0]. Fields: 0 src (64 bits), 1 dst (128), 2 sport, 3 dport,
+4 proto, 5 dscp, 6 tcp_flags; the cut takes ``value[lsb +: nbits]`` of the
+right-aligned field value; nbits_a + nbits_b <= 6. The child row is
+``child_base | {bits_a, bits_b}`` in the next level's cut bank. The root
+(ACL_FLIP) of kind cut points at a row of cut bank 0; of kind leaf at a bucket
+in row[9:0]; of kind empty: every key gets the default action. Level-5 nodes
+are leaves or empty. A leaf's bucket is row ``bucket`` of every rule bank.
+
+Rule word (357 bits, ``ilx_rule_t``): valid [356], af [355], af_care [354],
+src_prefix [353:290], src_len [289:283], dst_prefix [282:155],
+dst_len [154:147], sport_lo [146:131], sport_hi [130:115], dport_lo [114:99],
+dport_hi [98:83], proto [82:75], proto_mask [74:67], dscp [66:61],
+dscp_mask [60:55], tcp_flags [54:47], tcp_flags_mask [46:39], prio [38:27],
+action [26:11], rule_num [10:0].
+
+Reset and init
+--------------
+
+After reset every table is empty and every ACL table invalid. The block sweeps
+its VRF table (2 x VRF_COUNT cycles) and allocator maps; until STATUS.init_done
+key_ready_o and cmd_tready_o stay low. A reset under traffic drops every key in
+flight and every queued command; the host reloads the tables.
+
+Registers
+---------
+
+APB4, 32-bit, byte addresses. pready is always 1. pslverr on an unmapped
+address, a write to a read-only register, a read of ECC_LOG_POP, a write with
+pstrb other than 0xF, or an illegal CTRL value; such an access changes nothing.
+Unlisted words in 0x000..0xFFF are unmapped.
+
+======== ================ ======= =================================================
+addr     name             access  content
+======== ================ ======= =================================================
+0x000    ID               RO      0x494C5850
+0x004    VERSION          RO      0x00010000
+0x008    PARAM_VRF        RO      VRF_COUNT
+0x00C    PARAM_NODE       RO      NODE_DEPTH
+0x010    PARAM_RESULT     RO      RESULT_DEPTH
+0x014    PARAM_ACL        RO      [7:0] RULES_PER_BUCKET, [15:8] ACL_STAGE_DEPTH,
+                                  [23:16] ACL_TABLES, [31:24] OUT_CREDITS
+0x018    PARAM_ACL_MEM    RO      [15:0] CUT_DEPTH, [31:16] RULE_ROWS
+0x020    CTRL             RW      [8:0] SLOT_RATIO (16..256), reset 64
+0x024    STATUS           RO      [0] init_done, [1] route busy, [2] ACL busy,
+                                  [3] command FIFO empty
+0x028    EPOCH            RO      current epoch
+0x02C    LOST_WORDS       RO      words left allocated by flushes
+0x030    IRQ_STATUS       RO/W1C  [0] ECC log not empty (live), [1] uncorrectable
+                                  error seen (W1C), [2] command error: a
+                                  completion with status >= 3 (W1C)
+0x034    IRQ_ENABLE       RW      [2:0], reset 0; irq_o = OR of status & enable
+0x040    ECC_CORR_COUNT   RO      corrected errors, saturating
+0x044    ECC_UNCORR_COUNT RO      uncorrectable errors, saturating
+0x048    ECC_LOG_STATUS   RO/W1C  [4:0] records held (0..16), [8] overflow (W1C)
+0x04C    ECC_LOG_HEAD0    RO      [31] valid, [30] uncorrectable, [29:24] RAM id,
+                                  [9:0] syndrome
+0x050    ECC_LOG_HEAD1    RO      [16:0] word address
+0x054    ECC_LOG_POP      WO      any write pops the head record
+0x060    KEY_COUNT        RO      keys accepted (wraps)
+0x064    RESULT_COUNT     RO      results delivered (wraps)
+0x068    CMD_COUNT        RO      command packets received, bad ones too (wraps)
+0x06C    CPL_COUNT        RO      completions sent (wraps)
+0x080+4s STATUS_COUNT[s]  RO      completions with status s = 0..8 (wraps)
+0x100+4p FREE_WORDS[p]    RO      free words (rows) of allocator pool p = 0..18
+======== ================ ======= =================================================
+
+Allocator pools: 0..10 node banks (levels), 11 result bank, 12..17 cut banks
+(levels 0..5), 18 rule rows. A route table of the default build reserves one
+64-word block in each node bank and one 32-word block in the result bank for
+deletes; FREE_WORDS excludes them. FREE_WORDS after init: NODE_DEPTH - 64 for
+pools 0..10, RESULT_DEPTH - 32 for pool 11, CUT_DEPTH for 12..17, RULE_ROWS
+for 18.
+
+ECC log
+~~~~~~~
+
+Every read of a SECDED-protected RAM that finds an error is counted
+(ECC_CORR_COUNT, ECC_UNCORR_COUNT: all events of a cycle count) and logged in
+a 16-record FIFO (one record per cycle, sources served round robin; a record
+that cannot be kept sets the overflow bit).
+
+======= =============================== ==========================
+RAM id  RAM                             address
+======= =============================== ==========================
+0       VRF table                       {vrf, af}
+1..11   node bank 0..10                 word
+12      result bank                     word
+13..18  cut bank 0..5                   row
+19..26  rule bank 0..7                  row
+27..45  allocator map of pool 0..18     superblock
+46      result FIFO                     entry
+47      command FIFO                    entry
+48      completion FIFO                 entry
+======= =============================== ==========================
+
+SRAM macros
+-----------
+
+The block ends at the SRAM macro ports. Every RAM of more than 4,096 bits is
+an ``ilx_ram_sp_ecc`` (single port) or ``ilx_ram_1r1w`` wrapper over ASAP7
+fakeram or fakeregfile macros; smaller ones are flops. A wrapper stores
+codewords ``{check, data}`` (Hsiao SECDED, check bits above the data bits);
+data layouts are the structs above:
+
+* node word (231 data bits): int_bitmap [230:105], ext_bitmap [104:41],
+  child_base [40:27], result_base [26:10], reserved [9:0];
+* VRF entry (36): default_valid [35], default_nh [34:15], root_valid [14],
+  root_ptr [13:0];
+* result word (80): next hop of lane i at [20i+19:20i];
+* cut node (40) and rule (357) as above;
+* allocator map word (128): occupancy [63:0], block start [127:64] (bit w for
+  word w of the superblock).
+
+Route table format (for testbench memory walks): a node at level k covers
+address bits [6k, 6k+5] from the MSB. A prefix of length len >= 1 sits in the
+node at level ceil(len/6)-1 on its path with remainder length
+j = len - 6*level and remainder r (its j bits): int_bitmap bit (2^j - 2) + r;
+its next hop is entry popcount(int_bitmap below that bit) of the node's result
+array, word result_base | i/4, lane i mod 4. The child for chunk c (ext bit c)
+is node child_base | popcount(ext_bitmap[c-1:0]) of bank k+1. Roots are in
+node bank 0 at the VRF entry's root_ptr. Arrays are power-of-two blocks
+aligned to their size (child array of n nodes: 2^ceil(log2 n) words; result
+array of m entries: ceil(m/4) words rounded up to a power of two).
+
+Tiling: wrapper instance ``W`` of DEPTH words holds word a in macro
+``W.g_tile_row[a / MD].g_tile_col[c].u_macro`` at row a mod MD, codeword bit
+i in column c = i / MW at macro bit i mod MW, where MD x MW is the macro
+chosen for that wrapper. The testbench's macro models provide
+``ilx_sram_fault_pkg`` to flip stored bits by wrapper path, word and codeword
+bit (``dv/models``).

@@ -1,0 +1,159 @@
+Ilex-LPM microarchitecture
+==========================
+
+Unit boundaries, the contracts between units and the cycle plan. Types and
+widths are in ``rtl/ilx_pkg.sv``; port lists are in each unit's file.
+
+Units
+-----
+
+============== ==============================================================
+unit           owns
+============== ==============================================================
+ilx_key        intake, reserved-cycle ready, epoch tag, in-flight counts,
+               credits, probe injection
+ilx_lpm_pipe   VRF table, node banks 0..10, result bank, update ports, probe
+               return, VRF sweep after reset
+ilx_lpm_upd    route commands: check, probe, plan, allocate, copy-on-write,
+               collapse, scratch deletes, flush walk, lost-words count
+ilx_alloc      buddy allocator per pool, deferred-free lists, free-word
+               counters, map sweep after reset, scratch reservation
+ilx_acl_pipe   table roots (flops), cut banks 0..5, rule banks, comparators,
+               priority select, delay line
+ilx_commit     slot ratio, epoch, visible-write grant, ACL command order,
+               staging queues, flips, ACL alloc and free
+ilx_regs       APB4 registers, command FIFO, framing, dispatch, completion
+               merge, ECC log, counters, irq
+ilx_top        wiring, merge, result FIFO
+============== ==============================================================
+
+Cycle plan
+----------
+
+A key accepted in cycle ``t`` (``key_valid_i & key_ready_o``):
+
+========== =====================================================================
+cycle      work
+========== =====================================================================
+t+1        slot register (``key_pipe_slot``) drives the VRF macro address
+t+2        VRF read data, tile mux, syndrome
+t+3        VRF correct; root pointer drives node bank 0 address
+t+4+3k     node k cycle 1: read data, tile mux, syndrome
+t+5+3k     node k cycle 2: correct, bitmap match, ext mask, popcount start
+t+6+3k     node k cycle 3: popcount end, OR into child_base, next address
+t+37       result bank read data, syndrome; retire (last table read)
+t+38       result correct, lane select
+t+39       pipe results valid (``PIPE_LAT`` = 38 after the slot); merge
+t+40       ``result_valid_o`` (FIFO bypass when empty)
+========== =====================================================================
+
+The ACL pipe runs in parallel: root flops in t+2, cut level l read in
+t+3+2l and decided in t+4+2l, bucket read t+15, compare t+16, priority t+17,
+then a delay line to t+39.
+
+A macro captures its address at the end of the cycle that drives it and
+returns data in the next cycle. The cycle in which a bank's address is
+driven for a slot is that slot's *access cycle* at the bank.
+
+Slots
+-----
+
+Every cycle ``ilx_key`` puts one slot into both pipes: ``SLOT_KEY``,
+``SLOT_PROBE`` or ``SLOT_EMPTY``. A slot is empty when no key is accepted in
+that cycle: no valid key, no credit, the reserved cycle, or init. An empty slot
+that reaches a bank lets that bank's update port perform one queued access in
+its access cycle; a probe slot does the same at every bank that the probe does
+not read (ACL banks, and node banks past its last level). ``ilx_commit``
+raises ``commit_key_reserved`` for one cycle in every ``SLOT_RATIO`` while
+``upd_busy`` or ACL work is pending; ``key_ready_o`` is low in it.
+
+Probes are injected by ``ilx_key`` in an empty slot when ``ilx_lpm_upd``
+holds ``upd_key_probe_valid``; the probe's ``vrf``, ``af`` and ``prefix``
+(as ``dst[127:64]``) walk the pipe like a key, reading VRF and node banks up
+to ``last_level``. Each read returns on ``lpm_upd_probe_rsp`` in the node's
+cycle 2 (corrected word, address, ECC status); ``last`` marks the final
+return: root invalid, ext bit clear for the chunk, ``last_level`` reached,
+IPv4 level 5, level 10, or an uncorrectable word. One probe is in flight at a
+time.
+
+Bank update ports
+-----------------
+
+Per bank a request struct with ``valid`` held until ``ack``. ``ack`` pulses in
+the access cycle in which the bank performs the access (macro captures it).
+A read's response is valid ``UPD_RD_LAT`` = 2 cycles after its ack, corrected,
+with ``ecc_corr`` and ``ecc_uncorr``. One access is outstanding per port; a
+new request may be presented in the cycle after ack. ACL bank ports are write
+only. The ACL root write (``commit_acl_root_wr``) is performed in the cycle it
+is valid.
+
+A write with ``visible`` set (VRF entry or node word) is the granted visible
+write; ``lpm_commit_vis_done`` pulses in the cycle it is performed.
+
+Epochs and the visible-write grant (V1, V2)
+-------------------------------------------
+
+* ``ilx_commit`` owns the 32-bit epoch. A requester (route engine, or the
+  commit unit's own flip) raises its request only after every write of its new
+  arrays is acked (V1).
+* The grant goes to one requester at a time, and only when
+  ``key_older_inflight`` is low. It is held until the write is performed
+  (``lpm_commit_vis_done``, or the root write) and the epoch has incremented:
+  the epoch increments in the cycle after the write, and the grant drops in
+  that same cycle. The requester sees the new epoch and drops its request.
+* ``ilx_key`` tags each key with ``epoch[7:0]``; bit 0 selects one of two
+  in-flight counters, incremented at accept and decremented at retire (the
+  result read, t+37). ``key_older_inflight`` is ``count[~epoch[0]] != 0``.
+  Under V2 at most two tags are live.
+
+Deferred free
+-------------
+
+An entry ``{pool, base, order, epoch}`` is queued with the epoch in force
+after the visible write that superseded it (for ACL_FREE: the epoch when the
+command runs). It is released to its pool when
+``current_epoch != entry.epoch || !key_older_inflight``. Lists are FIFOs in
+epoch order: LPM list 32 deep (``alloc_upd_dfl_space`` tells the free room;
+the route engine waits before its visible write until the room covers its
+superseded blocks), ACL list 16 deep. ACL_FREE is checked against the map
+when queued (exact allocated block, else BAD_BLOCK and nothing queued).
+
+An allocation that fails while the LPM list holds blocks of that pool waits
+for their release and retries; only then does it answer ``ALLOC_OOM``.
+
+Allocator
+---------
+
+Pools 0..10 node banks, 11 result bank, 12..17 cut banks, 18 rule rows.
+Orders 0..6. Per superblock of 64 words a map word (64 occupancy, 64 start
+bits, SECDED) and a flop summary (largest free aligned order, or 7 for none).
+Alloc: best-fit priority pick among superblocks, read map, choose an aligned
+free block of that order whose buddy is used where possible, write map,
+update summary. Free: read map and accept only an exact allocated block, else
+``ALLOC_BAD_BLOCK`` with nothing changed. Fixed cycles per operation.
+
+At init every map is cleared and, in each LPM pool, the delete-only scratch
+block is marked allocated: node banks ``NODE_DEPTH-64`` (order 6), result
+bank ``RESULT_DEPTH-32`` (order 5). Free-word counters exclude scratch. The
+route engine owns scratch and tracks its own release.
+
+Commands and completions
+------------------------
+
+``ilx_regs`` frames beats, completes malformed packets BAD_COMMAND itself,
+and dispatches decoded commands into two class queues (route, ACL) so that a
+busy class does not hold the other. Completions from the route engine, the
+commit unit and the framer merge round robin into the completion FIFO: in
+order within a source.
+
+ACL_WRITE completions are returned when the write is in memory; the host
+bounds its outstanding writes per bank by counting them. ACL_FLIP completes
+after its epoch increments; later ACL commands wait for it.
+
+Reset and init
+--------------
+
+``ilx_rst_sync`` synchronizes the deassertion of ``rst_ni``. After reset
+``ilx_lpm_pipe`` writes every VRF entry empty (2 x VRF_COUNT cycles) and
+``ilx_alloc`` clears its maps; ``init_done`` is their AND. Until then key ready
+and cmd tready are low.
