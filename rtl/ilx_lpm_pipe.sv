@@ -2,6 +2,7 @@
 // result read; bank update ports served in update slots; probe return bus.
 module ilx_lpm_pipe
   import ilx_pkg::*;
+  import ilx_lpm_pkg::*;
 #(
     parameter int unsigned VRF_COUNT    = DEF_VRF_COUNT,
     parameter int unsigned NODE_DEPTH   = DEF_NODE_DEPTH,
@@ -21,9 +22,9 @@ module ilx_lpm_pipe
     input  ilx_vrf_upd_req_t    upd_lpm_vrf_req_i,
     output logic                lpm_upd_vrf_ack_o,
     output ilx_vrf_upd_rsp_t    lpm_upd_vrf_rsp_o,
-    input  ilx_node_upd_req_t   upd_lpm_node_req_i  [LEVELS],
-    output logic                lpm_upd_node_ack_o  [LEVELS],
-    output ilx_node_upd_rsp_t   lpm_upd_node_rsp_o  [LEVELS],
+    input  ilx_node_upd_req_t   upd_lpm_node_req_i    [     LEVELS],
+    output logic                lpm_upd_node_ack_o    [     LEVELS],
+    output ilx_node_upd_rsp_t   lpm_upd_node_rsp_o    [     LEVELS],
     input  ilx_result_upd_req_t upd_lpm_result_req_i,
     output logic                lpm_upd_result_ack_o,
     output ilx_result_upd_rsp_t lpm_upd_result_rsp_o,
@@ -31,23 +32,86 @@ module ilx_lpm_pipe
     output logic                lpm_commit_vis_done_o,
     // VRF table swept after reset
     output logic                lpm_init_done_o,
-    output ilx_ecc_evt_t        lpm_regs_ecc_o      [NUM_LPM_ECC]
+    output ilx_ecc_evt_t        lpm_regs_ecc_o        [NUM_LPM_ECC]
 );
-  assign lpm_top_res_o = '0;
-  assign lpm_key_retire_valid_o = 1'b0;
-  assign lpm_key_retire_tag_o = 1'b0;
-  assign lpm_upd_probe_rsp_o = '0;
-  assign lpm_upd_vrf_ack_o = 1'b0;
-  assign lpm_upd_vrf_rsp_o = '0;
-  assign lpm_upd_result_ack_o = 1'b0;
-  assign lpm_upd_result_rsp_o = '0;
-  assign lpm_commit_vis_done_o = 1'b0;
-  assign lpm_init_done_o = 1'b0;
+  // walk_chain[k]: state in node bank k's access cycle; [LEVELS] at the result bank.
+  ilx_lpm_walk_t  walk_chain       [LEVELS+1];
+  ilx_probe_rsp_t vrf_probe_rsp;
+  ilx_probe_rsp_t node_probe_rsp   [  LEVELS];
+  logic           vrf_vis_done;
+  logic           node_vis_done    [  LEVELS];
+  // Bank reads for keys and probes: read only by the bound checker.
+  // verilator lint_off UNUSEDSIGNAL
+  logic           vrf_lookup_rd;
+  logic           node_lookup_rd   [  LEVELS];
+  logic           result_lookup_rd;
+  // verilator lint_on UNUSEDSIGNAL
+
+  ilx_lpm_vrf_stage #(
+      .VRF_COUNT(VRF_COUNT)
+  ) u_vrf (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .slot_i     (key_pipe_slot_i),
+      .walk_o     (walk_chain[0]),
+      .upd_req_i  (upd_lpm_vrf_req_i),
+      .upd_ack_o  (lpm_upd_vrf_ack_o),
+      .upd_rsp_o  (lpm_upd_vrf_rsp_o),
+      .vis_done_o (vrf_vis_done),
+      .probe_rsp_o(vrf_probe_rsp),
+      .ecc_evt_o  (lpm_regs_ecc_o[0]),
+      .init_done_o(lpm_init_done_o),
+      .lookup_rd_o(vrf_lookup_rd)
+  );
+
   for (genvar k = 0; k < LEVELS; k++) begin : g_node
-    assign lpm_upd_node_ack_o[k] = 1'b0;
-    assign lpm_upd_node_rsp_o[k] = '0;
+    ilx_lpm_node_stage #(
+        .LEVEL     (k),
+        .NODE_DEPTH(NODE_DEPTH)
+    ) u_node (
+        .clk        (clk),
+        .rst_ni     (rst_ni),
+        .walk_i     (walk_chain[k]),
+        .walk_o     (walk_chain[k+1]),
+        .upd_req_i  (upd_lpm_node_req_i[k]),
+        .upd_ack_o  (lpm_upd_node_ack_o[k]),
+        .upd_rsp_o  (lpm_upd_node_rsp_o[k]),
+        .vis_done_o (node_vis_done[k]),
+        .probe_rsp_o(node_probe_rsp[k]),
+        .ecc_evt_o  (lpm_regs_ecc_o[1+k]),
+        .lookup_rd_o(node_lookup_rd[k])
+    );
   end
-  for (genvar i = 0; i < NUM_LPM_ECC; i++) begin : g_ecc
-    assign lpm_regs_ecc_o[i] = '0;
+
+  ilx_lpm_result_stage #(
+      .RESULT_DEPTH(RESULT_DEPTH)
+  ) u_result (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .walk_i        (walk_chain[LEVELS]),
+      .res_o         (lpm_top_res_o),
+      .retire_valid_o(lpm_key_retire_valid_o),
+      .retire_tag_o  (lpm_key_retire_tag_o),
+      .upd_req_i     (upd_lpm_result_req_i),
+      .upd_ack_o     (lpm_upd_result_ack_o),
+      .upd_rsp_o     (lpm_upd_result_rsp_o),
+      .ecc_evt_o     (lpm_regs_ecc_o[NUM_LPM_ECC-1]),
+      .lookup_rd_o   (result_lookup_rd)
+  );
+
+  // One probe is in flight, so at most one stage returns per cycle: AND-OR.
+  always_comb begin
+    lpm_upd_probe_rsp_o = vrf_probe_rsp.valid ? vrf_probe_rsp : '0;
+    for (int k = 0; k < LEVELS; k++) begin
+      lpm_upd_probe_rsp_o = lpm_upd_probe_rsp_o |
+          (node_probe_rsp[k].valid ? node_probe_rsp[k] : '0);
+    end
   end
+
+  // One visible write is granted at a time.
+  always_comb begin
+    lpm_commit_vis_done_o = vrf_vis_done;
+    for (int k = 0; k < LEVELS; k++) lpm_commit_vis_done_o |= node_vis_done[k];
+  end
+
 endmodule
