@@ -2,73 +2,305 @@
 // visible write under the epoch grant, collapse, scratch deletes, flush walk.
 module ilx_lpm_upd
   import ilx_pkg::*;
+  import ilx_lpm_upd_pkg::*;
 #(
     parameter int unsigned VRF_COUNT    = DEF_VRF_COUNT,
     parameter int unsigned NODE_DEPTH   = DEF_NODE_DEPTH,
     parameter int unsigned RESULT_DEPTH = DEF_RESULT_DEPTH
 ) (
-    input  logic                clk,
-    input  logic                rst_ni,
-    input  logic                init_done_i,
+    input  logic                              clk,
+    input  logic                              rst_ni,
+    input  logic                              init_done_i,
     // route commands and completions (ilx_regs)
-    input  logic                regs_upd_cmd_valid_i,
-    output logic                upd_regs_cmd_ready_o,
-    input  ilx_route_cmd_t      regs_upd_cmd_i,
-    output logic                upd_regs_cpl_valid_o,
-    input  logic                regs_upd_cpl_ready_i,
-    output ilx_cpl_t            upd_regs_cpl_o,
+    input  logic                              regs_upd_cmd_valid_i,
+    output logic                              upd_regs_cmd_ready_o,
+    input  ilx_route_cmd_t                    regs_upd_cmd_i,
+    output logic                              upd_regs_cpl_valid_o,
+    input  logic                              regs_upd_cpl_ready_i,
+    output ilx_cpl_t                          upd_regs_cpl_o,
     // probe (ilx_key in, ilx_lpm_pipe out)
-    output logic                upd_key_probe_valid_o,
-    input  logic                key_upd_probe_ready_i,
-    output ilx_probe_req_t      upd_key_probe_o,
-    input  ilx_probe_rsp_t      lpm_upd_probe_rsp_i,
+    output logic                              upd_key_probe_valid_o,
+    input  logic                              key_upd_probe_ready_i,
+    output ilx_probe_req_t                    upd_key_probe_o,
+    input  ilx_probe_rsp_t                    lpm_upd_probe_rsp_i,
     // bank update ports (ilx_lpm_pipe)
-    output ilx_vrf_upd_req_t    upd_lpm_vrf_req_o,
-    input  logic                lpm_upd_vrf_ack_i,
-    input  ilx_vrf_upd_rsp_t    lpm_upd_vrf_rsp_i,
-    output ilx_node_upd_req_t   upd_lpm_node_req_o    [LEVELS],
-    input  logic                lpm_upd_node_ack_i    [LEVELS],
-    input  ilx_node_upd_rsp_t   lpm_upd_node_rsp_i    [LEVELS],
-    output ilx_result_upd_req_t upd_lpm_result_req_o,
-    input  logic                lpm_upd_result_ack_i,
-    input  ilx_result_upd_rsp_t lpm_upd_result_rsp_i,
+    output ilx_vrf_upd_req_t                  upd_lpm_vrf_req_o,
+    input  logic                              lpm_upd_vrf_ack_i,
+    // VRF entries reach this unit through the probe; the port only writes
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ilx_vrf_upd_rsp_t                  lpm_upd_vrf_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output ilx_node_upd_req_t                 upd_lpm_node_req_o      [       LEVELS],
+    input  logic                              lpm_upd_node_ack_i      [       LEVELS],
+    input  ilx_node_upd_rsp_t                 lpm_upd_node_rsp_i      [       LEVELS],
+    output ilx_result_upd_req_t               upd_lpm_result_req_o,
+    input  logic                              lpm_upd_result_ack_i,
+    input  ilx_result_upd_rsp_t               lpm_upd_result_rsp_i,
     // allocator ports for pools 0..11 (ilx_alloc)
-    output logic                upd_alloc_req_valid_o [NUM_LPM_POOLS],
-    input  logic                alloc_upd_req_ready_i [NUM_LPM_POOLS],
-    output ilx_alloc_req_t      upd_alloc_req_o       [NUM_LPM_POOLS],
-    input  logic                alloc_upd_rsp_valid_i [NUM_LPM_POOLS],
-    input  ilx_alloc_rsp_t      alloc_upd_rsp_i       [NUM_LPM_POOLS],
+    output logic                              upd_alloc_req_valid_o   [NUM_LPM_POOLS],
+    input  logic                              alloc_upd_req_ready_i   [NUM_LPM_POOLS],
+    output ilx_alloc_req_t                    upd_alloc_req_o         [NUM_LPM_POOLS],
+    input  logic                              alloc_upd_rsp_valid_i   [NUM_LPM_POOLS],
+    input  ilx_alloc_rsp_t                    alloc_upd_rsp_i         [NUM_LPM_POOLS],
     // deferred free of superseded blocks
-    output logic                upd_alloc_dfl_valid_o,
-    input  logic                alloc_upd_dfl_ready_i,
-    output ilx_dfl_entry_t      upd_alloc_dfl_o,
-    input  logic [5:0]          alloc_upd_dfl_space_i,
+    output logic                              upd_alloc_dfl_valid_o,
+    input  logic                              alloc_upd_dfl_ready_i,
+    output ilx_dfl_entry_t                    upd_alloc_dfl_o,
+    input  logic                [        5:0] alloc_upd_dfl_space_i,
     // visible-write grant and epoch (ilx_commit)
-    output logic                upd_commit_vis_req_o,
-    input  logic                commit_upd_vis_gnt_i,
-    input  logic [EPOCH_W-1:0]  commit_upd_epoch_i,
-    input  logic                key_upd_older_inflight_i,
+    output logic                              upd_commit_vis_req_o,
+    input  logic                              commit_upd_vis_gnt_i,
+    input  logic                [EPOCH_W-1:0] commit_upd_epoch_i,
+    input  logic                              key_upd_older_inflight_i,
     // status
-    output logic                upd_busy_o,
-    output logic [31:0]         upd_regs_lost_words_o
+    output logic                              upd_busy_o,
+    output logic                [       31:0] upd_regs_lost_words_o
 );
-  assign upd_regs_cmd_ready_o = 1'b0;
-  assign upd_regs_cpl_valid_o = 1'b0;
-  assign upd_regs_cpl_o = '0;
-  assign upd_key_probe_valid_o = 1'b0;
-  assign upd_key_probe_o = '0;
-  assign upd_lpm_vrf_req_o = '0;
-  assign upd_lpm_result_req_o = '0;
-  assign upd_alloc_dfl_valid_o = 1'b0;
-  assign upd_alloc_dfl_o = '0;
-  assign upd_commit_vis_req_o = 1'b0;
-  assign upd_busy_o = 1'b0;
-  assign upd_regs_lost_words_o = '0;
-  for (genvar k = 0; k < LEVELS; k++) begin : g_node
-    assign upd_lpm_node_req_o[k] = '0;
+  // ---------------------------------------------------------------------------
+  // Command control (with the planner), copy engines, flush walker
+  // ---------------------------------------------------------------------------
+  logic                                 ctrl_node_start    [       LEVELS];
+  node_job_t                            ctrl_node_job      [       LEVELS];
+  logic              [  NODE_PTR_W-1:0] ctrl_node_dst      [       LEVELS];
+  ilx_node_t                            ctrl_node_ins      [       LEVELS];
+  logic                                 copy_node_busy     [       LEVELS];
+  logic                                 copy_node_err      [       LEVELS];
+  ilx_node_upd_req_t                    copy_node_req      [       LEVELS];
+  logic                                 copy_node_ack      [       LEVELS];
+  logic                                 ctrl_res_start;
+  res_job_t                             ctrl_res_job;
+  logic              [RESULT_PTR_W-1:0] ctrl_res_dst;
+  logic                                 copy_res_busy;
+  logic                                 copy_res_err;
+  ilx_node_upd_req_t                    ctrl_vis_node_req;
+  logic              [     LEVEL_W-1:0] ctrl_vis_node_bank;
+  logic                                 ctrl_vis_node_ack;
+  logic                                 ctrl_alloc_valid   [NUM_LPM_POOLS];
+  logic                                 ctrl_alloc_ready   [NUM_LPM_POOLS];
+  ilx_alloc_req_t                       ctrl_alloc_req     [NUM_LPM_POOLS];
+  logic                                 ctrl_rsp_valid     [NUM_LPM_POOLS];
+  logic                                 ctrl_walk_start;
+  logic              [  NODE_PTR_W-1:0] ctrl_walk_root;
+  logic                                 ctrl_walk_af;
+  logic              [     EPOCH_W-1:0] ctrl_walk_epoch;
+  logic                                 ctrl_lost_inc;
+  logic                                 ctrl_busy;
+  logic                                 walk_busy;
+  ilx_node_upd_req_t                    walk_node_req;
+  logic              [     LEVEL_W-1:0] walk_node_bank;
+  logic                                 walk_node_ack;
+  logic                                 walk_free_valid;
+  logic                                 walk_free_ready;
+  logic              [      POOL_W-1:0] walk_free_pool;
+  ilx_alloc_req_t                       walk_free_req;
+  logic                                 walk_lost_inc;
+
+  ilx_lpm_upd_ctrl #(
+      .VRF_COUNT   (VRF_COUNT),
+      .NODE_DEPTH  (NODE_DEPTH),
+      .RESULT_DEPTH(RESULT_DEPTH)
+  ) u_ctrl (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .init_done_i      (init_done_i),
+      .cmd_valid_i      (regs_upd_cmd_valid_i),
+      .cmd_ready_o      (upd_regs_cmd_ready_o),
+      .cmd_i            (regs_upd_cmd_i),
+      .cpl_valid_o      (upd_regs_cpl_valid_o),
+      .cpl_ready_i      (regs_upd_cpl_ready_i),
+      .cpl_o            (upd_regs_cpl_o),
+      .probe_valid_o    (upd_key_probe_valid_o),
+      .probe_ready_i    (key_upd_probe_ready_i),
+      .probe_o          (upd_key_probe_o),
+      .probe_rsp_i      (lpm_upd_probe_rsp_i),
+      .node_start_o     (ctrl_node_start),
+      .node_job_o       (ctrl_node_job),
+      .node_dst_o       (ctrl_node_dst),
+      .node_ins_o       (ctrl_node_ins),
+      .node_busy_i      (copy_node_busy),
+      .node_err_i       (copy_node_err),
+      .res_start_o      (ctrl_res_start),
+      .res_job_o        (ctrl_res_job),
+      .res_dst_o        (ctrl_res_dst),
+      .res_busy_i       (copy_res_busy),
+      .res_err_i        (copy_res_err),
+      .vis_vrf_req_o    (upd_lpm_vrf_req_o),
+      .vis_vrf_ack_i    (lpm_upd_vrf_ack_i),
+      .vis_node_req_o   (ctrl_vis_node_req),
+      .vis_node_bank_o  (ctrl_vis_node_bank),
+      .vis_node_ack_i   (ctrl_vis_node_ack),
+      .alloc_valid_o    (ctrl_alloc_valid),
+      .alloc_ready_i    (ctrl_alloc_ready),
+      .alloc_req_o      (ctrl_alloc_req),
+      .alloc_rsp_valid_i(ctrl_rsp_valid),
+      .alloc_rsp_i      (alloc_upd_rsp_i),
+      .dfl_valid_o      (upd_alloc_dfl_valid_o),
+      .dfl_ready_i      (alloc_upd_dfl_ready_i),
+      .dfl_o            (upd_alloc_dfl_o),
+      .dfl_space_i      (alloc_upd_dfl_space_i),
+      .vis_req_o        (upd_commit_vis_req_o),
+      .vis_gnt_i        (commit_upd_vis_gnt_i),
+      .epoch_i          (commit_upd_epoch_i),
+      .older_inflight_i (key_upd_older_inflight_i),
+      .walk_start_o     (ctrl_walk_start),
+      .walk_root_o      (ctrl_walk_root),
+      .walk_af_o        (ctrl_walk_af),
+      .walk_epoch_o     (ctrl_walk_epoch),
+      .walk_busy_i      (walk_busy),
+      .lost_inc_o       (ctrl_lost_inc),
+      .busy_o           (ctrl_busy)
+  );
+
+  for (genvar k = 0; k < LEVELS; k++) begin : g_copy
+    ilx_lpm_upd_node_copy u_node_copy (
+        .clk       (clk),
+        .rst_ni    (rst_ni),
+        .start_i   (ctrl_node_start[k]),
+        .job_i     (ctrl_node_job[k]),
+        .dst_base_i(ctrl_node_dst[k]),
+        .ins_word_i(ctrl_node_ins[k]),
+        .busy_o    (copy_node_busy[k]),
+        .err_o     (copy_node_err[k]),
+        .req_o     (copy_node_req[k]),
+        .ack_i     (copy_node_ack[k]),
+        .rsp_i     (lpm_upd_node_rsp_i[k])
+    );
   end
-  for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_pool
-    assign upd_alloc_req_valid_o[p] = 1'b0;
-    assign upd_alloc_req_o[p] = '0;
+
+  ilx_lpm_upd_result_copy u_result_copy (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .start_i   (ctrl_res_start),
+      .job_i     (ctrl_res_job),
+      .dst_base_i(ctrl_res_dst),
+      .busy_o    (copy_res_busy),
+      .err_o     (copy_res_err),
+      .req_o     (upd_lpm_result_req_o),
+      .ack_i     (lpm_upd_result_ack_i),
+      .rsp_i     (lpm_upd_result_rsp_i)
+  );
+
+  ilx_lpm_upd_walk u_walk (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .start_i         (ctrl_walk_start),
+      .root_i          (ctrl_walk_root),
+      .af_i            (ctrl_walk_af),
+      .epoch_i         (ctrl_walk_epoch),
+      .cur_epoch_i     (commit_upd_epoch_i),
+      .older_inflight_i(key_upd_older_inflight_i),
+      .busy_o          (walk_busy),
+      .node_req_o      (walk_node_req),
+      .node_bank_o     (walk_node_bank),
+      .node_ack_i      (walk_node_ack),
+      .node_rsp_i      (lpm_upd_node_rsp_i),
+      .free_valid_o    (walk_free_valid),
+      .free_ready_i    (walk_free_ready),
+      .free_pool_o     (walk_free_pool),
+      .free_req_o      (walk_free_req),
+      .lost_inc_o      (walk_lost_inc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Node ports: the command side (copy engine, then the visible write) has
+  // priority over the walk; a request once presented keeps the port until ack.
+  // ---------------------------------------------------------------------------
+  logic [LEVELS-1:0] walk_node_sel;
+  logic [LEVELS-1:0] vis_node_ack_vec;
+  for (genvar k = 0; k < LEVELS; k++) begin : g_node_port
+    ilx_node_upd_req_t cmd_req;
+    logic              walk_want;
+    logic              lock_q;  // a presented request waits for its ack
+    logic              lock_walk_q;
+    logic              sel_walk;
+
+    assign cmd_req = copy_node_req[k].valid ? copy_node_req[k] :
+        ((ctrl_vis_node_bank == LEVEL_W'(k)) ? ctrl_vis_node_req : '0);
+    assign walk_want = walk_node_req.valid && (walk_node_bank == LEVEL_W'(k));
+    assign sel_walk = lock_q ? lock_walk_q : (!cmd_req.valid && walk_want);
+    assign upd_lpm_node_req_o[k] = sel_walk ? walk_node_req : cmd_req;
+    assign copy_node_ack[k] = lpm_upd_node_ack_i[k] && !sel_walk && copy_node_req[k].valid;
+    assign walk_node_sel[k] = sel_walk && lpm_upd_node_ack_i[k];
+    assign vis_node_ack_vec[k] = lpm_upd_node_ack_i[k] && !sel_walk && !copy_node_req[k].valid &&
+        ctrl_vis_node_req.valid && (ctrl_vis_node_bank == LEVEL_W'(k));
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lock_q      <= 1'b0;
+        lock_walk_q <= 1'b0;
+      end else begin
+        lock_q      <= upd_lpm_node_req_o[k].valid && !lpm_upd_node_ack_i[k];
+        lock_walk_q <= sel_walk;
+      end
+    end
   end
+  assign walk_node_ack = (walk_node_sel != '0);
+
+  assign ctrl_vis_node_ack = (vis_node_ack_vec != '0);
+
+  // ---------------------------------------------------------------------------
+  // Allocator ports: command side first; one request outstanding per pool, its
+  // response returned to whoever issued it.
+  // ---------------------------------------------------------------------------
+  logic [NUM_LPM_POOLS-1:0] walk_free_taken;
+  for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_pool_port
+    logic walk_want;
+    logic lock_q;
+    logic lock_walk_q;
+    logic sel_walk;
+    logic outstanding_q;
+    logic owner_walk_q;
+    logic req_valid;
+    logic accept;
+
+    assign walk_want = walk_free_valid && (walk_free_pool == POOL_W'(p));
+    assign sel_walk = lock_q ? lock_walk_q : (!ctrl_alloc_valid[p] && walk_want);
+    assign req_valid = !outstanding_q && (sel_walk ? walk_want : ctrl_alloc_valid[p]);
+    assign accept = req_valid && alloc_upd_req_ready_i[p];
+    assign upd_alloc_req_valid_o[p] = req_valid;
+    assign upd_alloc_req_o[p] = sel_walk ? walk_free_req : ctrl_alloc_req[p];
+    assign ctrl_alloc_ready[p] = accept && !sel_walk;
+    assign walk_free_taken[p] = accept && sel_walk;
+    // A response in the cycle of its accept belongs to the request just taken.
+    assign ctrl_rsp_valid[p] = alloc_upd_rsp_valid_i[p] &&
+        !(outstanding_q ? owner_walk_q : sel_walk);
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lock_q        <= 1'b0;
+        lock_walk_q   <= 1'b0;
+        outstanding_q <= 1'b0;
+        owner_walk_q  <= 1'b0;
+      end else begin
+        lock_q      <= req_valid && !alloc_upd_req_ready_i[p];
+        lock_walk_q <= sel_walk;
+        if (accept) begin
+          owner_walk_q <= sel_walk;
+        end
+        outstanding_q <= (outstanding_q || accept) && !alloc_upd_rsp_valid_i[p];
+      end
+    end
+  end
+  assign walk_free_ready = (walk_free_taken != '0);
+
+  // ---------------------------------------------------------------------------
+  // Lost words: one per uncorrectable word a flush met (the VRF entry of the
+  // flushed table, or a node word of its walk). The blocks below such a word
+  // stay allocated; their size cannot be read. Saturating, cleared by reset.
+  // ---------------------------------------------------------------------------
+  logic [31:0] lost_words_q;
+  logic [ 1:0] lost_inc;
+  assign lost_inc = 2'(ctrl_lost_inc) + 2'(walk_lost_inc);
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_words_q <= '0;
+    end else if (lost_inc != '0) begin
+      lost_words_q <= (lost_words_q > 32'hFFFF_FFFD) ? 32'hFFFF_FFFF : lost_words_q + 32'(lost_inc);
+    end
+  end
+  assign upd_regs_lost_words_o = lost_words_q;
+
+  // A command in progress or a walk pending needs update slots.
+  assign upd_busy_o = ctrl_busy || walk_busy || regs_upd_cmd_valid_i;
+
 endmodule

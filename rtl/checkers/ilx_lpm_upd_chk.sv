@@ -1,0 +1,288 @@
+// Assertions for ilx_lpm_upd: port hold rules, one command at a time, visible
+// writes only under the grant (V1, V2), push after the epoch moved (R1), every
+// block a command allocates either freed or made reachable.
+`ifndef SYNTHESIS
+module ilx_lpm_upd_chk
+  import ilx_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_ni,
+    input logic                              regs_upd_cmd_valid_i,
+    input logic                              upd_regs_cmd_ready_o,
+    input ilx_route_cmd_t                    regs_upd_cmd_i,
+    input logic                              upd_regs_cpl_valid_o,
+    input logic                              regs_upd_cpl_ready_i,
+    input ilx_cpl_t                          upd_regs_cpl_o,
+    input logic                              upd_key_probe_valid_o,
+    input logic                              key_upd_probe_ready_i,
+    input ilx_probe_req_t                    upd_key_probe_o,
+    // only valid and last are looked at in the response structs
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ilx_probe_rsp_t                    lpm_upd_probe_rsp_i,
+    input ilx_vrf_upd_req_t                  upd_lpm_vrf_req_o,
+    input logic                              lpm_upd_vrf_ack_i,
+    input ilx_node_upd_req_t                 upd_lpm_node_req_o   [       LEVELS],
+    input logic                              lpm_upd_node_ack_i   [       LEVELS],
+    input ilx_node_upd_rsp_t                 lpm_upd_node_rsp_i   [       LEVELS],
+    input ilx_result_upd_req_t               upd_lpm_result_req_o,
+    input logic                              lpm_upd_result_ack_i,
+    input ilx_result_upd_rsp_t               lpm_upd_result_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                              upd_alloc_req_valid_o[NUM_LPM_POOLS],
+    input logic                              alloc_upd_req_ready_i[NUM_LPM_POOLS],
+    input ilx_alloc_req_t                    upd_alloc_req_o      [NUM_LPM_POOLS],
+    input logic                              alloc_upd_rsp_valid_i[NUM_LPM_POOLS],
+    input ilx_alloc_rsp_t                    alloc_upd_rsp_i      [NUM_LPM_POOLS],
+    input logic                              upd_alloc_dfl_valid_o,
+    input logic                              alloc_upd_dfl_ready_i,
+    input ilx_dfl_entry_t                    upd_alloc_dfl_o,
+    input logic                              upd_commit_vis_req_o,
+    input logic                              commit_upd_vis_gnt_i,
+    input logic                [EPOCH_W-1:0] commit_upd_epoch_i,
+    input logic                              upd_busy_o,
+    // internal: the command side of the allocator ports
+    input logic                              ctrl_alloc_ready     [NUM_LPM_POOLS],
+    input ilx_alloc_req_t                    ctrl_alloc_req       [NUM_LPM_POOLS],
+    input logic                              ctrl_rsp_valid       [NUM_LPM_POOLS],
+    input logic                              ctrl_busy,
+    input logic                              copy_res_busy,
+    input logic                              copy_node_busy       [       LEVELS]
+);
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------------------
+  // Requests are held, unchanged, until taken
+  // ---------------------------------------------------------------------------
+  a_cmd_hold :
+  assert property (regs_upd_cmd_valid_i && !upd_regs_cmd_ready_o |=>
+                   regs_upd_cmd_valid_i && $stable(
+      regs_upd_cmd_i
+  ));
+  a_cpl_hold :
+  assert property (upd_regs_cpl_valid_o && !regs_upd_cpl_ready_i |=>
+                   upd_regs_cpl_valid_o && $stable(
+      upd_regs_cpl_o
+  ));
+  a_probe_hold :
+  assert property (upd_key_probe_valid_o && !key_upd_probe_ready_i |=>
+                   upd_key_probe_valid_o && $stable(
+      upd_key_probe_o
+  ));
+  a_vrf_hold :
+  assert property (upd_lpm_vrf_req_o.valid && !lpm_upd_vrf_ack_i |=> $stable(upd_lpm_vrf_req_o));
+  a_result_hold :
+  assert property (upd_lpm_result_req_o.valid && !lpm_upd_result_ack_i |=> $stable(
+      upd_lpm_result_req_o
+  ));
+  a_dfl_hold :
+  assert property (upd_alloc_dfl_valid_o && !alloc_upd_dfl_ready_i |=>
+                   upd_alloc_dfl_valid_o && $stable(
+      upd_alloc_dfl_o
+  ));
+
+  for (genvar k = 0; k < LEVELS; k++) begin : g_node
+    ilx_node_upd_req_t node_req;
+    assign node_req = upd_lpm_node_req_o[k];
+    a_node_hold :
+    assert property (upd_lpm_node_req_o[k].valid && !lpm_upd_node_ack_i[k] |=> $stable(node_req));
+    // Visible node writes only under the grant.
+    a_node_vis_gnt :
+    assert property (upd_lpm_node_req_o[k].valid && upd_lpm_node_req_o[k].visible |->
+                     commit_upd_vis_gnt_i && upd_commit_vis_req_o &&
+                     upd_lpm_node_req_o[k].write);
+    // Neighbour rule: a read returns UPD_RD_LAT cycles after its ack.
+    m_node_rsp :
+    assert property (lpm_upd_node_ack_i[k] && upd_lpm_node_req_o[k].valid &&
+                     !upd_lpm_node_req_o[k].write |-> ##UPD_RD_LAT lpm_upd_node_rsp_i[k].valid);
+  end
+
+  a_vrf_vis_gnt :
+  assert property (upd_lpm_vrf_req_o.valid |-> upd_lpm_vrf_req_o.visible &&
+                   upd_lpm_vrf_req_o.write && commit_upd_vis_gnt_i && upd_commit_vis_req_o);
+  m_result_rsp :
+  assert property (lpm_upd_result_ack_i && upd_lpm_result_req_o.valid &&
+                   !upd_lpm_result_req_o.write |-> ##UPD_RD_LAT lpm_upd_result_rsp_i.valid);
+
+  for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_pool
+    logic           outstanding_q;
+    ilx_alloc_req_t alloc_req;
+    assign alloc_req = upd_alloc_req_o[p];
+    a_alloc_hold :
+    assert property (upd_alloc_req_valid_o[p] && !alloc_upd_req_ready_i[p] |=>
+                     upd_alloc_req_valid_o[p] && $stable(
+        alloc_req
+    ));
+    // One request per pool until its response.
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) outstanding_q <= 1'b0;
+      else if (upd_alloc_req_valid_o[p] && alloc_upd_req_ready_i[p]) outstanding_q <= 1'b1;
+      else if (alloc_upd_rsp_valid_i[p]) outstanding_q <= 1'b0;
+    end
+    a_alloc_one :
+    assert property (outstanding_q |-> !upd_alloc_req_valid_o[p]);
+    m_alloc_rsp_expected :
+    assert property (alloc_upd_rsp_valid_i[p] |-> outstanding_q ||
+                     (upd_alloc_req_valid_o[p] && alloc_upd_req_ready_i[p]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // One command at a time; one probe in flight
+  // ---------------------------------------------------------------------------
+  logic cmd_open_q;
+  logic probe_open_q;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_open_q   <= 1'b0;
+      probe_open_q <= 1'b0;
+    end else begin
+      if (regs_upd_cmd_valid_i && upd_regs_cmd_ready_o) cmd_open_q <= 1'b1;
+      else if (upd_regs_cpl_valid_o && regs_upd_cpl_ready_i) cmd_open_q <= 1'b0;
+      if (upd_key_probe_valid_o && key_upd_probe_ready_i) probe_open_q <= 1'b1;
+      else if (lpm_upd_probe_rsp_i.valid && lpm_upd_probe_rsp_i.last) probe_open_q <= 1'b0;
+    end
+  end
+  a_one_cmd :
+  assert property (upd_regs_cmd_ready_o |-> !cmd_open_q);
+  a_cpl_has_cmd :
+  assert property (upd_regs_cpl_valid_o |-> cmd_open_q);
+  a_one_probe :
+  assert property (probe_open_q |-> !upd_key_probe_valid_o);
+  a_busy :
+  assert property (ctrl_busy |-> upd_busy_o);
+
+  // ---------------------------------------------------------------------------
+  // Visible write: V1 (every copy written first), push after the epoch moved
+  // ---------------------------------------------------------------------------
+  logic               vis_acked_q;
+  logic               vis_moved_q;
+  logic               vis_seen_q;
+  logic [EPOCH_W-1:0] vis_epoch_q;
+  logic               vis_ack;
+  logic               copies_busy;
+
+  always_comb begin
+    vis_ack = upd_lpm_vrf_req_o.valid && lpm_upd_vrf_ack_i;
+    copies_busy = copy_res_busy;
+    for (int k = 0; k < LEVELS; k++) begin
+      vis_ack = vis_ack || (upd_lpm_node_req_o[k].valid && upd_lpm_node_req_o[k].visible &&
+                            lpm_upd_node_ack_i[k]);
+      copies_busy = copies_busy || copy_node_busy[k];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vis_acked_q <= 1'b0;
+      vis_moved_q <= 1'b0;
+      vis_seen_q  <= 1'b0;
+      vis_epoch_q <= '0;
+    end else begin
+      if (vis_ack) begin
+        vis_acked_q <= 1'b1;
+        vis_moved_q <= 1'b0;
+        vis_seen_q  <= 1'b1;
+        vis_epoch_q <= commit_upd_epoch_i;
+      end else if (vis_acked_q && commit_upd_epoch_i != vis_epoch_q) begin
+        vis_acked_q <= 1'b0;
+        vis_moved_q <= 1'b1;
+      end
+      if (upd_regs_cpl_valid_o && regs_upd_cpl_ready_i) begin
+        vis_moved_q <= 1'b0;
+        vis_seen_q  <= 1'b0;
+      end
+    end
+  end
+
+  a_v1_no_copy :
+  assert property ($rose(upd_commit_vis_req_o) |-> !copies_busy);
+  a_vis_req_drop :
+  assert property (vis_acked_q && commit_upd_epoch_i != vis_epoch_q |-> !upd_commit_vis_req_o);
+  a_push_after_epoch :
+  assert property (upd_alloc_dfl_valid_o |-> vis_moved_q &&
+                   upd_alloc_dfl_o.epoch == commit_upd_epoch_i);
+  // The epoch of a completion that changed the table is the one after its write.
+  a_cpl_visible :
+  assert property (upd_regs_cpl_valid_o &&
+                   upd_regs_cpl_o.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH} &&
+                   upd_regs_cpl_o.status inside {ST_OK, ST_REPLACED} |-> vis_seen_q && !vis_acked_q);
+  a_cpl_invisible :
+  assert property (upd_regs_cpl_valid_o &&
+                   upd_regs_cpl_o.status inside {ST_NOT_FOUND, ST_OUT_OF_MEMORY, ST_BAD_LENGTH,
+                                                 ST_BAD_VRF, ST_BAD_COMMAND} |-> !vis_seen_q);
+
+  // ---------------------------------------------------------------------------
+  // Blocks the command allocates are freed again or made reachable
+  // ---------------------------------------------------------------------------
+  logic [NUM_LPM_POOLS-1:0] op_free_q;
+  logic [              4:0] held_q;
+  logic [              4:0] held_d;
+  always_comb begin
+    held_d = held_q;
+    for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+      if (ctrl_rsp_valid[p] && alloc_upd_rsp_i[p].status == ALLOC_OK) begin
+        if (op_free_q[p]) held_d = held_d - 1'b1;
+        else held_d = held_d + 1'b1;
+      end
+    end
+  end
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_free_q <= '0;
+      held_q    <= '0;
+    end else begin
+      for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+        if (ctrl_alloc_ready[p]) op_free_q[p] <= (ctrl_alloc_req[p].op == ALLOC_OP_FREE);
+      end
+      // The visible write makes every block still held reachable.
+      held_q <= (vis_acked_q && commit_upd_epoch_i != vis_epoch_q) ? '0 : held_d;
+    end
+  end
+  a_no_block_left :
+  assert property (upd_regs_cpl_valid_o |-> held_q == '0);
+  a_held_range :
+  assert property (held_q <= 5'd12);
+endmodule
+
+bind ilx_lpm_upd ilx_lpm_upd_chk u_ilx_lpm_upd_chk (
+    .clk                  (clk),
+    .rst_ni               (rst_ni),
+    .regs_upd_cmd_valid_i (regs_upd_cmd_valid_i),
+    .upd_regs_cmd_ready_o (upd_regs_cmd_ready_o),
+    .regs_upd_cmd_i       (regs_upd_cmd_i),
+    .upd_regs_cpl_valid_o (upd_regs_cpl_valid_o),
+    .regs_upd_cpl_ready_i (regs_upd_cpl_ready_i),
+    .upd_regs_cpl_o       (upd_regs_cpl_o),
+    .upd_key_probe_valid_o(upd_key_probe_valid_o),
+    .key_upd_probe_ready_i(key_upd_probe_ready_i),
+    .upd_key_probe_o      (upd_key_probe_o),
+    .lpm_upd_probe_rsp_i  (lpm_upd_probe_rsp_i),
+    .upd_lpm_vrf_req_o    (upd_lpm_vrf_req_o),
+    .lpm_upd_vrf_ack_i    (lpm_upd_vrf_ack_i),
+    .upd_lpm_node_req_o   (upd_lpm_node_req_o),
+    .lpm_upd_node_ack_i   (lpm_upd_node_ack_i),
+    .lpm_upd_node_rsp_i   (lpm_upd_node_rsp_i),
+    .upd_lpm_result_req_o (upd_lpm_result_req_o),
+    .lpm_upd_result_ack_i (lpm_upd_result_ack_i),
+    .lpm_upd_result_rsp_i (lpm_upd_result_rsp_i),
+    .upd_alloc_req_valid_o(upd_alloc_req_valid_o),
+    .alloc_upd_req_ready_i(alloc_upd_req_ready_i),
+    .upd_alloc_req_o      (upd_alloc_req_o),
+    .alloc_upd_rsp_valid_i(alloc_upd_rsp_valid_i),
+    .alloc_upd_rsp_i      (alloc_upd_rsp_i),
+    .upd_alloc_dfl_valid_o(upd_alloc_dfl_valid_o),
+    .alloc_upd_dfl_ready_i(alloc_upd_dfl_ready_i),
+    .upd_alloc_dfl_o      (upd_alloc_dfl_o),
+    .upd_commit_vis_req_o (upd_commit_vis_req_o),
+    .commit_upd_vis_gnt_i (commit_upd_vis_gnt_i),
+    .commit_upd_epoch_i   (commit_upd_epoch_i),
+    .upd_busy_o           (upd_busy_o),
+    .ctrl_alloc_ready     (ctrl_alloc_ready),
+    .ctrl_alloc_req       (ctrl_alloc_req),
+    .ctrl_rsp_valid       (ctrl_rsp_valid),
+    .ctrl_busy            (ctrl_busy),
+    .copy_res_busy        (copy_res_busy),
+    .copy_node_busy       (copy_node_busy)
+);
+`endif

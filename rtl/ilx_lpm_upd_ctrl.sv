@@ -1,0 +1,683 @@
+// Route command control: check, probe, plan, allocate in parallel across
+// pools, start the per-bank copies, visible write under the epoch grant,
+// deferred-free push, completion; scratch builds for deletes that find no room.
+module ilx_lpm_upd_ctrl
+  import ilx_pkg::*;
+  import ilx_lpm_upd_pkg::*;
+#(
+    parameter int unsigned VRF_COUNT    = DEF_VRF_COUNT,
+    parameter int unsigned NODE_DEPTH   = DEF_NODE_DEPTH,
+    parameter int unsigned RESULT_DEPTH = DEF_RESULT_DEPTH
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_ni,
+    input  logic                                 init_done_i,
+    // commands and completions
+    input  logic                                 cmd_valid_i,
+    output logic                                 cmd_ready_o,
+    input  ilx_route_cmd_t                       cmd_i,
+    output logic                                 cpl_valid_o,
+    input  logic                                 cpl_ready_i,
+    output ilx_cpl_t                             cpl_o,
+    // probe
+    output logic                                 probe_valid_o,
+    input  logic                                 probe_ready_i,
+    output ilx_probe_req_t                       probe_o,
+    // correctable words on the path need nothing: the pipe returns them corrected
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ilx_probe_rsp_t                       probe_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // copy engines
+    output logic                                 node_start_o     [       LEVELS],
+    output node_job_t                            node_job_o       [       LEVELS],
+    output logic              [  NODE_PTR_W-1:0] node_dst_o       [       LEVELS],
+    output ilx_node_t                            node_ins_o       [       LEVELS],
+    input  logic                                 node_busy_i      [       LEVELS],
+    input  logic                                 node_err_i       [       LEVELS],
+    output logic                                 res_start_o,
+    output res_job_t                             res_job_o,
+    output logic              [RESULT_PTR_W-1:0] res_dst_o,
+    input  logic                                 res_busy_i,
+    input  logic                                 res_err_i,
+    // visible writes
+    output ilx_vrf_upd_req_t                     vis_vrf_req_o,
+    input  logic                                 vis_vrf_ack_i,
+    output ilx_node_upd_req_t                    vis_node_req_o,
+    output logic              [     LEVEL_W-1:0] vis_node_bank_o,
+    input  logic                                 vis_node_ack_i,
+    // allocator, command side of pools 0..11
+    output logic                                 alloc_valid_o    [NUM_LPM_POOLS],
+    input  logic                                 alloc_ready_i    [NUM_LPM_POOLS],
+    output ilx_alloc_req_t                       alloc_req_o      [NUM_LPM_POOLS],
+    input  logic                                 alloc_rsp_valid_i[NUM_LPM_POOLS],
+    input  ilx_alloc_rsp_t                       alloc_rsp_i      [NUM_LPM_POOLS],
+    // deferred free
+    output logic                                 dfl_valid_o,
+    input  logic                                 dfl_ready_i,
+    output ilx_dfl_entry_t                       dfl_o,
+    input  logic              [             5:0] dfl_space_i,
+    // grant and epoch
+    output logic                                 vis_req_o,
+    input  logic                                 vis_gnt_i,
+    input  logic              [     EPOCH_W-1:0] epoch_i,
+    input  logic                                 older_inflight_i,
+    // flush walk
+    output logic                                 walk_start_o,
+    output logic              [  NODE_PTR_W-1:0] walk_root_o,
+    output logic                                 walk_af_o,
+    output logic              [     EPOCH_W-1:0] walk_epoch_o,
+    input  logic                                 walk_busy_i,
+    output logic                                 lost_inc_o,
+    output logic                                 busy_o
+);
+
+  localparam logic [NODE_PTR_W-1:0] NodeScratch = NODE_PTR_W'(scratch_base(NODE_DEPTH));
+  localparam logic [RESULT_PTR_W-1:0] ResScratch = RESULT_PTR_W'(result_scratch_base(RESULT_DEPTH));
+
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_CHECK,
+    S_PROBE_REQ,
+    S_PROBE_WAIT,
+    S_PLAN,
+    S_PLAN_WAIT,
+    S_ROUTE,
+    S_ALLOC,
+    S_ALLOC_DONE,
+    S_SCRATCH_WAIT,
+    S_BUILD,
+    S_BUILD_WAIT,
+    S_FREE,
+    S_DFL_WAIT,
+    S_VIS_REQ,
+    S_VIS_WR,
+    S_VIS_EPOCH,
+    S_PUSH,
+    S_MOVE_WAIT,
+    S_MOVE_ALLOC,
+    S_MOVE_BUILD,
+    S_MOVE_BUILD_WAIT,
+    S_MOVE_FREE,
+    S_CPL
+  } state_e;
+
+  state_e                             state_q;
+  state_e                             state_d;
+
+  // Command
+  ilx_route_cmd_t                     cmd_q;
+  logic           [     PREFIX_W-1:0] prefix_q;  // masked to len
+  logic           [      LEVEL_W-1:0] level_q;  // L
+  logic           [              6:0] int_bit_q;
+  ilx_status_e                        status_q;
+  logic                               is_flush;
+
+  // Probe path
+  ilx_vrf_entry_t                     probe_vrf_q;
+  logic                               probe_vrf_uncorr_q;
+  logic                               probe_node_uncorr_q;
+  logic           [      LEVEL_W-1:0] probe_last_level_q;
+  ilx_node_t                          probe_last_node_q;
+  logic                               probe_keep_valid_q;
+  logic           [      LEVEL_W-1:0] probe_keep_level_q;
+  ilx_node_t                          probe_keep_node_q;
+  logic           [   NODE_PTR_W-1:0] probe_addr_q                                [       LEVELS];
+
+  // Plan
+  logic                               plan_start;
+  logic                               plan_done;
+  plan_t                              plan;
+
+  // Pools: requests to present, responses awaited, blocks held
+  logic           [NUM_LPM_POOLS-1:0] pool_pend_q;
+  logic           [NUM_LPM_POOLS-1:0] pool_wait_q;
+  logic           [NUM_LPM_POOLS-1:0] pool_held_q;
+  ilx_alloc_op_e                      pool_op_q;
+  logic                               pool_fail_q;
+  logic           [  BLOCK_PTR_W-1:0] base_q                                      [NUM_LPM_POOLS];
+  logic                               pool_idle;
+
+  // Scratch
+  logic                               move_q;  // building the move out of scratch
+  logic                               scratch_used_q;
+  logic           [   LPM_POOL_W-1:0] scratch_pool_q;
+  logic           [NUM_LPM_POOLS-1:0] scratch_busy_q;
+  logic           [NUM_LPM_POOLS-1:0] scratch_stuck_q;
+  logic           [      EPOCH_W-1:0] scratch_epoch_q                             [NUM_LPM_POOLS];
+  logic           [   LPM_POOL_W-1:0] need_pool;
+
+  // Visible write and completion
+  logic           [      EPOCH_W-1:0] ack_epoch_q;
+  logic           [      EPOCH_W-1:0] cpl_epoch_q;
+  logic                               vis_done_q;
+  logic           [NUM_LPM_POOLS-1:0] push_left_q;
+  logic           [   LPM_POOL_W-1:0] push_pool;
+  logic                               push_any;
+  logic                               epoch_moved;
+  logic                               build_busy;
+  logic                               build_err;
+  logic                               vis_acked;
+
+  assign is_flush = (cmd_q.opcode == OP_ROUTE_FLUSH);
+  assign epoch_moved = (epoch_i != ack_epoch_q);
+
+  // ---------------------------------------------------------------------------
+  // Command check and derived fields
+  // ---------------------------------------------------------------------------
+  logic                cmd_bad_op;
+  logic                cmd_bad_vrf;
+  logic                cmd_bad_len;
+  logic [PREFIX_W-1:0] len_mask;
+  logic [ LEVEL_W-1:0] cmd_level;
+  logic [         2:0] cmd_rem;
+
+  assign cmd_bad_op = !((cmd_q.opcode == OP_ROUTE_INSERT) || (cmd_q.opcode == OP_ROUTE_DELETE) ||
+                        (cmd_q.opcode == OP_ROUTE_FLUSH));
+  assign cmd_bad_vrf = (32'(cmd_q.vrf) >= VRF_COUNT);
+  assign cmd_bad_len = !is_flush && (cmd_q.af ? (cmd_q.len > 7'd64) : (cmd_q.len > 7'd32));
+  assign len_mask = ~({PREFIX_W{1'b1}} >> cmd_q.len);
+  assign cmd_level = level_of_len(cmd_q.len);
+  // remainder length 1..6 of the prefix inside node L (6L = 4L + 2L)
+  assign cmd_rem = 3'(cmd_q.len - ((LEN_W'(cmd_level) << 2) + (LEN_W'(cmd_level) << 1)));
+
+  // ---------------------------------------------------------------------------
+  // Next state
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      S_IDLE: if (cmd_valid_i && init_done_i) state_d = S_CHECK;
+      S_CHECK: begin
+        if (cmd_bad_op || cmd_bad_vrf || cmd_bad_len) state_d = S_CPL;
+        else if (!(is_flush && walk_busy_i)) state_d = S_PROBE_REQ;  // one walk at a time
+      end
+      S_PROBE_REQ: if (probe_ready_i) state_d = S_PROBE_WAIT;
+      S_PROBE_WAIT: if (probe_rsp_i.valid && probe_rsp_i.last) state_d = S_PLAN;
+      S_PLAN: state_d = S_PLAN_WAIT;
+      S_PLAN_WAIT: if (plan_done) state_d = S_ROUTE;
+      S_ROUTE: begin
+        case (plan.kind)
+          KIND_DONE: state_d = S_CPL;
+          KIND_VRF:  state_d = S_DFL_WAIT;
+          default:   state_d = (plan.alloc_need != '0) ? S_ALLOC : S_BUILD;
+        endcase
+      end
+      S_ALLOC: if (pool_idle) state_d = S_ALLOC_DONE;
+      S_ALLOC_DONE: begin
+        if (!pool_fail_q) state_d = S_BUILD;
+        else if (!plan.scratch_ok) state_d = S_FREE;  // OOM: return what was taken
+        else if (scratch_stuck_q[need_pool]) state_d = S_CPL;
+        else state_d = S_SCRATCH_WAIT;
+      end
+      S_SCRATCH_WAIT: if (!scratch_busy_q[need_pool]) state_d = S_BUILD;
+      S_BUILD: state_d = S_BUILD_WAIT;
+      S_BUILD_WAIT: begin
+        if (!build_busy) state_d = build_err ? S_FREE : S_DFL_WAIT;
+      end
+      S_FREE: if (pool_idle) state_d = S_CPL;
+      S_DFL_WAIT: if (move_q || (dfl_space_i >= 6'(plan.super_count))) state_d = S_VIS_REQ;
+      S_VIS_REQ: if (vis_gnt_i) state_d = S_VIS_WR;
+      S_VIS_WR: if (vis_acked) state_d = S_VIS_EPOCH;
+      S_VIS_EPOCH: if (epoch_moved) state_d = move_q ? S_CPL : S_PUSH;
+      S_PUSH: begin
+        if (!push_any) state_d = scratch_used_q ? S_MOVE_WAIT : S_CPL;
+      end
+      S_MOVE_WAIT: if ((epoch_i != cpl_epoch_q) || !older_inflight_i) state_d = S_MOVE_ALLOC;
+      S_MOVE_ALLOC: begin
+        // The old block is on the deferred list; the allocator retries until
+        // it is released, and an early OOM is simply asked again.
+        if (pool_idle) state_d = pool_fail_q ? S_MOVE_WAIT : S_MOVE_BUILD;
+      end
+      S_MOVE_BUILD: state_d = S_MOVE_BUILD_WAIT;
+      S_MOVE_BUILD_WAIT: if (!build_busy) state_d = build_err ? S_MOVE_FREE : S_DFL_WAIT;
+      S_MOVE_FREE: if (pool_idle) state_d = S_CPL;
+      S_CPL: if (cpl_ready_i) state_d = S_IDLE;
+      default: state_d = S_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  assign cmd_ready_o = (state_q == S_IDLE) && init_done_i;
+  assign busy_o = (state_q != S_IDLE);
+
+  // ---------------------------------------------------------------------------
+  // Command registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (cmd_valid_i && cmd_ready_o) begin
+      cmd_q <= cmd_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_CHECK) begin
+      prefix_q  <= cmd_q.prefix & len_mask;
+      level_q   <= cmd_level;
+      int_bit_q <= int_bit_index(cmd_rem, prefix_chunk(cmd_q.prefix, cmd_level));
+    end
+  end
+
+  // Status: set by the check, then by the plan, then by aborts.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_q <= ST_OK;
+    end else if (state_q == S_CHECK) begin
+      if (cmd_bad_op) status_q <= ST_BAD_COMMAND;
+      else if (cmd_bad_vrf) status_q <= ST_BAD_VRF;
+      else if (cmd_bad_len) status_q <= ST_BAD_LENGTH;
+      else status_q <= ST_OK;
+    end else if (state_q == S_ROUTE) begin
+      status_q <= plan.status;
+    end else if ((state_q == S_ALLOC_DONE) && pool_fail_q &&
+                 (!plan.scratch_ok || scratch_stuck_q[need_pool])) begin
+      status_q <= ST_OUT_OF_MEMORY;
+    end else if ((state_q == S_BUILD_WAIT) && !build_busy && build_err) begin
+      status_q <= ST_ECC_ERROR;
+    end else if ((state_q == S_MOVE_BUILD_WAIT) && !build_busy && build_err) begin
+      status_q <= ST_ECC_ERROR;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Probe
+  // ---------------------------------------------------------------------------
+  assign probe_valid_o = (state_q == S_PROBE_REQ);
+  always_comb begin
+    probe_o            = '0;
+    probe_o.vrf        = cmd_q.vrf;
+    probe_o.af         = cmd_q.af;
+    probe_o.prefix     = prefix_q;
+    probe_o.last_level = (is_flush || (cmd_q.len == '0)) ? '0 : level_q;
+  end
+
+  logic probe_capture;
+  logic probe_node_keeps;
+  logic [STRIDE-1:0] probe_chunk;
+  assign probe_capture = (state_q == S_PROBE_WAIT) && probe_rsp_i.valid;
+  assign probe_chunk = prefix_chunk(prefix_q, probe_rsp_i.level);
+  // The node keeps content when the path child is taken away.
+  assign probe_node_keeps = (probe_rsp_i.node.int_bitmap != '0) ||
+      ((probe_rsp_i.node.ext_bitmap & ~(EXT_BM_W'(1) << probe_chunk)) != '0);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_vrf_uncorr_q  <= 1'b0;
+      probe_node_uncorr_q <= 1'b0;
+      probe_keep_valid_q  <= 1'b0;
+    end else if (probe_valid_o && probe_ready_i) begin
+      probe_vrf_uncorr_q  <= 1'b0;
+      probe_node_uncorr_q <= 1'b0;
+      probe_keep_valid_q  <= 1'b0;
+    end else if (probe_capture) begin
+      if (probe_rsp_i.is_vrf) begin
+        probe_vrf_uncorr_q <= probe_rsp_i.ecc_uncorr;
+      end else begin
+        probe_node_uncorr_q <= probe_rsp_i.ecc_uncorr;
+        if (!probe_rsp_i.ecc_uncorr && (probe_rsp_i.level < level_q) && probe_node_keeps) begin
+          probe_keep_valid_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_capture) begin
+      if (probe_rsp_i.is_vrf) begin
+        probe_vrf_q <= probe_rsp_i.vrf_entry;
+      end else begin
+        probe_addr_q[probe_rsp_i.level] <= probe_rsp_i.addr;
+        probe_last_node_q               <= probe_rsp_i.node;
+        probe_last_level_q              <= probe_rsp_i.level;
+        if (!probe_rsp_i.ecc_uncorr && (probe_rsp_i.level < level_q) && probe_node_keeps) begin
+          probe_keep_node_q  <= probe_rsp_i.node;
+          probe_keep_level_q <= probe_rsp_i.level;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Plan
+  // ---------------------------------------------------------------------------
+  assign plan_start = (state_q == S_PLAN);
+
+  ilx_lpm_upd_plan u_plan (
+      .clk                (clk),
+      .rst_ni             (rst_ni),
+      .start_i            (plan_start),
+      .done_o             (plan_done),
+      .plan_o             (plan),
+      .cmd_op_i           (cmd_q.opcode),
+      .cmd_len_i          (cmd_q.len),
+      .cmd_level_i        (level_q),
+      .cmd_int_bit_i      (int_bit_q),
+      .cmd_prefix_i       (prefix_q),
+      .cmd_nh_i           (cmd_q.next_hop),
+      .cmd_default_valid_i(cmd_q.default_valid),
+      .probe_vrf_i        (probe_vrf_q),
+      .probe_vrf_uncorr_i (probe_vrf_uncorr_q),
+      .probe_node_uncorr_i(probe_node_uncorr_q),
+      .probe_last_level_i (probe_last_level_q),
+      .probe_last_node_i  (probe_last_node_q),
+      .probe_keep_valid_i (probe_keep_valid_q),
+      .probe_keep_level_i (probe_keep_level_q),
+      .probe_keep_node_i  (probe_keep_node_q),
+      .probe_addr_i       (probe_addr_q)
+  );
+
+  // The one pool a delete allocates from (lowest set bit of alloc_need).
+  always_comb begin
+    need_pool = '0;
+    for (int p = NUM_LPM_POOLS - 1; p >= 0; p--) begin
+      if (plan.alloc_need[p]) need_pool = LPM_POOL_W'(p);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Allocator requests: all pools in parallel, one request each
+  // ---------------------------------------------------------------------------
+  assign pool_idle = (pool_pend_q == '0) && (pool_wait_q == '0);
+
+  for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_pool
+    assign alloc_valid_o[p]     = pool_pend_q[p];
+    assign alloc_req_o[p].op    = pool_op_q;
+    assign alloc_req_o[p].order = plan.alloc_order[p];
+    assign alloc_req_o[p].base  = base_q[p];
+
+    always_ff @(posedge clk) begin
+      if (alloc_rsp_valid_i[p] && pool_wait_q[p] && (pool_op_q == ALLOC_OP_ALLOC) &&
+          (alloc_rsp_i[p].status == ALLOC_OK)) begin
+        base_q[p] <= alloc_rsp_i[p].base;
+      end else if ((state_q == S_SCRATCH_WAIT) && (state_d == S_BUILD) &&
+                   (need_pool == LPM_POOL_W'(p))) begin
+        base_q[p] <= (p == POOL_RESULT) ? ResScratch : BLOCK_PTR_W'(NodeScratch);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_pend_q <= '0;
+      pool_wait_q <= '0;
+      pool_held_q <= '0;
+      pool_op_q   <= ALLOC_OP_ALLOC;
+      pool_fail_q <= 1'b0;
+    end else begin
+      for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+        if (alloc_valid_o[p] && alloc_ready_i[p]) begin
+          pool_pend_q[p] <= 1'b0;
+          pool_wait_q[p] <= 1'b1;
+        end
+        if (alloc_rsp_valid_i[p] && pool_wait_q[p]) begin
+          pool_wait_q[p] <= 1'b0;
+          if (pool_op_q == ALLOC_OP_ALLOC) begin
+            if (alloc_rsp_i[p].status == ALLOC_OK) pool_held_q[p] <= 1'b1;
+            else pool_fail_q <= 1'b1;
+          end else begin
+            pool_held_q[p] <= 1'b0;
+          end
+        end
+      end
+      // New batches; a batch starts only when the previous one has finished.
+      if (state_q == S_IDLE) begin
+        pool_held_q <= '0;
+      end
+      if ((state_q == S_ROUTE) && (state_d == S_ALLOC)) begin
+        pool_pend_q <= plan.alloc_need;
+        pool_op_q   <= ALLOC_OP_ALLOC;
+        pool_fail_q <= 1'b0;
+      end
+      if ((state_q == S_ALLOC_DONE) && (state_d == S_FREE)) begin
+        pool_pend_q <= pool_held_q;
+        pool_op_q   <= ALLOC_OP_FREE;
+      end
+      if ((state_q == S_BUILD_WAIT) && (state_d == S_FREE)) begin
+        pool_pend_q <= pool_held_q;
+        pool_op_q   <= ALLOC_OP_FREE;
+      end
+      if ((state_q == S_MOVE_WAIT) && (state_d == S_MOVE_ALLOC)) begin
+        pool_pend_q                 <= '0;
+        pool_pend_q[scratch_pool_q] <= 1'b1;
+        pool_op_q                   <= ALLOC_OP_ALLOC;
+        pool_fail_q                 <= 1'b0;
+      end
+      if ((state_q == S_MOVE_BUILD_WAIT) && (state_d == S_MOVE_FREE)) begin
+        pool_pend_q <= pool_held_q;
+        pool_op_q   <= ALLOC_OP_FREE;
+      end
+      // Blocks made reachable by the visible write are no longer held here.
+      if ((state_q == S_VIS_EPOCH) && epoch_moved) begin
+        pool_held_q <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scratch blocks (delete only): one per pool, busy until no key can reach it
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_q          <= 1'b0;
+      scratch_used_q  <= 1'b0;
+      scratch_pool_q  <= '0;
+      scratch_busy_q  <= '0;
+      scratch_stuck_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+        if (scratch_busy_q[p] && ((epoch_i != scratch_epoch_q[p]) || !older_inflight_i)) begin
+          scratch_busy_q[p] <= 1'b0;
+        end
+      end
+      if (state_q == S_IDLE) begin
+        move_q         <= 1'b0;
+        scratch_used_q <= 1'b0;
+      end
+      if ((state_q == S_SCRATCH_WAIT) && (state_d == S_BUILD)) begin
+        scratch_used_q <= 1'b1;
+        scratch_pool_q <= need_pool;
+      end
+      if ((state_q == S_BUILD_WAIT) && (state_d == S_FREE)) begin
+        scratch_used_q <= 1'b0;  // never made visible
+      end
+      if ((state_q == S_MOVE_ALLOC) && (state_d == S_MOVE_BUILD)) begin
+        move_q <= 1'b1;
+      end
+      if ((state_q == S_VIS_EPOCH) && epoch_moved && move_q) begin
+        scratch_busy_q[scratch_pool_q] <= 1'b1;
+      end
+      if ((state_q == S_MOVE_FREE) && (state_d == S_CPL)) begin
+        // The array stays in scratch, reachable: that scratch is not reused.
+        scratch_stuck_q[scratch_pool_q] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_scratch_epoch
+    always_ff @(posedge clk) begin
+      if ((state_q == S_VIS_EPOCH) && epoch_moved && move_q && (scratch_pool_q == LPM_POOL_W'(p))) begin
+        scratch_epoch_q[p] <= epoch_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy jobs: the plan's, or the move out of scratch
+  // ---------------------------------------------------------------------------
+  logic [INT_BM_W-1:0] int_onehot;
+  assign int_onehot = INT_BM_W'(1) << int_bit_q;
+
+  for (genvar k = 0; k < LEVELS; k++) begin : g_jobs
+    always_comb begin
+      node_job_o[k] = '0;
+      if (!move_q) begin
+        if (plan.copy_job.valid && (plan.copy_bank == LEVEL_W'(k))) begin
+          node_job_o[k] = plan.copy_job;
+        end else if (plan.single_mask[k]) begin
+          node_job_o[k].valid     = 1'b1;
+          node_job_o[k].mode      = NODE_INSERT;
+          node_job_o[k].new_count = 7'd1;
+        end
+      end else if (scratch_pool_q == LPM_POOL_W'(k)) begin
+        node_job_o[k].valid     = 1'b1;
+        node_job_o[k].mode      = NODE_COPY;
+        node_job_o[k].src_base  = NodeScratch;
+        node_job_o[k].new_count = plan.copy_job.new_count;
+      end
+    end
+    assign node_start_o[k] = ((state_q == S_BUILD) || (state_q == S_MOVE_BUILD)) &&
+        node_job_o[k].valid;
+    assign node_dst_o[k] = base_q[k][NODE_PTR_W-1:0];
+
+    // New node at level k of a chain: the prefix's bit at L, else the path
+    // child's ext bit and the next level's new block.
+    always_comb begin
+      node_ins_o[k] = '0;
+      if (LEVEL_W'(k) == level_q) begin
+        node_ins_o[k].int_bitmap  = int_onehot;
+        node_ins_o[k].result_base = base_q[POOL_RESULT];
+      end else if (k + 1 < LEVELS) begin
+        node_ins_o[k].ext_bitmap = EXT_BM_W'(1) << prefix_chunk(prefix_q, LEVEL_W'(k));
+        node_ins_o[k].child_base = base_q[(k+1)%LEVELS][NODE_PTR_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    res_job_o = '0;
+    if (!move_q) begin
+      res_job_o = plan.res_job;
+    end else if (scratch_pool_q == LPM_POOL_W'(POOL_RESULT)) begin
+      res_job_o.valid     = 1'b1;
+      res_job_o.mode      = RES_COPY;
+      res_job_o.src_base  = ResScratch;
+      res_job_o.old_count = plan.res_job.new_count;
+      res_job_o.new_count = plan.res_job.new_count;
+    end
+  end
+  assign res_start_o = ((state_q == S_BUILD) || (state_q == S_MOVE_BUILD)) && res_job_o.valid;
+  assign res_dst_o   = base_q[POOL_RESULT];
+
+  always_comb begin
+    build_busy = res_busy_i;
+    build_err  = res_job_o.valid && res_err_i;
+    for (int k = 0; k < LEVELS; k++) begin
+      build_busy = build_busy || node_busy_i[k];
+      build_err  = build_err || (node_job_o[k].valid && node_err_i[k]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Visible write (V1: every copy acked; V2: under the grant)
+  // ---------------------------------------------------------------------------
+  ilx_node_t      vis_node;
+  ilx_vrf_entry_t vis_vrf;
+  always_comb begin
+    vis_node = plan.vis_node;
+    vis_vrf  = plan.vis_vrf;
+    case (plan.vis_patch)
+      PATCH_CHILD:  vis_node.child_base = base_q[plan.vis_patch_pool][NODE_PTR_W-1:0];
+      PATCH_RESULT: vis_node.result_base = base_q[POOL_RESULT];
+      PATCH_ROOT:   vis_vrf.root_ptr = base_q[0][NODE_PTR_W-1:0];
+      default:      ;
+    endcase
+  end
+
+  always_comb begin
+    vis_vrf_req_o          = '0;
+    vis_vrf_req_o.valid    = (state_q == S_VIS_WR) && plan.vis_is_vrf;
+    vis_vrf_req_o.write    = 1'b1;
+    vis_vrf_req_o.visible  = 1'b1;
+    vis_vrf_req_o.addr     = {cmd_q.vrf, cmd_q.af};
+    vis_vrf_req_o.data     = vis_vrf;
+    vis_node_req_o         = '0;
+    vis_node_req_o.valid   = (state_q == S_VIS_WR) && !plan.vis_is_vrf;
+    vis_node_req_o.write   = 1'b1;
+    vis_node_req_o.visible = 1'b1;
+    vis_node_req_o.addr    = plan.vis_addr;
+    vis_node_req_o.data    = vis_node;
+  end
+  assign vis_node_bank_o = plan.vis_bank;
+  assign vis_acked = plan.vis_is_vrf ? vis_vrf_ack_i : vis_node_ack_i;
+
+  // Held from V1 until the epoch has moved past the write.
+  assign vis_req_o = (state_q == S_VIS_REQ) || (state_q == S_VIS_WR) ||
+      ((state_q == S_VIS_EPOCH) && !epoch_moved);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_epoch_q <= '0;
+      cpl_epoch_q <= '0;
+      vis_done_q  <= 1'b0;
+      push_left_q <= '0;
+    end else begin
+      if (state_q == S_IDLE) begin
+        vis_done_q <= 1'b0;
+      end
+      if ((state_q == S_VIS_WR) && vis_acked) begin
+        ack_epoch_q <= epoch_i;  // increments in the next cycle
+      end
+      if ((state_q == S_VIS_EPOCH) && epoch_moved && !move_q) begin
+        cpl_epoch_q <= epoch_i;
+        vis_done_q  <= 1'b1;
+        push_left_q <= plan.super_valid;
+      end
+      if ((state_d == S_CPL) && (state_q != S_CPL) && !vis_done_q) begin
+        cpl_epoch_q <= epoch_i;
+      end
+      if (dfl_valid_o && dfl_ready_i) begin
+        push_left_q[push_pool] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deferred-free push of superseded blocks, after the epoch moved (R1)
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    push_pool = '0;
+    push_any  = 1'b0;
+    for (int p = NUM_LPM_POOLS - 1; p >= 0; p--) begin
+      if (push_left_q[p]) begin
+        push_pool = LPM_POOL_W'(p);
+        push_any  = 1'b1;
+      end
+    end
+  end
+
+  assign dfl_valid_o = (state_q == S_PUSH) && push_any;
+  always_comb begin
+    dfl_o       = '0;
+    dfl_o.pool  = POOL_W'(push_pool);
+    dfl_o.base  = plan.super_base[push_pool];
+    dfl_o.order = plan.super_order[push_pool];
+    dfl_o.epoch = cpl_epoch_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flush walk hand-off and completion
+  // ---------------------------------------------------------------------------
+  logic push_last;
+  assign push_last    = (state_q == S_PUSH) && !push_any;
+  assign walk_start_o = push_last && is_flush && plan.walk;
+  assign walk_root_o  = probe_vrf_q.root_ptr;
+  assign walk_af_o    = cmd_q.af;
+  assign walk_epoch_o = cpl_epoch_q;
+  assign lost_inc_o   = push_last && is_flush && plan.lost;
+
+  assign cpl_valid_o = (state_q == S_CPL);
+  always_comb begin
+    cpl_o        = '0;
+    cpl_o.opcode = cmd_q.opcode;
+    cpl_o.status = status_q;
+    cpl_o.tag    = cmd_q.tag;
+    cpl_o.epoch  = cpl_epoch_q;
+  end
+
+endmodule
