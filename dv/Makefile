@@ -1,0 +1,102 @@
+# Top-level simulation of ilx_top (Verilator): one binary per parameter build, one process
+# per test run. `make run` runs every test and ends with "N passed, M failed".
+REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BUILD_DIR ?= $(REPO)/build/dv
+VERILATOR ?= verilator
+JOBS ?= 2
+TEST_TIMEOUT ?= 900
+# RTL and SRAM models may come from another checkout (e.g. an exported commit).
+RTL_ROOT ?= $(REPO)
+
+# RTL: the shipped file list when present, else every source with packages first.
+RTL_F := $(RTL_ROOT)/rtl/ilx.f
+RTL_PKGS := $(RTL_ROOT)/rtl/ilx_pkg.sv $(filter-out $(RTL_ROOT)/rtl/ilx_pkg.sv,$(wildcard $(RTL_ROOT)/rtl/*_pkg.sv))
+RTL_SRCS := $(if $(wildcard $(RTL_F)),-F $(RTL_F),$(RTL_PKGS) $(filter-out $(RTL_PKGS),$(wildcard $(RTL_ROOT)/rtl/*.sv)))
+RTL_DEPS := $(wildcard $(RTL_ROOT)/rtl/*.sv $(RTL_ROOT)/rtl/checkers/*.sv $(RTL_F))
+CHECKERS := $(if $(wildcard $(RTL_F)),,$(wildcard $(RTL_ROOT)/rtl/checkers/*.sv))
+MODELS := $(filter %_pkg.sv,$(wildcard $(RTL_ROOT)/dv/models/*.sv)) \
+          $(filter-out %_pkg.sv,$(wildcard $(RTL_ROOT)/dv/models/*.sv))
+
+TB_DIR := $(REPO)/dv/tb
+TB_SRCS := $(TB_DIR)/ilx_tb_if.sv $(TB_DIR)/ilx_tb_pkg.sv
+TB_TOP := $(TB_DIR)/ilx_tb_top.sv $(wildcard $(TB_DIR)/ilx_tb_mon*.sv)
+TB_DEPS := $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh)
+
+# Route tests (this directory); other areas add EXTRA_TB_SRCS (their packages, compiled
+# after ilx_tb_pkg), EXTRA_TEST_SRCS and EXTRA_TESTS.
+ROUTE_TEST_SRCS := $(wildcard $(REPO)/dv/tests/route_*.sv)
+TEST_SRCS = $(ROUTE_TEST_SRCS) $(EXTRA_TEST_SRCS)
+
+# A run is <test> or <test>@<seed> (seed 1 when absent); BUILD_<test> picks its build.
+TESTS ?= route_smoke
+ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
+PERF_TESTS ?=
+
+# Builds: reduced tables for `make run`, default sizes for `make perf`.
+BUILDS := small full
+DEFINES_small := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
+                 ILX_CUT_DEPTH=512 ILX_RULE_ROWS=256 ILX_RULES_PER_BUCKET=8
+DEFINES_full :=
+
+VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
+          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+          -Wno-MULTITOP -Wno-SYMRSVDWORD \
+          --build-jobs $(JOBS) -CFLAGS -O1 -I$(TB_DIR) -I$(RTL_ROOT)/rtl $(EXTRA_VFLAGS)
+
+run_name = $(firstword $(subst @, ,$1))
+run_seed = $(or $(word 2,$(subst @, ,$1)),1)
+run_build = $(or $(BUILD_$(call run_name,$1)),small)
+runs_of = $(foreach t,$1,$(if $(findstring @,$t),$t,$t@1))
+RUNS = $(call runs_of,$(ALL_TESTS))
+LOG_DIR := $(BUILD_DIR)/logs
+
+.PHONY: all build run perf clean
+all: run
+
+bin_of = $(BUILD_DIR)/$1/Vilx_tb
+
+$(BUILD_DIR)/%/Vilx_tb: $(RTL_DEPS) $(TB_DEPS) $(TEST_SRCS) $(EXTRA_TB_SRCS) $(MODELS)
+	@mkdir -p $(BUILD_DIR)/$*
+	$(VERILATOR) $(VFLAGS) $(addprefix +define+,$(DEFINES_$*)) --Mdir $(BUILD_DIR)/$*/obj \
+	  $(RTL_SRCS) $(CHECKERS) $(MODELS) $(TB_SRCS) $(EXTRA_TB_SRCS) $(TEST_SRCS) $(TB_TOP) \
+	  -o ../Vilx_tb > $(BUILD_DIR)/$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
+
+build: $(foreach r,$(RUNS),$(call bin_of,$(call run_build,$r)))
+
+# One test run: the log holds the simulator output, the .res file PASS or FAIL.
+.SECONDEXPANSION:
+$(LOG_DIR)/%.res: $$(call bin_of,$$(call run_build,$$*))
+	@mkdir -p $(LOG_DIR)
+	@t=$(call run_name,$*); s=$(call run_seed,$*); \
+	timeout $(TEST_TIMEOUT) $< +TEST=$$t +verilator+seed+$$s +verilator+rand+reset+2 \
+	  $(ARGS_$(call run_name,$*)) > $(LOG_DIR)/$*.log 2>&1; \
+	if grep -q "^TEST $$t PASSED" $(LOG_DIR)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi; \
+	echo "$* $$(cat $@)"; grep -h "^METRIC" $(LOG_DIR)/$*.log || true
+
+KNOWN := $(REPO)/dv/known_failures.txt
+
+define summarise
+	@pass=0; fail=0; known=0; \
+	for r in $1; do \
+	  t=$${r%@*}; res=$$(cat $(LOG_DIR)/$$r.res); \
+	  if [ "$$res" = PASS ]; then pass=$$((pass+1)); \
+	  elif [ -f $(KNOWN) ] && grep -q "^$$t\b" $(KNOWN); then known=$$((known+1)); \
+	    echo "known failure: $$r ($$(grep "^$$t\b" $(KNOWN) | cut -d' ' -f2-))"; \
+	  else fail=$$((fail+1)); echo "FAILED: $$r (log $(LOG_DIR)/$$r.log)"; fi; \
+	done; \
+	echo "$$known known failures"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+endef
+
+run: $(foreach r,$(RUNS),$(LOG_DIR)/$r.res)
+	$(call summarise,$(RUNS))
+
+perf: $(foreach r,$(call runs_of,$(PERF_TESTS)),$(LOG_DIR)/$r.res)
+	$(call summarise,$(call runs_of,$(PERF_TESTS)))
+
+# Results are rerun on every invocation.
+.PHONY: $(foreach r,$(RUNS) $(call runs_of,$(PERF_TESTS)),$(LOG_DIR)/$r.res)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,277 @@
+// APB master, environment (clocked agent loop, reset, init, drain) and the test base class.
+
+class ilx_apb_master;
+  virtual ilx_tb_if vif;
+  bit busy;
+
+  function new(virtual ilx_tb_if vif);
+    this.vif = vif;
+  endfunction
+
+  task access (bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb,
+               output logic [31:0] rdata, output bit err);
+    while (busy) @(posedge vif.clk);
+    busy = 1;
+    vif.psel <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite <= write;
+    vif.paddr <= addr;
+    vif.pwdata <= wdata;
+    vif.pstrb <= write ? strb : 4'h0;
+    vif.pprot <= 3'b000;
+    @(posedge vif.clk);
+    vif.penable <= 1'b1;
+    do @(posedge vif.clk); while (vif.pready !== 1'b1);
+    rdata = vif.prdata;
+    err   = vif.pslverr;
+    vif.psel <= 1'b0;
+    vif.penable <= 1'b0;
+    busy = 0;
+  endtask
+
+  task read(logic [11:0] addr, output logic [31:0] data, output bit err);
+    access (1'b0, addr, '0, 4'h0, data, err);
+  endtask
+
+  task write(logic [11:0] addr, logic [31:0] data, output bit err, input logic [3:0] strb = 4'hF);
+    logic [31:0] unused;
+    access (1'b1, addr, data, strb, unused, err);
+  endtask
+
+  // Read that must not fail.
+  task rd(logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    read(addr, data, err);
+    if (err) tb_error($sformatf("APB read of %03h returned pslverr", addr));
+  endtask
+
+  task wr(logic [11:0] addr, logic [31:0] data);
+    bit err;
+    write(addr, data, err);
+    if (err) tb_error($sformatf("APB write of %03h returned pslverr", addr));
+  endtask
+endclass
+
+// Hook for the allocator invariant: predicted FREE_WORDS of a pool from the route set.
+virtual class ilx_layout_predictor;
+  pure virtual function int unsigned free_words(int unsigned pool, ilx_ref_route model);
+endclass
+
+class ilx_env;
+  virtual ilx_tb_if vif;
+  ilx_ref_route model;
+  ilx_cmd_host host;
+  ilx_key_source keys;
+  ilx_result_sink sink;
+  ilx_apb_master apb;
+  ilx_scoreboard sb;
+  ilx_layout_predictor layout;  // null until the layout model is installed
+
+  longint unsigned watchdog_cycles = 400_000;
+  longint unsigned n_resets;
+  bit in_reset;
+  bit running;
+
+  function new(virtual ilx_tb_if vif);
+    this.vif = vif;
+    model = new();
+    host = new(vif, model);
+    keys = new(vif);
+    sink = new(vif);
+    apb = new(vif);
+    sb = new(model, host);
+  endfunction
+
+  // One clock edge: sample every port in a fixed order, update models, then drive.
+  function void tick();
+    ilx_key_t k;
+    ilx_result_t r;
+    tb_cycle++;
+    if (vif.rst_ni === 1'b1) begin
+      host.sample_cpl();
+      if (keys.sample(k)) sb.on_accept(k);
+      sb.watch_valid(vif.result_valid === 1'b1);
+      if (sink.sample(r)) sb.on_result(r);
+      host.sample_cmd();
+      sb.process();
+    end
+    keys.drive();
+    sink.drive();
+    host.drive();
+    if (tb_cycle > watchdog_cycles && running) begin
+      tb_error($sformatf("watchdog: test still running after %0d cycles", watchdog_cycles));
+      tb_stop_request = 1;
+    end
+  endfunction
+
+  task run_agents();
+    forever begin
+      @(posedge vif.clk);
+      tick();
+    end
+  endtask
+
+  task wait_cycles(int unsigned n);
+    repeat (n) @(posedge vif.clk);
+  endtask
+
+  // Asynchronous reset at a random point inside a cycle, held for `cycles` edges.
+  task reset(int unsigned cycles = 8);
+    n_resets++;
+    #(tb_rand(1, 2499) * 1ps);
+    vif.rst_ni <= 1'b0;
+    in_reset = 1;
+    #1ps;
+    host.on_reset();
+    sb.on_reset();
+    model.reset();
+    repeat (cycles) @(posedge vif.clk);
+    #(tb_rand(1, 2499) * 1ps);
+    vif.rst_ni <= 1'b1;
+    in_reset = 0;
+  endtask
+
+  // Init is done when STATUS.init_done reads 1; ready must stay low until then.
+  task wait_init(int unsigned limit = 20000);
+    logic [31:0] st;
+    longint unsigned start = tb_cycle;
+    do begin
+      apb.rd(REG_STATUS, st);
+      if (st[0] !== 1'b1 && vif.cmd_tready === 1'b1)
+        tb_error("cmd_tready high before STATUS.init_done");
+      if (st[0] !== 1'b1 && vif.key_ready === 1'b1)
+        tb_error("key_ready high before STATUS.init_done");
+      if (tb_cycle - start > limit) begin
+        tb_error("init did not finish");
+        return;
+      end
+    end while (st[0] !== 1'b1);
+  endtask
+
+  task start();
+    vif.rst_ni = 1'b0;
+    vif.key_valid = 1'b0;
+    vif.result_ready = 1'b0;
+    vif.cmd_tvalid = 1'b0;
+    vif.cpl_tready = 1'b0;
+    vif.psel = 1'b0;
+    vif.penable = 1'b0;
+    vif.pwrite = 1'b0;
+    vif.paddr = '0;
+    vif.pwdata = '0;
+    vif.pstrb = '0;
+    vif.pprot = '0;
+    running = 1;
+    fork
+      run_agents();
+    join_none
+    repeat (4) @(posedge vif.clk);
+    #(1000ps);
+    vif.rst_ni <= 1'b1;
+    wait_init();
+  endtask
+
+  // Let every key and command finish, then check that nothing is left over.
+  task drain(int unsigned limit = 20000);
+    longint unsigned start = tb_cycle;
+    bit hold = sink.hold;
+    keys.enabled = 0;
+    sink.hold = 0;
+    while ((keys.holding || !sb.idle() || host.outstanding != 0 || host.send_q.size() != 0)
+           && tb_cycle - start < limit)
+      @(posedge vif.clk);
+    sink.hold = hold;
+    if (!sb.idle())
+      tb_error($sformatf(
+               "drain: %0d keys without result, %0d results unchecked",
+               sb.inflight.size(),
+               sb.pending.size()
+               ));
+    if (host.outstanding != 0)
+      tb_error($sformatf("drain: %0d commands without completion", host.outstanding));
+  endtask
+
+  // Read FREE_WORDS of every pool.
+  task read_free_words(output int unsigned fw[NUM_POOLS]);
+    logic [31:0] v;
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      apb.rd(reg_free_words(p), v);
+      fw[p] = v;
+    end
+  endtask
+
+  // Allocator invariant at a quiescent point: FREE_WORDS equal the layout prediction.
+  task check_free_words(string where);
+    int unsigned fw[NUM_POOLS];
+    if (layout == null) return;
+    host.wait_idle();
+    wait_cycles(200);  // deferred frees release once the last old key retires
+    read_free_words(fw);
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      int unsigned want = layout.free_words(p, model);
+      if (fw[p] != want)
+        tb_error($sformatf(
+                 "%s: FREE_WORDS[%0d] = %0d, layout model predicts %0d", where, p, fw[p], want));
+    end
+  endtask
+
+  // Blocking route helpers: issue, wait for the completion, return it.
+  task insert(logic [VRF_W-1:0] vrf, bit af, int unsigned len, logic [63:0] prefix,
+              logic [NH_W-1:0] nh, output ilx_cmd c);
+    c = host.insert(vrf, af, len, prefix, nh);
+    keys.gen.add_target(vrf, af, len, prefix);
+    host.wait_done(c);
+  endtask
+
+  task delete(logic [VRF_W-1:0] vrf, bit af, int unsigned len, logic [63:0] prefix,
+              output ilx_cmd c);
+    c = host.delete(vrf, af, len, prefix);
+    host.wait_done(c);
+  endtask
+
+  task flush(logic [VRF_W-1:0] vrf, bit af, bit default_valid, logic [NH_W-1:0] default_nh,
+             output ilx_cmd c);
+    c = host.flush(vrf, af, default_valid, default_nh);
+    host.wait_done(c);
+  endtask
+
+  task expect_status(ilx_cmd c, ilx_status_e st);
+    host.wait_done(c);
+    if (c.status != st)
+      tb_error($sformatf("%s: status %s, expected %s", c.describe(), c.status.name(), st.name()));
+  endtask
+
+  function void report_summary();
+    tb_info($sformatf(
+            "keys %0d, results %0d checked %0d (spanning an epoch change %0d, dropped by reset %0d), commands %0d",
+            keys.n_accepted,
+            sb.n_results,
+            sb.n_checked,
+            sb.n_spanning,
+            sb.n_dropped,
+            host.n_cmds_done
+            ));
+  endfunction
+endclass
+
+typedef class ilx_test;
+ilx_test ilx_test_registry[string];
+
+// Test base: a test is a class with a name and a run task, registered at elaboration by
+// constructing one instance at package scope (see the package header).
+virtual class ilx_test;
+  string name;
+  ilx_env env;
+  longint unsigned max_cycles = 400_000;  // watchdog
+
+  function new(string name);
+    this.name = name;
+    ilx_test_registry[name] = this;
+  endfunction
+
+  // Before reset: set agents' knobs that must hold from the first cycle.
+  virtual function void configure();
+  endfunction
+
+  pure virtual task run();
+endclass

@@ -1,0 +1,90 @@
+// Testbench top: ilx_top at the build's parameters, 400 MHz clock, and the test runner.
+`timescale 1ps / 1ps
+`include "ilx_tb_defs.svh"
+
+module ilx_tb;
+  import ilx_pkg::*;
+  import ilx_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #1250 clk = ~clk;  // 2.5 ns
+
+  ilx_tb_if tb_if (.clk(clk));
+
+  ilx_top #(
+      .VRF_COUNT       (`ILX_VRF_COUNT),
+      .NODE_DEPTH      (`ILX_NODE_DEPTH),
+      .RESULT_DEPTH    (`ILX_RESULT_DEPTH),
+      .CUT_DEPTH       (`ILX_CUT_DEPTH),
+      .RULE_ROWS       (`ILX_RULE_ROWS),
+      .RULES_PER_BUCKET(`ILX_RULES_PER_BUCKET),
+      .ACL_TABLES      (`ILX_ACL_TABLES),
+      .OUT_CREDITS     (`ILX_OUT_CREDITS),
+      .ACL_STAGE_DEPTH (`ILX_ACL_STAGE_DEPTH),
+      .SLOT_RATIO_RESET(`ILX_SLOT_RATIO)
+  ) dut (
+      .clk           (clk),
+      .rst_ni        (tb_if.rst_ni),
+      .key_valid_i   (tb_if.key_valid),
+      .key_ready_o   (tb_if.key_ready),
+      .key_i         (tb_if.key),
+      .result_valid_o(tb_if.result_valid),
+      .result_ready_i(tb_if.result_ready),
+      .result_o      (tb_if.result),
+      .cmd_tvalid_i  (tb_if.cmd_tvalid),
+      .cmd_tready_o  (tb_if.cmd_tready),
+      .cmd_tdata_i   (tb_if.cmd_tdata),
+      .cmd_tlast_i   (tb_if.cmd_tlast),
+      .cpl_tvalid_o  (tb_if.cpl_tvalid),
+      .cpl_tready_i  (tb_if.cpl_tready),
+      .cpl_tdata_o   (tb_if.cpl_tdata),
+      .cpl_tlast_o   (tb_if.cpl_tlast),
+      .psel_i        (tb_if.psel),
+      .penable_i     (tb_if.penable),
+      .pwrite_i      (tb_if.pwrite),
+      .paddr_i       (tb_if.paddr),
+      .pwdata_i      (tb_if.pwdata),
+      .pstrb_i       (tb_if.pstrb),
+      .pprot_i       (tb_if.pprot),
+      .prdata_o      (tb_if.prdata),
+      .pready_o      (tb_if.pready),
+      .pslverr_o     (tb_if.pslverr),
+      .irq_o         (tb_if.irq)
+  );
+
+  assign tb_if.epoch = dut.commit_epoch;
+
+  ilx_env  env;
+  ilx_test test;
+  string   test_name;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    if (!ilx_test_registry.exists(test_name)) begin
+      $display("ERROR no test named '%s'; registered:", test_name);
+      foreach (ilx_test_registry[n]) $display("  %s", n);
+      $display("TEST %s FAILED", test_name);
+      $finish;
+    end
+    test = ilx_test_registry[test_name];
+    env = new(tb_if);
+    test.env = env;
+    test.configure();
+    env.watchdog_cycles = test.max_cycles;
+    $display("INFO  test %s, VRF_COUNT %0d NODE_DEPTH %0d RESULT_DEPTH %0d SLOT_RATIO %0d",
+             test_name, TB_VRF_COUNT, TB_NODE_DEPTH, TB_RESULT_DEPTH, TB_SLOT_RATIO);
+    env.start();
+    fork
+      begin
+        test.run();
+        env.drain();
+      end
+      wait (tb_stop_request);
+    join_any
+    env.running = 0;
+    env.report_summary();
+    if (tb_errors == 0 && !tb_stop_request) $display("TEST %s PASSED", test_name);
+    else $display("TEST %s FAILED (%0d errors)", test_name, tb_errors);
+    $finish;
+  end
+endmodule
