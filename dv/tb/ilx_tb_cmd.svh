@@ -71,6 +71,8 @@ class ilx_cmd_host;
   ilx_cmd accepted[$];  // by idx
   epoch_t pmax[$];  // running max of completion epochs over accepted[gen_start..i]
   int unsigned gen_start;  // first command after the last reset
+  int unsigned gen;  // resets so far
+  int unsigned gen_starts[$];  // first command of each generation
   int unsigned n_done_prefix;  // accepted[0 .. n_done_prefix-1] are all done
   int unsigned first_aborted;  // first command index dropped by the last reset
   epoch_t epoch_lo;  // largest epoch seen in a completion since reset
@@ -92,6 +94,7 @@ class ilx_cmd_host;
     this.model = model;
     next_tag = 16'h0001;
     first_aborted = '1;
+    gen_starts.push_back(0);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -219,9 +222,10 @@ class ilx_cmd_host;
     return n <= n_done_prefix;
   endfunction
 
-  // Largest epoch any of the first n accepted commands can have made visible.
-  function epoch_t epoch_hi(int unsigned n);
-    if (n <= gen_start) return 0;
+  // Largest epoch any of the first n accepted commands can have made visible, for a key of
+  // generation g (the epoch restarts at 0 with every reset).
+  function epoch_t epoch_hi(int unsigned n, int unsigned g);
+    if (n <= gen_starts[g]) return 0;
     return pmax[n-1];
   endfunction
 
@@ -417,6 +421,8 @@ class ilx_cmd_host;
     outstanding = 0;
     advance_prefix();
     gen_start = accepted.size();
+    gen++;
+    gen_starts.push_back(gen_start);
     epoch_lo = 0;
     last_route_epoch = 0;
     claimed.delete();

@@ -71,6 +71,7 @@ class ilx_env;
   longint unsigned n_resets;
   bit in_reset;
   bit running;
+  longint unsigned first_ready;  // first cycle key_ready or cmd_tready was seen high
 
   function new(virtual ilx_tb_if vif);
     this.vif = vif;
@@ -87,6 +88,8 @@ class ilx_env;
     ilx_key_t k;
     ilx_result_t r;
     tb_cycle++;
+    if (first_ready == 0 && vif.rst_ni === 1'b1 && (vif.key_ready === 1'b1 || vif.cmd_tready === 1'b1))
+      first_ready = tb_cycle;
     if (vif.rst_ni === 1'b1) begin
       host.sample_cpl();
       if (keys.sample(k)) sb.on_accept(k);
@@ -131,16 +134,19 @@ class ilx_env;
     in_reset = 0;
   endtask
 
-  // Init is done when STATUS.init_done reads 1; ready must stay low until then.
+  // Init is done when STATUS.init_done reads 1; key_ready and cmd_tready stay low until then
+  // (a STATUS read that returned 0 bounds the init from below).
   task wait_init(int unsigned limit = 20000);
     logic [31:0] st;
     longint unsigned start = tb_cycle;
+    longint unsigned t_read;
+    first_ready = 0;
     do begin
+      t_read = tb_cycle;
       apb.rd(REG_STATUS, st);
-      if (st[0] !== 1'b1 && vif.cmd_tready === 1'b1)
-        tb_error("cmd_tready high before STATUS.init_done");
-      if (st[0] !== 1'b1 && vif.key_ready === 1'b1)
-        tb_error("key_ready high before STATUS.init_done");
+      if (st[0] !== 1'b1 && first_ready != 0 && first_ready <= t_read)
+        tb_error($sformatf("key or command ready at cycle %0d before STATUS.init_done", first_ready
+                 ));
       if (tb_cycle - start > limit) begin
         tb_error("init did not finish");
         return;

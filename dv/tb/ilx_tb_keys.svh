@@ -14,6 +14,7 @@ class ilx_key_gen;
   int unsigned random_pct = 10;  // keys at a random address in a random used VRF
   int unsigned bad_vrf_pct = 0;  // keys with vrf >= VRF_COUNT
   logic [VRF_W-1:0] vrfs[$];  // VRFs for random keys (0 when empty)
+  ilx_key_t directed[$];  // sent first, in order (tag overwritten)
 
   function void add_target(logic [VRF_W-1:0] vrf, bit af, int unsigned len, logic [63:0] prefix);
     target_t t;
@@ -50,6 +51,16 @@ class ilx_key_gen;
     return k;
   endfunction
 
+  // Queue n keys under a prefix ahead of the random mix.
+  function void push_under(logic [VRF_W-1:0] vrf, bit af, int unsigned len, logic [63:0] prefix,
+                           int unsigned n = 4);
+    repeat (n) begin
+      ilx_key_t k = make_key(vrf, af, addr_under(prefix, len));
+      fill_acl(k);
+      directed.push_back(k);
+    end
+  endfunction
+
   virtual function void fill_acl(ref ilx_key_t k);
     k.acl_table = ACL_TABLE_W'($urandom());
     k.src = tb_rand64();
@@ -66,6 +77,7 @@ class ilx_key_gen;
     logic [VRF_W-1:0] vrf;
     bit af;
     logic [63:0] addr;
+    if (directed.size() != 0) return directed.pop_front();
     if (tb_chance(bad_vrf_pct)) begin
       vrf  = VRF_W'(tb_rand(TB_VRF_COUNT, (1 << VRF_W) - 1));
       af   = 1'($urandom());

@@ -45,5 +45,6 @@ package ilx_tb_pkg;
   `include "ilx_tb_keys.svh"
   `include "ilx_tb_sb.svh"
   `include "ilx_tb_env.svh"
+  `include "ilx_tb_route.svh"
 
 endpackage

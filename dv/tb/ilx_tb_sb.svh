@@ -11,6 +11,9 @@ class ilx_sb_item;
   epoch_t lo;  // epoch certainly reached before accept
   int unsigned n_acc;  // commands accepted before the key
   int unsigned n_out;  // commands accepted before the result left
+  int unsigned gen;  // reset generation
+  epoch_t exit_hi;  // entry epoch of a key accepted once this result had left
+  bit has_exit_hi;
 endclass
 
 // ACL half of a result; the ACL side of the testbench installs one.
@@ -28,6 +31,7 @@ class ilx_scoreboard;
 
   ilx_sb_item inflight[$];
   ilx_sb_item pending[$];
+  int unsigned n_exit_hi;  // pending[0 .. n_exit_hi-1] have exit_hi
   longint unsigned n_results;
   longint unsigned n_checked;
   longint unsigned n_dropped;  // dropped by a reset before they could be checked
@@ -66,6 +70,7 @@ class ilx_scoreboard;
     it.t_acc = tb_cycle;
     it.lo = host.epoch_lo;
     it.n_acc = host.n_accepted();
+    it.gen = host.gen;
     inflight.push_back(it);
   endfunction
 
@@ -107,6 +112,15 @@ class ilx_scoreboard;
       end
       if (r.tag != it.key.tag) return;
     end
+    // This key entered after the earlier results left: its entry epoch bounds their exit.
+    begin
+      epoch_t e = entry_epoch(it.lo, r.epoch);
+      while (n_exit_hi < pending.size() && pending[n_exit_hi].t_out <= it.t_acc) begin
+        pending[n_exit_hi].exit_hi = e;
+        pending[n_exit_hi].has_exit_hi = 1;
+        n_exit_hi++;
+      end
+    end
     lat = int'(it.t_valid - it.t_acc);
     if (lat_measuring && it.t_acc >= lat_from_cycle) begin
       if (lat > lat_max[it.key.af]) lat_max[it.key.af] = lat;
@@ -116,9 +130,15 @@ class ilx_scoreboard;
     pending.push_back(it);
   endfunction
 
-  // Check every result whose bounding completions have arrived.
+  // Check every result whose bounds are known: the completions of commands accepted before
+  // it left, and a later key's entry epoch (unless no key is left in flight to give one).
   function void process();
-    while (pending.size() != 0 && host.known_upto(pending[0].n_out)) check(pending.pop_front());
+    while (pending.size() != 0 && host.known_upto(
+        pending[0].n_out
+    ) && (pending[0].has_exit_hi || inflight.size() == 0)) begin
+      if (n_exit_hi != 0) n_exit_hi--;
+      check(pending.pop_front());
+    end
     if (pending.size() != 0) model.floor = pending[0].lo;
     else if (inflight.size() != 0) model.floor = inflight[0].lo;
     else model.floor = host.epoch_lo;
@@ -155,8 +175,14 @@ class ilx_scoreboard;
     bit ok;
     n_checked++;
     e0 = entry_epoch(it.lo, it.res.epoch);
-    hi_acc = host.epoch_hi(it.n_acc);
-    hi = host.epoch_hi(it.n_out);
+    hi_acc = host.epoch_hi(it.n_acc, it.gen);
+    hi = host.epoch_hi(it.n_out, it.gen);
+    if (it.has_exit_hi && it.exit_hi < hi) hi = it.exit_hi;
+    if (hi < e0) begin
+      tb_error($sformatf(
+               "tag %0h: entry epoch %0d above the epoch %0d of a later key", it.key.tag, e0, hi));
+      return;
+    end
     if (e0 > hi_acc) begin
       tb_error($sformatf(
                "tag %0h: entry epoch (low bits %0h) not in [%0d, %0d] known at accept (cycle %0d)",

@@ -1,0 +1,101 @@
+// Random route churn on a loaded reduced table under saturating lookups: intake per 64
+// cycles and command times at SLOT_RATIO 64 (targets) and at 16 and 256 (reported).
+package route_churn_pkg;
+  import ilx_pkg::*;
+  import ilx_tb_pkg::*;
+
+  class route_churn_test extends ilx_route_test;
+    int unsigned ratio;
+    int unsigned n_measured;
+    int unsigned n_pipelined;
+    logic [VRF_W-1:0] vrfs[$];
+
+    function new(string name, int unsigned ratio, int unsigned n_measured,
+                 int unsigned n_pipelined);
+      super.new(name);
+      this.ratio = ratio;
+      this.n_measured = n_measured;
+      this.n_pipelined = n_pipelined;
+      max_cycles = 4_000_000;
+      vrfs = '{0, 1, 5, 33};
+    endfunction
+
+    // One random command of the churn mix: 45% new route, 15% next-hop change, 40% delete.
+    function ilx_cmd churn_cmd();
+      int unsigned r = tb_rand(0, 99);
+      bit af = tb_chance(30);
+      logic [VRF_W-1:0] vrf = vrfs[tb_rand(0, vrfs.size()-1)];
+      int unsigned lens[$];
+      logic [63:0] prefixes[$];
+      logic [NH_W-1:0] hops[$];
+      ilx_cmd c;
+      if (r >= 45) env.model.routes_of(vrf, af, lens, prefixes, hops);
+      if (r < 45 || lens.size() == 0) begin
+        int unsigned len = pick_len(af);
+        logic [63:0] p = pick_prefix(af, len);
+        env.keys.gen.add_target(vrf, af, len, p);
+        c = env.host.insert(vrf, af, len, p, NH_W'(tb_rand(1, 20'hFFFFF)));
+      end else begin
+        int unsigned k = tb_rand(0, lens.size() - 1);
+        if (r < 60) c = env.host.insert(vrf, af, lens[k], prefixes[k], hops[k] ^ 20'h1);
+        else c = env.host.delete(vrf, af, lens[k], prefixes[k]);
+        env.keys.gen.push_under(vrf, af, lens[k], prefixes[k], 2);
+      end
+      c.allow_oom = 1;  // the reduced banks may fill; an OUT_OF_MEMORY must change nothing
+      return c;
+    endfunction
+
+    virtual task run();
+      ilx_cmd c;
+      ilx_cmd q[$];
+      string sfx = $sformatf("_r%0d", ratio);
+      logic [31:0] lost;
+      env.keys.gen.vrfs = vrfs;
+      env.keys.gap_pct  = 60;
+      load_table(240, 80, vrfs);
+      set_slot_ratio(ratio);
+      // Measured phase: one command at a time, saturating keys, output always ready.
+      env.keys.gap_pct   = 0;
+      env.sink.stall_pct = 0;
+      settle(200);
+      clear_times();
+      env.keys.start_measure();
+      for (int i = 0; i < n_measured; i++) begin
+        c = churn_cmd();
+        env.host.wait_done(c);
+        note_time(c);
+      end
+      env.keys.stop_measure();
+      report_intake(sfx, ratio == 64 ? ">=63" : "info");
+      report_cmd_times(sfx, ratio == 64);
+      if (ratio == 64 && env.keys.win_min < 63)
+        tb_error($sformatf(
+                 "intake %0d keys in a 64-cycle window under churn, target 63", env.keys.win_min));
+      // Function phase: commands queued back to back, random output backpressure.
+      env.sink.stall_pct = 20;
+      for (int i = 0; i < n_pipelined; i++) begin
+        q.push_back(churn_cmd());
+        if (q.size() >= 6) env.host.wait_done(q.pop_front());
+      end
+      foreach (q[i]) env.host.wait_done(q[i]);
+      settle(300);
+      // Flush every table: the allocator must be back to its initial state.
+      foreach (vrfs[i]) begin
+        flush_expect(vrfs[i], 0, 0, 0, ST_OK);
+        flush_expect(vrfs[i], 1, 0, 0, ST_OK);
+      end
+      settle(300);
+      begin
+        int unsigned fw0[NUM_POOLS];
+        for (int p = 0; p < NUM_POOLS; p++) fw0[p] = init_free_words(p);
+        expect_free_words(fw0, "after flushing every table");
+      end
+      env.apb.rd(REG_LOST_WORDS, lost);
+      if (lost != 0) tb_error($sformatf("LOST_WORDS %0d with no ECC error", lost));
+    endtask
+  endclass
+
+  route_churn_test route_churn_inst = new("route_churn", 64, 150, 60);
+  route_churn_test route_churn_r16_inst = new("route_churn_r16", 16, 80, 30);
+  route_churn_test route_churn_r256_inst = new("route_churn_r256", 256, 60, 20);
+endpackage

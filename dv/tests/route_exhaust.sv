@@ -1,0 +1,121 @@
+// Node bank 3 filled until an insert runs out of memory partway (its blocks come back),
+// then deletes from the full bank (delete-only scratch), then everything freed.
+package route_exhaust_pkg;
+  import ilx_pkg::*;
+  import ilx_tb_pkg::*;
+
+  class route_exhaust_test extends ilx_route_test;
+    logic [63:0] loaded[$];
+    int unsigned loaded_len[$];
+
+    function new();
+      super.new("route_exhaust");
+      max_cycles = 3_000_000;
+    endfunction
+
+    // /24 number n: level-1 chunk n/64 + 1, level-2 chunk n%64, level-3 chunk fixed, so every
+    // route has its own level-3 node and bank 3 takes 64-word arrays.
+    function logic [63:0] route_n(int unsigned n);
+      return {6'd2, 6'(n / 64 + 1), 6'(n % 64), 6'd5, 40'h0};
+    endfunction
+
+    // Insert that may run out of memory; on OUT_OF_MEMORY the pools must be as before.
+    task try_insert(logic [VRF_W-1:0] vrf, bit af, int unsigned len, logic [63:0] p,
+                    output ilx_cmd c);
+      int unsigned fw_before[NUM_POOLS];
+      quiet_free_words(fw_before);
+      c = env.host.insert(vrf, af, len, p, NH_W'(tb_rand(1, 20'hFFFFF)));
+      c.allow_oom = 1;
+      env.keys.gen.add_target(vrf, af, len, p);
+      env.host.wait_done(c);
+      if (c.status == ST_OUT_OF_MEMORY) begin
+        tb_info($sformatf("%s: OUT_OF_MEMORY", c.describe()));
+        expect_free_words(fw_before, {"after OUT_OF_MEMORY of ", c.describe()});
+      end
+    endtask
+
+    virtual task run();
+      ilx_cmd c;
+      int unsigned fw0[NUM_POOLS];
+      int unsigned fw[NUM_POOLS];
+      int unsigned n_oom;
+      int unsigned n;
+      logic [63:0] victims[$];
+      env.keys.gen.vrfs  = '{0};
+      env.keys.gap_pct   = 90;  // mostly idle cycles while filling: update slots are plenty
+      env.sink.stall_pct = 5;
+      quiet_free_words(fw0);
+      // Fill bank 3 until the first OUT_OF_MEMORY.
+      n = 0;
+      forever begin
+        if (n % 64 == 0 || fw[3] < 160) quiet_free_words(fw);
+        if (fw[3] < 160) begin
+          env.keys.gap_pct = 0;  // the failing command runs under saturating lookups
+          try_insert(0, 0, 24, route_n(n), c);
+        end else begin
+          c = env.host.insert(0, 0, 24, route_n(n), NH_W'(n + 1));
+          c.allow_oom = 1;
+          env.keys.gen.add_target(0, 0, 24, route_n(n));
+          env.host.wait_done(c);
+        end
+        if (c.status == ST_OUT_OF_MEMORY) break;
+        if (c.status != ST_OK) begin
+          tb_error($sformatf("%s: %s while filling", c.describe(), c.status.name()));
+          break;
+        end
+        loaded.push_back(route_n(n));
+        loaded_len.push_back(24);
+        n++;
+        if (n > 2000) begin
+          tb_error("bank 3 never ran out of memory");
+          break;
+        end
+      end
+      tb_metric("exhaust_routes_loaded", loaded.size(), "info");
+      // Other shapes that need bank 3: a new branch (several new arrays) and a deeper route.
+      try_insert(0, 0, 24, {6'd2, 6'd60, 6'd7, 6'd1, 40'h0}, c);
+      if (c.status == ST_OK) begin
+        loaded.push_back({6'd2, 6'd60, 6'd7, 6'd1, 40'h0});
+        loaded_len.push_back(24);
+      end
+      try_insert(0, 0, 32, {6'd9, 6'd9, 6'd9, 6'd9, 6'd9, 2'd1, 32'h0}, c);
+      if (c.status == ST_OK) begin
+        loaded.push_back({6'd9, 6'd9, 6'd9, 6'd9, 6'd9, 2'd1, 32'h0});
+        loaded_len.push_back(32);
+      end
+      settle(500);
+      // Deletes from the full bank: the first under saturating lookups, all must succeed.
+      env.keys.gap_pct = 0;
+      for (int i = 0; i < 12 && loaded.size() > 0; i++) begin
+        int unsigned k = tb_rand(0, loaded.size() - 1);
+        del(0, 0, loaded_len[k], loaded[k], c);
+        if (c.status != ST_OK)
+          tb_error($sformatf("%s from a full bank: %s", c.describe(), c.status.name()));
+        loaded.delete(k);
+        loaded_len.delete(k);
+        if (i == 3) env.keys.gap_pct = 80;
+      end
+      // Refill to full again and delete everything.
+      for (int i = 0; i < 8; i++) begin
+        c = env.host.insert(0, 0, 24, route_n(n + i), NH_W'(7));
+        c.allow_oom = 1;
+        env.host.wait_done(c);
+        if (c.status == ST_OK) begin
+          loaded.push_back(route_n(n + i));
+          loaded_len.push_back(24);
+        end
+      end
+      while (loaded.size() != 0) begin
+        int unsigned k = tb_rand(0, loaded.size() - 1);
+        del(0, 0, loaded_len[k], loaded[k], c);
+        if (c.status != ST_OK) tb_error($sformatf("%s: %s", c.describe(), c.status.name()));
+        loaded.delete(k);
+        loaded_len.delete(k);
+      end
+      settle(300);
+      expect_free_words(fw0, "after deleting every route");
+    endtask
+  endclass
+
+  route_exhaust_test route_exhaust_inst = new();
+endpackage
