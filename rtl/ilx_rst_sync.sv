@@ -4,5 +4,12 @@ module ilx_rst_sync (
     input  logic rst_ni,
     output logic rst_sync_no
 );
-  assign rst_sync_no = rst_ni;
+  logic [1:0] sync_q;  // two flops against metastability on the release edge
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) sync_q <= 2'b00;
+    else sync_q <= {sync_q[0], 1'b1};
+  end
+
+  assign rst_sync_no = sync_q[1];
 endmodule

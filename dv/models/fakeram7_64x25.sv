@@ -1,0 +1,21 @@
+// Simulation model of the ASAP7 fakeram7_64x25 macro (64 words x 25 bits, one port).
+module fakeram7_64x25 (
+    output logic [24:0] rd_out,
+    input  logic [ 5:0] addr_in,
+    input  logic        we_in,
+    input  logic [24:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+  ilx_sram_sp_model #(
+      .DEPTH(64),
+      .WIDTH(25)
+  ) u_array (
+      .clk  (clk),
+      .ce   (ce_in),
+      .we   (we_in),
+      .addr (addr_in),
+      .wdata(wd_in),
+      .rdata(rd_out)
+  );
+endmodule

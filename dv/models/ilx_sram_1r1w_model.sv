@@ -1,0 +1,41 @@
+// Behavioral 1R1W SRAM array behind the fakeregfile models: synchronous read
+// (rdata updates the cycle after ren, holds otherwise; a read of the word
+// written in the same cycle returns the old word), bit write mask, contents
+// random at time 0, bit flips from ilx_sram_fault_pkg.
+module ilx_sram_1r1w_model #(
+    parameter  int unsigned DEPTH = 64,
+    parameter  int unsigned WIDTH = 64,
+    localparam int unsigned AW    = $clog2(DEPTH)
+) (
+    input  logic             clk,
+    input  logic             ren,
+    input  logic [   AW-1:0] raddr,
+    output logic [WIDTH-1:0] rdata,
+    input  logic             wen,
+    input  logic [   AW-1:0] waddr,
+    input  logic [WIDTH-1:0] wdata,
+    input  logic [WIDTH-1:0] wmask
+);
+  logic [WIDTH-1:0] mem[DEPTH];  // not initialized: random under --x-initial unique
+  int unsigned macro_id;
+
+  initial macro_id = ilx_sram_fault_pkg::register_macro($sformatf("%m"), DEPTH, WIDTH);
+
+  // The array is private to this process: blocking updates order flip, write
+  // and read within the edge.
+  // verilator lint_off BLKSEQ
+  // verilator lint_off UNUSEDSIGNAL
+  always @(posedge clk) begin
+    int unsigned flip_row;  // upper bits unused: row and bit are within range
+    int unsigned flip_bit;
+    if (ilx_sram_fault_pkg::pending_count != 0) begin
+      while (ilx_sram_fault_pkg::take_flip(macro_id, flip_row, flip_bit)) begin
+          mem[flip_row][flip_bit] = ~mem[flip_row][flip_bit];
+          end
+    end
+    if (ren) rdata <= mem[raddr];
+    if (wen) mem[waddr] = (mem[waddr] & ~wmask) | (wdata & wmask);
+  end
+  // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_on BLKSEQ
+endmodule

@@ -1,0 +1,51 @@
+// Ilex-LPM RTL file list: packages first, then units; checkers are skipped under SYNTHESIS.
+rtl/ilx_pkg.sv
+rtl/ilx_secded_pkg.sv
+rtl/ilx_ram_pkg.sv
+rtl/ilx_acl_pipe_pkg.sv
+rtl/ilx_alloc_pkg.sv
+rtl/ilx_lpm_pkg.sv
+rtl/ilx_lpm_upd_pkg.sv
+rtl/ilx_acl_bucket.sv
+rtl/ilx_acl_cut_stage.sv
+rtl/ilx_acl_pipe.sv
+rtl/ilx_acl_prio_sel.sv
+rtl/ilx_acl_rule_match.sv
+rtl/ilx_alloc.sv
+rtl/ilx_alloc_dfl.sv
+rtl/ilx_alloc_pool.sv
+rtl/ilx_commit.sv
+rtl/ilx_fifo.sv
+rtl/ilx_key.sv
+rtl/ilx_lpm_node_stage.sv
+rtl/ilx_lpm_pipe.sv
+rtl/ilx_lpm_result_stage.sv
+rtl/ilx_lpm_upd.sv
+rtl/ilx_lpm_upd_ctrl.sv
+rtl/ilx_lpm_upd_node_copy.sv
+rtl/ilx_lpm_upd_plan.sv
+rtl/ilx_lpm_upd_result_copy.sv
+rtl/ilx_lpm_upd_walk.sv
+rtl/ilx_lpm_vrf_stage.sv
+rtl/ilx_ram_1r1w.sv
+rtl/ilx_ram_sp_ecc.sv
+rtl/ilx_regs.sv
+rtl/ilx_regs_apb.sv
+rtl/ilx_regs_counters.sv
+rtl/ilx_regs_cpl_merge.sv
+rtl/ilx_regs_ecc_log.sv
+rtl/ilx_regs_framer.sv
+rtl/ilx_regs_queue.sv
+rtl/ilx_regs_rr_arb.sv
+rtl/ilx_rst_sync.sv
+rtl/ilx_secded_cor.sv
+rtl/ilx_secded_enc.sv
+rtl/ilx_secded_syn.sv
+rtl/ilx_top.sv
+rtl/checkers/ilx_commit_chk.sv
+rtl/checkers/ilx_fifo_chk.sv
+rtl/checkers/ilx_key_chk.sv
+rtl/checkers/ilx_lpm_pipe_chk.sv
+rtl/checkers/ilx_lpm_upd_chk.sv
+rtl/checkers/ilx_regs_chk.sv
+rtl/checkers/ilx_top_chk.sv
