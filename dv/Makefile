@@ -8,10 +8,12 @@ TEST_TIMEOUT ?= 900
 # RTL and SRAM models may come from another checkout (e.g. an exported commit).
 RTL_ROOT ?= $(REPO)
 
-# RTL: the shipped file list when present, else every source with packages first.
+# RTL: the shipped file list (paths from the repository root) when present, else every
+# source with packages first.
 RTL_F := $(RTL_ROOT)/rtl/ilx.f
 RTL_PKGS := $(RTL_ROOT)/rtl/ilx_pkg.sv $(filter-out $(RTL_ROOT)/rtl/ilx_pkg.sv,$(wildcard $(RTL_ROOT)/rtl/*_pkg.sv))
-RTL_SRCS := $(if $(wildcard $(RTL_F)),-F $(RTL_F),$(RTL_PKGS) $(filter-out $(RTL_PKGS),$(wildcard $(RTL_ROOT)/rtl/*.sv)))
+RTL_LISTED := $(addprefix $(RTL_ROOT)/,$(filter %.sv,$(shell sed 's|//.*||' $(RTL_F) 2>/dev/null)))
+RTL_SRCS := $(if $(wildcard $(RTL_F)),$(RTL_LISTED),$(RTL_PKGS) $(filter-out $(RTL_PKGS),$(wildcard $(RTL_ROOT)/rtl/*.sv)))
 RTL_DEPS := $(wildcard $(RTL_ROOT)/rtl/*.sv $(RTL_ROOT)/rtl/checkers/*.sv $(RTL_F))
 CHECKERS := $(if $(wildcard $(RTL_F)),,$(wildcard $(RTL_ROOT)/rtl/checkers/*.sv))
 MODELS := $(filter %_pkg.sv,$(wildcard $(RTL_ROOT)/dv/models/*.sv)) \
@@ -33,7 +35,8 @@ ROUTE_TESTS := route_smoke route_cases_v4 route_cases_v6 route_stall_delete rout
                route_reset
 TESTS ?= $(ROUTE_TESTS)
 ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
-PERF_TESTS ?=
+PERF_TESTS ?= route_perf
+BUILD_route_perf := full
 
 # Builds: reduced tables for `make run`, default sizes for `make perf`.
 BUILDS := small full

@@ -289,7 +289,6 @@ class ilx_cmd_host;
     bit bad_vrf;
     bit exists;
     logic [NH_W-1:0] old_nh;
-    ilx_route_ans_t cur_ans;
     if (route_order.size() == 0 || route_order[0] != c)
       tb_error($sformatf("route completion out of order: %s", c.describe()));
     foreach (route_order[i])
@@ -327,12 +326,20 @@ class ilx_cmd_host;
     case (c.opcode)
       OP_ROUTE_INSERT:
       if (c.status inside {ST_OK, ST_REPLACED}) begin
-        if (c.status == ST_REPLACED && c.len != 0) begin
-          old_nh = model.live[ilx_ref_route::tkey(c.vrf, c.af)].nh[
-              ilx_ref_route::rkey(c.vrf, c.af, c.len, c.prefix)];
-        end else if (c.status == ST_REPLACED) begin
-          cur_ans = model.lookup(c.vrf, c.af, '0, 64'hFFFF_FFFF_FFFF_FFFF);
-          old_nh  = cur_ans.nh;
+        old_nh = ~c.nh;
+        if (c.status == ST_REPLACED && model.has_route(c.vrf, c.af, c.len, c.prefix)) begin
+          if (c.len != 0)
+            old_nh = model.live[ilx_ref_route::tkey(
+                c.vrf, c.af
+            )].nh[ilx_ref_route::rkey(
+                c.vrf, c.af, c.len, c.prefix
+            )];
+          else
+            void'(model.defaults[ilx_ref_route::tkey(
+                c.vrf, c.af
+            )].at(
+                64'hFFFF_FFFF_FFFF_FFFF, old_nh
+            ));
         end
         if (c.status == ST_OK || old_nh != c.nh) begin
           if (c.epoch <= last_route_epoch)

@@ -66,12 +66,14 @@ class ilx_env;
   ilx_apb_master apb;
   ilx_scoreboard sb;
   ilx_layout_predictor layout;  // null until the layout model is installed
+  ilx_mem_mon mem;  // write invariant, enabled once init is done
 
   longint unsigned watchdog_cycles = 400_000;
   longint unsigned n_resets;
   bit in_reset;
   bit running;
   longint unsigned first_ready;  // first cycle key_ready or cmd_tready was seen high
+  bit mem_check = 1;  // run the write-invariant monitor (tests that corrupt memory clear it)
 
   function new(virtual ilx_tb_if vif);
     this.vif = vif;
@@ -81,6 +83,7 @@ class ilx_env;
     sink = new(vif);
     apb = new(vif);
     sb = new(model, host);
+    mem = mem_mon;
   endfunction
 
   // One clock edge: sample every port in a fixed order, update models, then drive.
@@ -92,11 +95,15 @@ class ilx_env;
       first_ready = tb_cycle;
     if (vif.rst_ni === 1'b1) begin
       host.sample_cpl();
-      if (keys.sample(k)) sb.on_accept(k);
+      if (keys.sample(k)) begin
+        sb.on_accept(k);
+        mem.on_accept(epoch_t'(vif.epoch));
+      end
       sb.watch_valid(vif.result_valid === 1'b1);
       if (sink.sample(r)) sb.on_result(r);
       host.sample_cmd();
       sb.process();
+      mem.tick(epoch_t'(vif.epoch));
     end
     keys.drive();
     sink.drive();
@@ -128,6 +135,8 @@ class ilx_env;
     host.on_reset();
     sb.on_reset();
     model.reset();
+    mem.enabled = 0;
+    mem.reset();
     repeat (cycles) @(posedge vif.clk);
     #(tb_rand(1, 2499) * 1ps);
     vif.rst_ni <= 1'b1;
@@ -152,6 +161,10 @@ class ilx_env;
         return;
       end
     end while (st[0] !== 1'b1);
+    if (!mem.mapped) mem.map_banks();
+    mem.writes.delete();  // the init sweep
+    mem.epoch_seen = epoch_t'(vif.epoch);
+    mem.enabled = mem_check;
   endtask
 
   task start();

@@ -44,6 +44,7 @@ package ilx_tb_pkg;
   `include "ilx_tb_cmd.svh"
   `include "ilx_tb_keys.svh"
   `include "ilx_tb_sb.svh"
+  `include "ilx_tb_mem.svh"
   `include "ilx_tb_env.svh"
   `include "ilx_tb_route.svh"
 

@@ -168,3 +168,11 @@ virtual class ilx_route_test extends ilx_test;
     tb_metric({"route_cmd_worst_cycles", suffix}, cmd_time_max, with_targets ? "<=40000" : "info");
   endfunction
 endclass
+
+// Loads a synthetic table through the command port; the table generator installs one in
+// table_loader at elaboration. Used by the full-size runs.
+virtual class ilx_table_loader;
+  pure virtual task load(ilx_env env);
+endclass
+
+ilx_table_loader table_loader;

@@ -54,6 +54,18 @@ module ilx_tb;
 
   assign tb_if.epoch = dut.commit_epoch;
 
+  // Every macro write reaches the write-invariant monitor.
+  bind ilx_sram_sp_model ilx_tb_mon_tap #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_tb_tap (
+      .clk  (clk),
+      .ce   (ce),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata)
+  );
+
   ilx_env  env;
   ilx_test test;
   string   test_name;
