@@ -52,10 +52,13 @@ class ilx_apb_master;
   endtask
 endclass
 
-// Hook for the allocator invariant: predicted FREE_WORDS of a pool from the route set.
+// Hook for the allocator invariant: predicted FREE_WORDS of a pool from the route set. The
+// layout model installs one in layout_model at elaboration; every environment then uses it.
 virtual class ilx_layout_predictor;
   pure virtual function int unsigned free_words(int unsigned pool, ilx_ref_route model);
 endclass
+
+ilx_layout_predictor layout_model;
 
 class ilx_env;
   virtual ilx_tb_if vif;
@@ -84,6 +87,7 @@ class ilx_env;
     apb = new(vif);
     sb = new(model, host);
     mem = mem_mon;
+    layout = layout_model;
   endfunction
 
   // One clock edge: sample every port in a fixed order, update models, then drive.

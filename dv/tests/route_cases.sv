@@ -144,7 +144,7 @@ package route_cases_pkg;
       settle();
       flush_expect(2, af, 1, 20'h0F2F2, ST_OK);  // never used VRF
       settle();
-      env.host.wait_idle();
+      env.check_free_words("end of the directed cases");
       env.apb.rd(REG_EPOCH, ep);
       if (epoch_t'(ep) != env.host.epoch_lo)
         tb_error($sformatf("EPOCH reads %0d, last completion carried %0d", ep, env.host.epoch_lo));

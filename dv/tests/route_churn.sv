@@ -79,6 +79,7 @@ package route_churn_pkg;
       end
       foreach (q[i]) env.host.wait_done(q[i]);
       settle(300);
+      env.check_free_words("after churn");
       // Flush every table: the allocator must be back to its initial state.
       foreach (vrfs[i]) begin
         flush_expect(vrfs[i], 0, 0, 0, ST_OK);

@@ -72,6 +72,7 @@ package route_exhaust_pkg;
         end
       end
       tb_metric("exhaust_routes_loaded", loaded.size(), "info");
+      env.check_free_words("bank 3 full");
       // Other shapes that need bank 3: a new branch (several new arrays) and a deeper route.
       try_insert(0, 0, 24, {6'd2, 6'd60, 6'd7, 6'd1, 40'h0}, c);
       if (c.status == ST_OK) begin

@@ -30,6 +30,7 @@ package route_grow_pkg;
         env.keys.gen.push_under(0, af, len, p[0], 8);
       end
       settle(400);
+      env.check_free_words($sformatf("64 children at level %0d", level));
       // Shrink back; the first prefix goes last.
       for (int i = 63; i >= 0; i--) begin
         del(0, af, len, p[i], c);
