@@ -71,7 +71,7 @@ build: $(foreach r,$(RUNS),$(call bin_of,$(call run_build,$r)))
 
 # One test run: the log holds the simulator output, the .res file PASS or FAIL.
 .SECONDEXPANSION:
-$(LOG_DIR)/%.res: $$(call bin_of,$$(call run_build,$$*))
+$(LOG_DIR)/%.res: $$(call bin_of,$$(call run_build,$$*)) FORCE
 	@mkdir -p $(LOG_DIR)
 	@t=$(call run_name,$*); s=$(call run_seed,$*); \
 	timeout $(TEST_TIMEOUT) $< +TEST=$$t +verilator+seed+$$s +verilator+rand+reset+2 \
@@ -90,7 +90,7 @@ define summarise
 	    echo "known failure: $$r ($$(grep "^$$t\b" $(KNOWN) | cut -d' ' -f2-))"; \
 	  else fail=$$((fail+1)); echo "FAILED: $$r (log $(LOG_DIR)/$$r.log)"; fi; \
 	done; \
-	echo "$$known known failures"; \
+	echo "known failures: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 endef
@@ -102,7 +102,8 @@ perf: $(foreach r,$(call runs_of,$(PERF_TESTS)),$(LOG_DIR)/$r.res)
 	$(call summarise,$(call runs_of,$(PERF_TESTS)))
 
 # Results are rerun on every invocation.
-.PHONY: $(foreach r,$(RUNS) $(call runs_of,$(PERF_TESTS)),$(LOG_DIR)/$r.res)
+.PHONY: FORCE
+FORCE:
 
 clean:
 	rm -rf $(BUILD_DIR)
