@@ -1,0 +1,145 @@
+// Assertions for ilx_regs: stream handshakes at the command, completion and
+// dispatch ports, completion merge grants, APB response rules, ECC log bounds.
+`ifndef SYNTHESIS
+module ilx_regs_chk
+  import ilx_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_ni,
+    input logic                        init_done_i,
+    input logic                        psel_i,
+    input logic                        penable_i,
+    input logic                        pready_o,
+    input logic                        pslverr_o,
+    input logic                        cmd_tready_o,
+    input logic                        cpl_tvalid_o,
+    input logic                        cpl_tready_i,
+    input logic           [AXIS_W-1:0] cpl_tdata_o,
+    input logic                        cpl_tlast_o,
+    input logic                        route_valid,
+    input logic                        route_ready,
+    input ilx_route_cmd_t              route_cmd,
+    input logic                        acl_valid,
+    input logic                        acl_ready,
+    input ilx_acl_cmd_t                acl_cmd,
+    input logic                        route_push_valid,
+    input logic                        route_push_ready,
+    input ilx_route_cmd_t              route_push_cmd,
+    input logic                        acl_push_valid,
+    input logic                        acl_push_ready,
+    input ilx_acl_cmd_t                acl_push_cmd,
+    input logic           [       2:0] cpl_src_valid,
+    input logic           [       2:0] cpl_src_ready,
+    input ilx_cpl_t                    framer_cpl,
+    input logic                        cpl_push_valid,
+    input logic                        cpl_push_ready,
+    input logic           [       4:0] ecc_count,
+    input logic                        ecc_head_valid
+);
+  default clocking @(posedge clk);
+  endclocking
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_ni);  // sampled use of the async reset, checker only
+  // verilator lint_on SYNCASYNCNET
+
+  // Commands are refused until init is done.
+  a_cmd_ready_after_init :
+  assert property (!init_done_i |-> !cmd_tready_o);
+
+  // Completion stream: valid holds with stable data until taken; one beat each.
+  a_cpl_hold :
+  assert property (cpl_tvalid_o && !cpl_tready_i |=> cpl_tvalid_o && $stable(cpl_tdata_o));
+  a_cpl_tlast :
+  assert property (cpl_tvalid_o |-> cpl_tlast_o);
+  a_cpl_pad_zero :
+  assert property (cpl_tvalid_o |-> cpl_tdata_o[AXIS_W-1:$bits(ilx_cpl_t)] == '0);
+
+  // Dispatch ports hold a command until the engine takes it.
+  a_route_hold :
+  assert property (route_valid && !route_ready |=> route_valid && $stable(route_cmd));
+  a_acl_hold :
+  assert property (acl_valid && !acl_ready |=> acl_valid && $stable(acl_cmd));
+  a_route_opcode :
+  assert property (route_valid |-> route_cmd.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE,
+                                                             OP_ROUTE_FLUSH});
+  a_acl_opcode :
+  assert property (acl_valid |-> acl_cmd.opcode inside {OP_ACL_ALLOC, OP_ACL_FREE,
+                                                         OP_ACL_WRITE_NODE, OP_ACL_WRITE_RULE,
+                                                         OP_ACL_FLIP});
+
+  // Framer: one class per beat, and a waiting push holds its command.
+  a_one_class :
+  assert property (!(route_push_valid && acl_push_valid));
+  a_route_push_hold :
+  assert property (route_push_valid && !route_push_ready |=> route_push_valid && $stable(
+      route_push_cmd
+  ));
+  a_acl_push_hold :
+  assert property (acl_push_valid && !acl_push_ready |=> acl_push_valid && $stable(acl_push_cmd));
+  a_framer_cpl_hold :
+  assert property (cpl_src_valid[2] && !cpl_src_ready[2] |=> cpl_src_valid[2] && $stable(
+      framer_cpl
+  ));
+  a_framer_cpl_status :
+  assert property (cpl_src_valid[2] |-> framer_cpl.status == ST_BAD_COMMAND);
+
+  // Merge: at most one source taken per cycle, only a valid one, only when
+  // the completion FIFO has room; a request always produces a push.
+  a_merge_onehot :
+  assert property ($onehot0(cpl_src_ready));
+  a_merge_ready_valid :
+  assert property ((cpl_src_ready & ~cpl_src_valid) == '0);
+  a_merge_ready_room :
+  assert property (|cpl_src_ready |-> cpl_push_ready);
+  a_merge_progress :
+  assert property (|cpl_src_valid && cpl_push_ready |-> |cpl_src_ready);
+  a_merge_push :
+  assert property (cpl_push_valid == |cpl_src_valid);
+
+  // APB: zero wait states; an error only in an access phase.
+  a_pready :
+  assert property (pready_o);
+  a_pslverr_access :
+  assert property (pslverr_o |-> psel_i && penable_i);
+
+  // ECC log occupancy and its head.
+  a_ecc_count :
+  assert property (ecc_count <= 5'd16);
+  a_ecc_head :
+  assert property (ecc_head_valid == (ecc_count != '0));
+endmodule
+
+bind ilx_regs ilx_regs_chk u_ilx_regs_chk (
+    .clk             (clk),
+    .rst_ni          (rst_ni),
+    .init_done_i     (init_done_i),
+    .psel_i          (psel_i),
+    .penable_i       (penable_i),
+    .pready_o        (pready_o),
+    .pslverr_o       (pslverr_o),
+    .cmd_tready_o    (cmd_tready_o),
+    .cpl_tvalid_o    (cpl_tvalid_o),
+    .cpl_tready_i    (cpl_tready_i),
+    .cpl_tdata_o     (cpl_tdata_o),
+    .cpl_tlast_o     (cpl_tlast_o),
+    .route_valid     (regs_upd_cmd_valid_o),
+    .route_ready     (upd_regs_cmd_ready_i),
+    .route_cmd       (regs_upd_cmd_o),
+    .acl_valid       (regs_commit_cmd_valid_o),
+    .acl_ready       (commit_regs_cmd_ready_i),
+    .acl_cmd         (regs_commit_cmd_o),
+    .route_push_valid(route_push_valid),
+    .route_push_ready(route_push_ready),
+    .route_push_cmd  (route_push_cmd),
+    .acl_push_valid  (acl_push_valid),
+    .acl_push_ready  (acl_push_ready),
+    .acl_push_cmd    (acl_push_cmd),
+    .cpl_src_valid   ({cpl_src_valid[2], cpl_src_valid[1], cpl_src_valid[0]}),
+    .cpl_src_ready   ({cpl_src_ready[2], cpl_src_ready[1], cpl_src_ready[0]}),
+    .framer_cpl      (cpl_src[2]),
+    .cpl_push_valid  (cpl_push_valid),
+    .cpl_push_ready  (cpl_push_ready),
+    .ecc_count       (ecc_count),
+    .ecc_head_valid  (ecc_head.valid)
+);
+`endif
