@@ -1,5 +1,9 @@
 // Tree-bitmap node stage for one level: bank read and syndrome (cycle 1),
 // correct and bitmap match (cycle 2), child and result pointers (cycle 3).
+// Depth per cycle (estimated, not yet timed): 1: macro read, tile mux, 8-level
+// XOR syndrome; 2: syndrome decode and flip, 64:1 bit select, priority of 6,
+// 8-bit popcounts; 3: 3-level add of the ext groups, OR, next bank's address
+// mux; 5-level add of 7-bit result-index terms, OR (level 10: result address).
 module ilx_lpm_node_stage
   import ilx_pkg::*;
   import ilx_lpm_pkg::*;

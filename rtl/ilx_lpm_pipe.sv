@@ -34,6 +34,17 @@ module ilx_lpm_pipe
     output logic                lpm_init_done_o,
     output ilx_ecc_evt_t        lpm_regs_ecc_o        [NUM_LPM_ECC]
 );
+  // Build ranges of the specification (VRF, node and result pointer widths).
+  if (VRF_COUNT < 64 || VRF_COUNT > (1 << VRF_W)) begin : g_bad_vrf_count
+    $error("VRF_COUNT %0d outside 64..%0d", VRF_COUNT, 1 << VRF_W);
+  end
+  if (NODE_DEPTH < 1024 || NODE_DEPTH > (1 << NODE_PTR_W)) begin : g_bad_node_depth
+    $error("NODE_DEPTH %0d outside 1024..%0d", NODE_DEPTH, 1 << NODE_PTR_W);
+  end
+  if (RESULT_DEPTH < 64 || RESULT_DEPTH > (1 << RESULT_PTR_W)) begin : g_bad_result_depth
+    $error("RESULT_DEPTH %0d outside 64..%0d", RESULT_DEPTH, 1 << RESULT_PTR_W);
+  end
+
   // walk_chain[k]: state in node bank k's access cycle; [LEVELS] at the result bank.
   ilx_lpm_walk_t  walk_chain       [LEVELS+1];
   ilx_probe_rsp_t vrf_probe_rsp;

@@ -127,6 +127,10 @@ package lpm_model_pkg;
       other.routes = routes;
       other.default_valid = default_valid;
       other.default_nh = default_nh;
+      other.root_valid = root_valid;
+      other.root_ptr = root_ptr;
+      other.route_word = route_word;
+      foreach (node_at[k]) other.node_at[k] = node_at[k];
       return other;
     endfunction
   endclass
@@ -177,55 +181,63 @@ package lpm_model_pkg;
       build_ops.push_back(op);
     endfunction
 
-    function void build_node(route_set rs, int unsigned level, logic [PREFIX_W-1:0] path,
-                             int unsigned addr);
-      ilx_node_t               node;
-      int                      bit_route [INT_BM_W];
-      logic             [63:0] child_set;
-      int unsigned             count;
-      int unsigned             words;
-      int unsigned             base;
-      ilx_result_word_t        rword;
-      int unsigned             child;
-      node = '0;
-      child_set = '0;
+    // Internal bitmap and a new result array of the node at (level, path),
+    // results in bitmap bit order.
+    function void layout_results(route_set rs, int unsigned level, logic [PREFIX_W-1:0] path,
+                                 ref ilx_node_t node);
+      int               bit_route[INT_BM_W];
+      int unsigned      count;
+      int unsigned      base;
+      ilx_result_word_t rword;
+      node.int_bitmap  = '0;
+      node.result_base = '0;
       foreach (bit_route[b]) bit_route[b] = -1;
       foreach (rs.routes[i]) begin
         int unsigned len;
         int unsigned j;
-        logic [STRIDE-1:0] c;
         len = rs.routes[i].len;
+        if (len <= STRIDE * level || len > STRIDE * level + STRIDE) continue;
         if (!prefix_match(rs.routes[i].prefix, path, STRIDE * level)) continue;
-        c = chunk_at(rs.routes[i].prefix, level);
-        if (len > STRIDE * level && len <= STRIDE * level + STRIDE) begin
-          j = len - STRIDE * level;
-          bit_route[(1<<j)-2+int'(c>>(STRIDE-j))] = i;
-        end else if (len > STRIDE * level + STRIDE) begin
-          child_set[c] = 1'b1;
-        end
+        j = len - STRIDE * level;
+        bit_route[(1<<j)-2+int'(chunk_at(rs.routes[i].prefix, level)>>(STRIDE-j))] = i;
       end
-      // Results in internal-bitmap bit order.
       count = 0;
       foreach (bit_route[b]) if (bit_route[b] >= 0) count++;
-      if (count > 0) begin
-        words = pow2_ceil((count + LANES - 1) / LANES);
-        base = alloc(BANK_RESULT, words);
-        node.result_base = RESULT_PTR_W'(base);
-        rword = '0;
-        count = 0;
-        foreach (bit_route[b]) begin
-          if (bit_route[b] < 0) continue;
-          node.int_bitmap[b] = 1'b1;
-          rword.nh[count%LANES] = rs.routes[bit_route[b]].nh;
-          rs.route_word[bit_route[b]] = base + count / LANES;
-          count++;
-          if (count % LANES == 0) begin
-            emit(BANK_RESULT, base + count / LANES - 1, word_t'(rword));
-            rword = '0;
-          end
+      if (count == 0) return;
+      base = alloc(BANK_RESULT, pow2_ceil((count + LANES - 1) / LANES));
+      node.result_base = RESULT_PTR_W'(base);
+      rword = '0;
+      count = 0;
+      foreach (bit_route[b]) begin
+        if (bit_route[b] < 0) continue;
+        node.int_bitmap[b] = 1'b1;
+        rword.nh[count%LANES] = rs.routes[bit_route[b]].nh;
+        rs.route_word[bit_route[b]] = base + count / LANES;
+        count++;
+        if (count % LANES == 0) begin
+          emit(BANK_RESULT, base + count / LANES - 1, word_t'(rword));
+          rword = '0;
         end
-        if (count % LANES != 0) emit(BANK_RESULT, base + count / LANES, word_t'(rword));
       end
+      if (count % LANES != 0) emit(BANK_RESULT, base + count / LANES, word_t'(rword));
+    endfunction
+
+    function void build_node(route_set rs, int unsigned level, logic [PREFIX_W-1:0] path,
+                             int unsigned addr);
+      ilx_node_t node;
+      logic [63:0] child_set;
+      int unsigned base;
+      int unsigned child;
+      node = '0;
+      child_set = '0;
+      foreach (rs.routes[i]) begin
+        if (rs.routes[i].len > STRIDE * level + STRIDE && prefix_match(
+                rs.routes[i].prefix, path, STRIDE * level
+            )) begin
+          child_set[chunk_at(rs.routes[i].prefix, level)] = 1'b1;
+        end
+      end
+      layout_results(rs, level, path, node);
       // Children in chunk order.
       node.ext_bitmap = child_set;
       if (child_set != '0) begin
@@ -241,6 +253,15 @@ package lpm_model_pkg;
       end
       rs.node_at[level][path] = addr;
       emit(level, addr, word_t'(node));
+    endfunction
+
+    // Node word at (level, path) of rs with its entries re-laid: a new result
+    // array in free memory (writes to build_ops), children kept.
+    function word_t relayout_node(route_set rs, int unsigned level, logic [PREFIX_W-1:0] path);
+      ilx_node_t node;
+      node = ilx_node_t'(image[level][rs.node_at[level][path]]);
+      layout_results(rs, level, path, node);
+      return word_t'(node);
     endfunction
 
     // Lays out the trie of rs in free memory; the writes go to build_ops.

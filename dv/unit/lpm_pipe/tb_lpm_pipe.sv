@@ -123,6 +123,9 @@ module tb_lpm_pipe;
   int unsigned probe_done_cycle;
   int unsigned evt_seen[NUM_BANKS][int unsigned];
   int unsigned next_set_id;
+  route_set inplace_set;  // version made visible by the pending node write
+  int unsigned inplace_vidx;
+  int unsigned inplace_writes;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -214,6 +217,14 @@ module tb_lpm_pipe;
       if (op.visible) begin
         vis = 1'b1;
         vis_writes++;
+      end
+      // A node rewritten in place: keys whose walk reads bank k after this
+      // cycle see the new version, i.e. slots after cycle - (2 + 3k).
+      if (op.visible && op.bank < LEVELS && inplace_set != null) begin
+        vrf_hist[inplace_vidx].push_back(
+            '{cycle: cycle - VRF_STAGE_CYCLES - NODE_STAGE_CYCLES * op.bank, rs: inplace_set});
+        inplace_set = null;
+        inplace_writes++;
       end
       if (op.bank == BANK_VRF && vrf_pending.exists(op.addr)) begin
         vrf_hist[op.addr].push_back('{cycle: cycle, rs: vrf_pending[op.addr]});
@@ -635,6 +646,65 @@ module tb_lpm_pipe;
     end
   endtask
 
+  // Routes added to or removed from one node under traffic: a new result
+  // array, then the node word rewritten in place by a visible write.
+  task automatic inplace_updates(int unsigned count);
+    for (int unsigned n = 0; n < count; n++) begin
+      int unsigned                pick;
+      route_set                   rs;
+      int unsigned                level;
+      logic        [PREFIX_W-1:0] path;
+      int unsigned                max_len;
+      int unsigned                addr;
+      upd_op_t                    op;
+      pick = $urandom_range(1);
+      rs = base_sets[pick].copy(next_set_id++);
+      max_len = rs.af ? PREFIX_W : 32;
+      // A random node of the trie.
+      do
+      level = $urandom_range(rs.af ? LEVELS - 1 : V4_LEVELS - 1);
+      while (rs.node_at[level].num() == 0);
+      void'(rs.node_at[level].first(path));
+      for (int unsigned skip = $urandom_range(rs.node_at[level].num() - 1); skip > 0; skip--) begin
+        void'(rs.node_at[level].next(path));
+      end
+      addr = rs.node_at[level][path];
+      if ($urandom_range(1) == 0) begin
+        int unsigned len;
+        len = STRIDE * level + $urandom_range(STRIDE, 1);
+        if (len > max_len) len = max_len;
+        rs.add(path | (random64() & ~len_mask(STRIDE * level)), len, NH_W'($urandom()));
+      end else begin
+        for (int i = 0; i < rs.routes.size(); i++) begin
+          if (rs.routes[i].len > STRIDE * level && rs.routes[i].len <= STRIDE * level + STRIDE &&
+              prefix_match(
+                  rs.routes[i].prefix, path, STRIDE * level
+              )) begin
+            rs.routes.delete(i);
+            rs.route_word.delete(i);
+            break;
+          end
+        end
+      end
+      model.build_ops.delete();
+      while (rs.route_word.size() < rs.routes.size()) rs.route_word.push_back(0);
+      op.data = model.relayout_node(rs, level, path);
+      foreach (model.build_ops[i]) queue_op(model.build_ops[i]);
+      while (!ports_idle()) @(posedge clk);
+      op.bank = level;
+      op.addr = addr;
+      op.write = 1'b1;
+      op.visible = 1'b1;
+      inplace_set = rs;
+      inplace_vidx = base_vidx[pick];
+      queue_op(op);
+      while (!ports_idle()) @(posedge clk);
+      base_sets[pick] = rs;
+      live_sets[pick] = rs;
+      wait_cycles(PIPE_LAT + 4);  // one rewrite per key walk
+    end
+  endtask
+
   // Wrapper path of the macro-based RAM whose path contains `name`.
   function automatic string ram_path(string name);
     ilx_sram_fault_pkg::path_list_t all;
@@ -746,6 +816,7 @@ module tb_lpm_pipe;
     failed = 0;
     next_tag = '0;
     next_set_id = 1;
+    inplace_writes = 0;
     mode = MODE_IDLE;
     empty_pct = 10;
     probe_pct = 3;
@@ -770,6 +841,16 @@ module tb_lpm_pipe;
     run_keys(KEYS_PER_PHASE);
     drain();
 
+    // Nodes rewritten in place under dense keys (probes off: their returns
+    // are predicted at injection).
+    probe_pct = 0;
+    empty_pct = 3;
+    mode = MODE_TRAFFIC;
+    inplace_updates(SMOKE ? 10 : 60);
+    probe_pct = 3;
+    empty_pct = 10;
+    drain();
+
     // ECC faults.
     read_pct = 0;
     inject_faults();
@@ -790,10 +871,11 @@ module tb_lpm_pipe;
     run_keys(KEYS_PER_PHASE / 2);
     drain();
 
-    $display(
-        "keys %0d, results %0d, probes %0d (returns %0d), update reads %0d, visible writes %0d, ECC events %0d",
-        keys_sent, results_checked, probes_sent, probe_returns, upd_reads_checked, vis_writes,
-        events_seen);
+    check(inplace_writes == (SMOKE ? 10 : 60), "in-place node writes performed");
+    $display("keys %0d, results %0d, probes %0d (returns %0d), update reads %0d", keys_sent,
+             results_checked, probes_sent, probe_returns, upd_reads_checked);
+    $display("visible writes %0d (nodes in place %0d), ECC events %0d", vis_writes, inplace_writes,
+             events_seen);
     $display("lpm_pipe: %0d passed, %0d failed", passed, failed);
     $finish;
   end
