@@ -13,36 +13,36 @@ module ilx_top
     parameter int unsigned ACL_STAGE_DEPTH  = DEF_ACL_STAGE_DEPTH,
     parameter int unsigned SLOT_RATIO_RESET = DEF_SLOT_RATIO
 ) (
-    input  logic              clk,
-    input  logic              rst_ni,
+    input  logic                     clk,
+    input  logic                     rst_ni,
     // key and result streams
-    input  logic              key_valid_i,
-    output logic              key_ready_o,
-    input  ilx_key_t          key_i,
-    output logic              result_valid_o,
-    input  logic              result_ready_i,
-    output ilx_result_t       result_o,
+    input  logic                     key_valid_i,
+    output logic                     key_ready_o,
+    input  ilx_key_t                 key_i,
+    output logic                     result_valid_o,
+    input  logic                     result_ready_i,
+    output ilx_result_t              result_o,
     // command and completion streams (AXI4-Stream)
-    input  logic              cmd_tvalid_i,
-    output logic              cmd_tready_o,
-    input  logic [AXIS_W-1:0] cmd_tdata_i,
-    input  logic              cmd_tlast_i,
-    output logic              cpl_tvalid_o,
-    input  logic              cpl_tready_i,
-    output logic [AXIS_W-1:0] cpl_tdata_o,
-    output logic              cpl_tlast_o,
+    input  logic                     cmd_tvalid_i,
+    output logic                     cmd_tready_o,
+    input  logic        [AXIS_W-1:0] cmd_tdata_i,
+    input  logic                     cmd_tlast_i,
+    output logic                     cpl_tvalid_o,
+    input  logic                     cpl_tready_i,
+    output logic        [AXIS_W-1:0] cpl_tdata_o,
+    output logic                     cpl_tlast_o,
     // APB4
-    input  logic              psel_i,
-    input  logic              penable_i,
-    input  logic              pwrite_i,
-    input  logic [11:0]       paddr_i,
-    input  logic [31:0]       pwdata_i,
-    input  logic [3:0]        pstrb_i,
-    input  logic [2:0]        pprot_i,
-    output logic [31:0]       prdata_o,
-    output logic              pready_o,
-    output logic              pslverr_o,
-    output logic              irq_o
+    input  logic                     psel_i,
+    input  logic                     penable_i,
+    input  logic                     pwrite_i,
+    input  logic        [      11:0] paddr_i,
+    input  logic        [      31:0] pwdata_i,
+    input  logic        [       3:0] pstrb_i,
+    input  logic        [       2:0] pprot_i,
+    output logic        [      31:0] prdata_o,
+    output logic                     pready_o,
+    output logic                     pslverr_o,
+    output logic                     irq_o
 );
 
   logic rst_sync_n;
@@ -143,7 +143,10 @@ module ilx_top
   ilx_result_t merge_fifo_result;
   logic merge_fifo_valid;
   logic fifo_push_ready;
+  // Read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(RESULT_FIFO_DEPTH+1)-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   ilx_ecc_evt_t fifo_regs_ecc;
   ilx_ecc_evt_t top_regs_ecc[NUM_ECC_SRC];
   logic result_leave;
