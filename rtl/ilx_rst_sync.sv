@@ -4,7 +4,10 @@ module ilx_rst_sync (
     input  logic rst_ni,
     output logic rst_sync_no
 );
+  // The last flop drives the block's asynchronous reset: that is its purpose.
+  // verilator lint_off SYNCASYNCNET
   logic [1:0] sync_q;  // two flops against metastability on the release edge
+  // verilator lint_on SYNCASYNCNET
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) sync_q <= 2'b00;

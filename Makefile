@@ -1,0 +1,106 @@
+# Ilex-LPM: lint, elaboration check and tests. `make -j2 lint elab test`.
+JOBS ?= 2
+TEST_JOBS ?= 1
+BUILD ?= build
+PLATFORM_DIR ?= /opt/orfs/flow/platforms/asap7
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+include syn/reduced.mk
+
+TOP := ilx_top
+RTL_F := rtl/ilx.f
+RTL := $(filter %.sv,$(shell sed 's|//.*||' $(RTL_F)))
+RTL_SYNTH := $(filter-out rtl/checkers/%,$(RTL))  # bound checkers are simulation only
+MODELS := dv/models/ilx_sram_fault_pkg.sv \
+          $(filter-out dv/models/ilx_sram_fault_pkg.sv,$(wildcard dv/models/*.sv))
+MACRO_LIBS := $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib \
+                                $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
+
+# Shipped builds: default parameters and the reduced layout build.
+BUILDS := default reduced
+PARAMS_default :=
+PARAMS_reduced := $(REDUCED_PARAMS)
+gparams = $(addprefix -G,$(PARAMS_$(1)))
+
+# Wide constant-bound loops (allocator summaries) unroll past Yosys' default.
+SLANG_SYNTH_OPTS := --unroll-limit=1000000
+
+# Lint waivers, each with its reason:
+#   UNUSEDPARAM  ilx_pkg is shared; each build uses only part of its constants.
+LINT_WAIVERS := -Wno-UNUSEDPARAM
+
+# Unit and top-level test directories; each has `make run BUILD_DIR=...` that
+# exits non-zero on failure and prints "N passed, M failed".
+TEST_DIRS ?= dv/unit/secded dv/unit/fifo dv/unit/ram
+
+.PHONY: all lint elab test clean FORCE
+all: lint elab test
+
+# --- lint ---------------------------------------------------------------
+LINT_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang)
+lint: $(LINT_STAMPS)
+	@echo "lint: $(words $(LINT_STAMPS)) runs clean"
+
+$(BUILD)/lint/%.verilator: $(RTL) $(RTL_F) $(MODELS) FORCE
+	@mkdir -p $(@D)
+	@echo "lint verilator $*"
+	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) $(call gparams,$*) \
+	  -f $(RTL_F) $(MODELS) > $@.log 2>&1 || { cat $@.log; exit 1; }
+	@touch $@
+
+$(BUILD)/lint/%.slang: $(RTL) $(RTL_F) $(MODELS) FORCE
+	@mkdir -p $(@D)
+	@echo "lint slang $*"
+	@$(SLANG) -Werror --top $(TOP) $(call gparams,$*) -f $(RTL_F) $(MODELS) > $@.log 2>&1 || \
+	  { cat $@.log; exit 1; }
+	@touch $@
+
+# --- elab: latches, combinational loops, undriven and multiply driven nets --
+ELAB_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok)
+elab: $(ELAB_STAMPS)
+	@echo "elab: $(words $(ELAB_STAMPS)) builds clean"
+
+$(BUILD)/elab/%.ok: $(RTL) $(RTL_F) FORCE
+	@mkdir -p $(@D)
+	@echo "elab $*"
+	@$(YOSYS) -l $(BUILD)/elab/$*.log -p "$(foreach l,$(MACRO_LIBS),read_liberty -lib $(l);) \
+	  read_slang -D SYNTHESIS $(SLANG_SYNTH_OPTS) --top $(TOP) $(call gparams,$*) $(RTL_SYNTH); \
+	  hierarchy -check -top $(TOP); proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert" > /dev/null || { tail -40 $(BUILD)/elab/$*.log; exit 1; }
+	@grep -q "Found and reported 0 problems" $(BUILD)/elab/$*.log || \
+	  { grep -A3 -i "warning\|problem" $(BUILD)/elab/$*.log | head -60; exit 1; }
+	@touch $@
+
+# --- test ---------------------------------------------------------------
+test_name = $(subst /,.,$(1))
+define test_rule
+$(BUILD)/test/$(call test_name,$(1)).rc: FORCE
+	@mkdir -p $$(@D)
+	@echo "test $(1)"
+	@$$(MAKE) --no-print-directory -C $(1) run JOBS=$(TEST_JOBS) \
+	  BUILD_DIR=$$(abspath $(BUILD))/test/$(call test_name,$(1)) \
+	  > $(BUILD)/test/$(call test_name,$(1)).log 2>&1; echo $$$$? > $$@
+endef
+$(foreach d,$(TEST_DIRS),$(eval $(call test_rule,$(d))))
+
+TEST_RCS := $(foreach d,$(TEST_DIRS),$(BUILD)/test/$(call test_name,$(d)).rc)
+test: $(TEST_RCS)
+	@passed=0; failed=0; \
+	for d in $(TEST_DIRS); do \
+	  name=$$(echo $$d | tr / .); log=$(BUILD)/test/$$name.log; \
+	  summary=$$(grep -E "^[0-9]+ passed, [0-9]+ failed" $$log | tail -1); \
+	  if [ "$$(cat $(BUILD)/test/$$name.rc)" = 0 ] && [ -n "$$summary" ]; then \
+	    passed=$$((passed + 1)); echo "PASS $$d: $$summary"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$d: $${summary:-no summary} (log $$log)"; \
+	    grep -E "FAIL|Error|error" $$log | head -10; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed = 0 ]
+
+clean:
+	rm -rf $(BUILD)
