@@ -1,4 +1,4 @@
-# Ilex-LPM: lint, elaboration check and tests. `make -j2 lint elab test`.
+# Ilex-LPM: lint, elaboration check, tests and synthesis. `make -j2 lint elab test`.
 JOBS ?= 2
 TEST_JOBS ?= 1
 BUILD ?= build
@@ -6,6 +6,7 @@ PLATFORM_DIR ?= /opt/orfs/flow/platforms/asap7
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+STA ?= sta
 
 include syn/reduced.mk
 
@@ -35,7 +36,7 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM
 # exits non-zero on failure and prints "N passed, M failed".
 TEST_DIRS ?= dv/unit/secded dv/unit/fifo dv/unit/ram
 
-.PHONY: all lint elab test clean FORCE
+.PHONY: all lint elab test synth clean FORCE
 all: lint elab test
 
 # --- lint ---------------------------------------------------------------
@@ -101,6 +102,47 @@ test: $(TEST_RCS)
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
+
+# --- synth: Yosys onto ASAP7 RVT cells, OpenSTA at the slow and fast corners --
+NLDM := $(PLATFORM_DIR)/lib/NLDM
+ORFS_SCRIPTS ?= $(PLATFORM_DIR)/../../scripts
+std_libs = $(NLDM)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
+           $(NLDM)/asap7sc7p5t_INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+           $(NLDM)/asap7sc7p5t_OA_RVT_$(1)_nldm_211120.lib.gz \
+           $(NLDM)/asap7sc7p5t_SIMPLE_RVT_$(1)_nldm_211120.lib.gz \
+           $(NLDM)/asap7sc7p5t_SEQ_RVT_$(1)_nldm_220123.lib
+CORNER_LIB_WC := SS
+CORNER_LIB_BC := FF
+SYNTH_TOP ?= $(TOP)
+SYNTH_PARAMS ?=
+SYNTH_DIR ?= $(BUILD)/synth
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synth $(SYNTH_TOP) (log $(SYNTH_DIR)/yosys.log)"
+	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(SYNTH_DIR) SYNTH_PARAMS="$(SYNTH_PARAMS)" \
+	  ABC_SCRIPT=$(ORFS_SCRIPTS)/abc_speed.script STD_LIBS="$(call std_libs,SS)" MACRO_LIBS="$(MACRO_LIBS)" RTL_FILES="$(RTL_SYNTH)" \
+	  $(YOSYS) -q -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl
+	@for corner in WC BC; do \
+	  echo "sta $$corner (log $(SYNTH_DIR)/sta_$$corner.log)"; \
+	  if [ $$corner = WC ]; then libs="$(call std_libs,SS)"; else libs="$(call std_libs,FF)"; fi; \
+	  STA_LIBS="$$libs $(MACRO_LIBS)" STA_NETLIST=$(SYNTH_DIR)/$(SYNTH_TOP).v \
+	    STA_TOP=$(SYNTH_TOP) STA_SDC=syn/constraints.sdc STA_CORNER=$$corner \
+	    STA_REPORT=$(SYNTH_DIR)/sta_$$corner.txt \
+	    $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta_$$corner.log 2>&1 || \
+	    { tail -20 $(SYNTH_DIR)/sta_$$corner.log; exit 1; }; \
+	done
+	@{ echo "design: $(SYNTH_TOP) $(SYNTH_PARAMS)"; \
+	   echo "clock: clk 2500 ps, port delays 500 ps"; \
+	   awk '$$NF == "cells" {print "cells: " $$1; exit}' $(SYNTH_DIR)/stat.txt; \
+	   awk '$$NF ~ /^fake/ {n += $$1} END {print "macros: " n + 0}' $(SYNTH_DIR)/stat.txt; \
+	   awk '/Chip area/ {print "area: " $$NF " um^2"; exit}' $(SYNTH_DIR)/stat.txt; \
+	   cat $(SYNTH_DIR)/sta_WC.txt $(SYNTH_DIR)/sta_BC.txt; } > $(SYNTH_DIR)/report.txt
+	@cat $(SYNTH_DIR)/report.txt
+	@for section in "cells:" "macros:" "area:" "setup WC:" "hold WC:" "setup BC:" "hold BC:"; do \
+	  grep -q "^$$section" $(SYNTH_DIR)/report.txt || \
+	    { echo "synth report lacks '$$section'"; exit 1; }; \
+	done
 
 clean:
 	rm -rf $(BUILD)

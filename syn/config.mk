@@ -1,0 +1,37 @@
+# ORFS configuration for make pnr: ilx_top at the reduced sizes of reduced.mk,
+# ASAP7, timed at the slow (WC) and fast (BC) corners.
+ILX_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+ILX_REPO := $(abspath $(ILX_SYN_DIR)/..)
+include $(ILX_SYN_DIR)reduced.mk
+
+export DESIGN_NAME = ilx_top
+export DESIGN_NICKNAME = ilx
+export PLATFORM = asap7
+
+# Design files from rtl/ilx.f; bound checkers are simulation only.
+export VERILOG_FILES = $(addprefix $(ILX_REPO)/,$(filter-out rtl/checkers/%,\
+  $(filter %.sv,$(shell sed 's|//.*||' $(ILX_REPO)/rtl/ilx.f))))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(REDUCED_PARAMS))
+export SDC_FILE = $(ILX_SYN_DIR)constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = --unroll-limit=1000000
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# RAM wrappers tile these macros (see the choice table in ilx_ram_pkg).
+ILX_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(ILX_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(ILX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
