@@ -188,19 +188,24 @@ module ilx_lpm_result_stage
     upd_rsp_o = '0;
     upd_rsp_o.valid = upd_rd_q2;
     upd_rsp_o.data = word_c2;
-    upd_rsp_o.ecc_corr = corr_c2;
-    upd_rsp_o.ecc_uncorr = uncorr_c2;
+    upd_rsp_o.ecc_corr = upd_rd_q2 & corr_c2;  // flags known when no read
+    upd_rsp_o.ecc_uncorr = upd_rd_q2 & uncorr_c2;
   end
+
+  logic ecc_found_c2;
+  assign ecc_found_c2 = (lookup_q2 | upd_rd_q2) & (corr_c2 | uncorr_c2);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_evt_o <= '0;
     end else begin
-      ecc_evt_o.valid <= (lookup_q2 | upd_rd_q2) & (corr_c2 | uncorr_c2);
-      ecc_evt_o.uncorr <= uncorr_c2;
-      ecc_evt_o.ram_id <= 6'(RAM_ID_RESULT);
-      ecc_evt_o.addr <= ECC_ADDR_W'(addr_q2);
-      ecc_evt_o.syndrome <= SYNDROME_W'(syndrome_q2);
+      ecc_evt_o.valid <= ecc_found_c2;
+      if (ecc_found_c2) begin  // record fields load only with an event
+        ecc_evt_o.uncorr <= uncorr_c2;
+        ecc_evt_o.ram_id <= 6'(RAM_ID_RESULT);
+        ecc_evt_o.addr <= ECC_ADDR_W'(addr_q2);
+        ecc_evt_o.syndrome <= SYNDROME_W'(syndrome_q2);
+      end
     end
   end
 

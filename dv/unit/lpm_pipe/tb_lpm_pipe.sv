@@ -723,14 +723,15 @@ module tb_lpm_pipe;
     int unsigned addr;
     rs4  = base_sets[0];
     rs6  = base_sets[1];
-    // VRF: single in VRF 1 v4, double in VRF 5 v6.
+    // VRF: single in VRF 1 v4, double in VRF 2 v6.
     path = ram_path("dut.u_vrf.u_bank");
     if (path != "") begin
       ilx_sram_fault_pkg::flip(path, vrf_index(1, 1'b0), 3);
       model.fault[BANK_VRF][vrf_index(1, 1'b0)] = 1'b0;
-      ilx_sram_fault_pkg::flip(path, vrf_index(5, 1'b1), 0);
-      ilx_sram_fault_pkg::flip(path, vrf_index(5, 1'b1), VRF_DATA_W + 1);
-      model.fault[BANK_VRF][vrf_index(5, 1'b1)] = 1'b1;
+      // VRF 2 v6 holds a default only: the default must not survive.
+      ilx_sram_fault_pkg::flip(path, vrf_index(2, 1'b1), 0);
+      ilx_sram_fault_pkg::flip(path, vrf_index(2, 1'b1), VRF_DATA_W + 1);
+      model.fault[BANK_VRF][vrf_index(2, 1'b1)] = 1'b1;
     end
     // Nodes: root of the v4 table single, a level-2 node of the v6 table
     // double, a level-1 node of the v4 table double.
