@@ -78,6 +78,16 @@ module ilx_tb;
       $display("TEST %s FAILED", test_name);
       $finish;
     end
+    if ($test$plusargs("LIST_RAMS")) begin
+      #1;
+      foreach (mem_mon.macros[i])
+      $display(
+          "INFO  macro %s (%0d x %0d)",
+          mem_mon.macros[i].path,
+          mem_mon.macros[i].depth,
+          mem_mon.macros[i].width
+      );
+    end
     test = ilx_test_registry[test_name];
     env = new(tb_if);
     test.env = env;
