@@ -34,7 +34,7 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM
 
 # Unit and top-level test directories; each has `make run BUILD_DIR=...` that
 # exits non-zero on failure and prints "N passed, M failed".
-TEST_DIRS ?= dv/unit/secded dv/unit/fifo dv/unit/ram
+TEST_DIRS ?= dv/unit/secded dv/unit/fifo dv/unit/ram dv/unit/commit dv/unit/lpm_pipe
 
 .PHONY: all lint elab test synth clean FORCE
 all: lint elab test
@@ -92,11 +92,13 @@ test: $(TEST_RCS)
 	@passed=0; failed=0; \
 	for d in $(TEST_DIRS); do \
 	  name=$$(echo $$d | tr / .); log=$(BUILD)/test/$$name.log; \
-	  summary=$$(grep -E "^[0-9]+ passed, [0-9]+ failed" $$log | tail -1); \
-	  if [ "$$(cat $(BUILD)/test/$$name.rc)" = 0 ] && [ -n "$$summary" ]; then \
-	    passed=$$((passed + 1)); echo "PASS $$d: $$summary"; \
+	  counts=$$(grep -oE "[0-9]+ passed, [0-9]+ failed" $$log | \
+	    awk '{p += $$1; f += $$3; n++} END {if (n) print p, f}'); \
+	  if [ "$$(cat $(BUILD)/test/$$name.rc)" = 0 ] && [ -n "$$counts" ] && \
+	     [ "$${counts#* }" = 0 ]; then \
+	    passed=$$((passed + 1)); echo "PASS $$d: $${counts% *} passed, $${counts#* } failed"; \
 	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$d: $${summary:-no summary} (log $$log)"; \
+	    failed=$$((failed + 1)); echo "FAIL $$d: $${counts:-no summary} (log $$log)"; \
 	    grep -E "FAIL|Error|error" $$log | head -10; \
 	  fi; \
 	done; \

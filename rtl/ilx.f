@@ -42,6 +42,7 @@ rtl/ilx_secded_cor.sv
 rtl/ilx_secded_enc.sv
 rtl/ilx_secded_syn.sv
 rtl/ilx_top.sv
+rtl/checkers/ilx_acl_pipe_chk.sv
 rtl/checkers/ilx_commit_chk.sv
 rtl/checkers/ilx_fifo_chk.sv
 rtl/checkers/ilx_key_chk.sv
