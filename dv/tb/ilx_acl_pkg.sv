@@ -286,8 +286,14 @@ package ilx_acl_pkg;
 
     // A key inside rule r (random where the rule is wildcard), or a random key.
     function ilx_key_t key_for(ref ilx_rule_t rules[$], input int unsigned hit_percent);
-      ilx_key_t key;
       ilx_rule_t r;
+      r = '0;
+      if (rules.size() != 0) r = rules[rng.below(rules.size())];
+      return key_for_rule(r, rules.size() != 0 && rng.chance(hit_percent));
+    endfunction
+
+    function ilx_key_t key_for_rule(ilx_rule_t r, bit inside_rule);
+      ilx_key_t key;
       logic [127:0] rnd_dst;
       logic [63:0] rnd_src;
       key = '0;
@@ -301,8 +307,7 @@ package ilx_acl_pkg;
       key.proto = rng.chance(80) ? (rng.chance(60) ? 8'd6 : 8'd17) : 8'(rng.below(256));
       key.dscp = 6'(rng.below(64));
       key.tcp_flags = 8'(rng.below(256));
-      if (rules.size() == 0 || !rng.chance(hit_percent)) return key;
-      r = rules[rng.below(rules.size())];
+      if (!inside_rule) return key;
       if (r.af_care) key.af = r.af;
       key.dst = (r.dst_prefix & top_mask(128, r.dst_len)) | (rnd_dst & ~top_mask(128, r.dst_len));
       key.src = (r.src_prefix & 64'(top_mask(64, r.src_len))) |
@@ -978,6 +983,10 @@ package ilx_acl_pkg;
       return int'(v) & ((1 << nbits) - 1);
     endfunction
 
+    // Rows the last walk read: cut rows per level (-1 when not read) and the bucket.
+    int path_rows[CUT_LEVELS];
+    int path_bucket;
+
     // Returns 0 when the walk reads an unwritten row (a compiler fault).
     function automatic bit walk(ilx_acl_root_t root, ilx_key_t key, output acl_answer_t ans,
                                 output string why);
@@ -988,6 +997,8 @@ package ilx_acl_pkg;
       ans.action = root.default_action;
       ans.rule_num = 0;
       why = "";
+      foreach (path_rows[l]) path_rows[l] = -1;
+      path_bucket = -1;
       if (!root.valid) begin
         ans.action = 0;
         return 1;
@@ -1002,6 +1013,7 @@ package ilx_acl_pkg;
             return 0;
           end
           node = cut_mem[level][row];
+          path_rows[level] = row;
           if (node.kind == ACL_KIND_EMPTY) return 1;
           if (node.kind == ACL_KIND_LEAF) begin
             bucket = node.child_base[RULE_ROW_W-1:0];
@@ -1018,6 +1030,7 @@ package ilx_acl_pkg;
       end
       best_bank = -1;
       best_prio = 0;
+      path_bucket = bucket;
       for (int bank = 0; bank < rules_per_bucket; bank++) begin
         ilx_rule_t r;
         if (!rule_mem[bank].exists(bucket)) begin

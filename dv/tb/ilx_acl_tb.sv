@@ -1,0 +1,491 @@
+// ACL side of the top-level testbench: the host that allocates, stages and flips compiled
+// trees through the command port, the ACL result checker, an ACL-aware key generator, and
+// the base class of the ACL, ECC, register, command and fit tests.
+package ilx_acl_tb_pkg;
+  import ilx_pkg::*;
+  import ilx_tb_pkg::*;
+  import ilx_acl_pkg::*;
+  import ilx_ref_acl_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Command encoding (interface specification, Commands)
+  // ---------------------------------------------------------------------------
+  function automatic logic [AXIS_W-1:0] acl_header(ilx_opcode_e code, int unsigned nbeats);
+    ilx_cmd_hdr_t h;
+    h = '0;
+    h.code = code;
+    h.beats = 2'(nbeats);
+    return AXIS_W'(h);
+  endfunction
+
+  function automatic logic [AXIS_W-1:0] alloc_beat(int unsigned pool, int unsigned order);
+    ilx_cmd_alloc_body_t b;
+    b = '0;
+    b.pool = 3'(pool);
+    b.order = ORDER_W'(order);
+    return {b, acl_header(OP_ACL_ALLOC, 1) [31:0]};
+  endfunction
+
+  function automatic logic [AXIS_W-1:0] free_beat(int unsigned pool, int unsigned base,
+                                                  int unsigned order);
+    ilx_cmd_free_body_t b;
+    b = '0;
+    b.pool = 3'(pool);
+    b.base = CUT_PTR_W'(base);
+    b.order = ORDER_W'(order);
+    return {b, acl_header(OP_ACL_FREE, 1) [31:0]};
+  endfunction
+
+  function automatic logic [AXIS_W-1:0] node_beat(int unsigned level, int unsigned row,
+                                                  ilx_cut_node_t node);
+    ilx_cmd_node_body_t b;
+    b = '0;
+    b.level = 3'(level);
+    b.row = CUT_PTR_W'(row);
+    b.node = node;
+    return {b, acl_header(OP_ACL_WRITE_NODE, 1) [31:0]};
+  endfunction
+
+  function automatic void rule_beats(int unsigned bank, int unsigned row, ilx_rule_t rule,
+                                     output logic [AXIS_W-1:0] beat0,
+                                     output logic [AXIS_W-1:0] beat1);
+    ilx_cmd_rule_body_t b;
+    ilx_cmd_rule_beat1_t b1;
+    logic [RULE_DATA_W-1:0] bits;
+    bits = rule;
+    b = '0;
+    b.bank = 3'(bank);
+    b.row = RULE_ROW_W'(row);
+    b.rule_hi = bits[RULE_DATA_W-1:RULE_LO_W];
+    beat0 = {b, acl_header(OP_ACL_WRITE_RULE, 2) [31:0]};
+    b1.rule_lo = bits[RULE_LO_W-1:0];
+    b1.code = OP_CONT;
+    beat1 = b1;
+  endfunction
+
+  function automatic logic [AXIS_W-1:0] flip_beat(int unsigned table_id, ilx_acl_root_t root);
+    ilx_cmd_flip_body_t b;
+    b = '0;
+    b.table_id = ACL_TABLE_W'(table_id);
+    b.root = root;
+    return {b, acl_header(OP_ACL_FLIP, 1) [31:0]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ACL host
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned pool;
+    int unsigned base;
+    int unsigned order;
+  } acl_held_block_t;
+
+  class ilx_acl_host extends ilx_cpl_listener;
+    ilx_env env;
+    ilx_ref_acl model;
+    int unsigned rules_per_bucket;
+    int unsigned stage_depth;
+    // Writes sent and not yet complete, per bank: 0..5 cut banks, 6.. rule banks.
+    ilx_cmd in_flight[CUT_LEVELS+MAX_RULE_BANKS][$];
+    int unsigned held_rows[NUM_ACL_POOLS];  // rows allocated and not freed
+    acl_held_block_t live_blocks[int unsigned][$];  // per table: blocks of its live tree
+    int unsigned n_writes;
+    int unsigned n_allocs;
+    int unsigned n_frees;
+    int unsigned max_in_flight;  // most writes seen outstanding in one bank
+    longint unsigned commit_cycles;  // last replacement: first ALLOC to FLIP completion
+    ilx_acl_image images[int unsigned];  // per table: the live tree as written
+    ilx_acl_root_t roots[int unsigned];
+
+    function new(ilx_env env, ilx_ref_acl model);
+      this.env = env;
+      this.model = model;
+      rules_per_bucket = TB_RULES_PER_BUCKET;
+      stage_depth = TB_ACL_STAGE_DEPTH;
+      env.host.listeners.push_back(this);
+    endfunction
+
+    // Statuses of well-formed ACL commands (interface specification, Completion).
+    virtual function void on_cpl(ilx_cmd c);
+      if (c.raw || c.aborted) return;
+      case (c.opcode)
+        OP_ACL_WRITE_NODE, OP_ACL_WRITE_RULE:
+        if (c.status != ST_OK) tb_error($sformatf("ACL write tag %0h: %s", c.tag, c.status.name()));
+        OP_ACL_ALLOC:
+        if (!(c.status inside {ST_OK, ST_OUT_OF_MEMORY}))
+          tb_error($sformatf("ACL_ALLOC tag %0h: %s", c.tag, c.status.name()));
+        OP_ACL_FLIP:
+        if (c.status != ST_OK) tb_error($sformatf("ACL_FLIP tag %0h: %s", c.tag, c.status.name()));
+        default: ;
+      endcase
+    endfunction
+
+    function void on_reset();
+      foreach (in_flight[b]) in_flight[b].delete();
+      foreach (held_rows[p]) held_rows[p] = 0;
+      live_blocks.delete();
+    endfunction
+
+    task send(logic [AXIS_W-1:0] beats[$], bit lasts[$], output ilx_cmd c);
+      c = env.host.packet(beats, lasts, 0);
+    endtask
+
+    // Blocks until the bank has room under the staging limit.
+    task wait_bank(int unsigned bank);
+      forever begin
+        while (in_flight[bank].size() != 0 && in_flight[bank][0].done)
+          void'(in_flight[bank].pop_front());
+        foreach (in_flight[bank][i])
+        if (in_flight[bank][i].done) begin
+          in_flight[bank].delete(i);
+          break;
+        end
+        if (in_flight[bank].size() < stage_depth) return;
+        @(posedge env.vif.clk);
+      end
+    endtask
+
+    task write_node(int unsigned level, int unsigned row, ilx_cut_node_t node);
+      logic [AXIS_W-1:0] beats[$];
+      bit lasts[$];
+      ilx_cmd c;
+      wait_bank(level);
+      beats.push_back(node_beat(level, row, node));
+      lasts.push_back(1);
+      send(beats, lasts, c);
+      in_flight[level].push_back(c);
+      if (in_flight[level].size() > max_in_flight) max_in_flight = in_flight[level].size();
+      n_writes++;
+    endtask
+
+    task write_rule(int unsigned bank, int unsigned row, ilx_rule_t rule);
+      logic [AXIS_W-1:0] beats[$];
+      bit lasts[$];
+      logic [AXIS_W-1:0] b0, b1;
+      ilx_cmd c;
+      wait_bank(CUT_LEVELS + bank);
+      rule_beats(bank, row, rule, b0, b1);
+      beats = '{b0, b1};
+      lasts = '{0, 1};
+      send(beats, lasts, c);
+      in_flight[CUT_LEVELS+bank].push_back(c);
+      if (in_flight[CUT_LEVELS+bank].size() > max_in_flight)
+        max_in_flight = in_flight[CUT_LEVELS+bank].size();
+      n_writes++;
+    endtask
+
+    task wait_writes();
+      foreach (in_flight[b]) foreach (in_flight[b][i]) env.host.wait_done(in_flight[b][i]);
+      foreach (in_flight[b]) in_flight[b].delete();
+    endtask
+
+    task alloc(int unsigned pool, int unsigned order, output ilx_status_e st,
+               output int unsigned base);
+      logic [AXIS_W-1:0] beats[$];
+      bit lasts[$];
+      ilx_cmd c;
+      beats.push_back(alloc_beat(pool, order));
+      lasts.push_back(1);
+      send(beats, lasts, c);
+      env.host.wait_done(c);
+      st = c.status;
+      base = c.data;
+      n_allocs++;
+      if (st == ST_OK) begin
+        held_rows[pool] += 1 << order;
+        if (base % (1 << order) != 0)
+          tb_error($sformatf("ACL_ALLOC pool %0d order %0d: base %0d not aligned", pool, order, base));
+      end
+    endtask
+
+    task free(int unsigned pool, int unsigned base, int unsigned order, output ilx_cmd c);
+      logic [AXIS_W-1:0] beats[$];
+      bit lasts[$];
+      beats.push_back(free_beat(pool, base, order));
+      lasts.push_back(1);
+      send(beats, lasts, c);
+      n_frees++;
+      held_rows[pool] -= 1 << order;
+    endtask
+
+    task flip(int unsigned table_id, ilx_acl_root_t root, output ilx_cmd c);
+      logic [AXIS_W-1:0] beats[$];
+      bit lasts[$];
+      beats.push_back(flip_beat(table_id, root));
+      lasts.push_back(1);
+      send(beats, lasts, c);
+    endtask
+
+    // Frees every block in `blocks` (not waiting for completions unless asked).
+    task free_blocks(ref acl_held_block_t blocks[$], input bit wait_all = 1);
+      ilx_cmd cs[$];
+      foreach (blocks[i]) begin
+        ilx_cmd c;
+        free(blocks[i].pool, blocks[i].base, blocks[i].order, c);
+        cs.push_back(c);
+      end
+      if (wait_all)
+        foreach (cs[i]) begin
+          env.host.wait_done(cs[i]);
+          if (cs[i].status != ST_OK)
+            tb_error($sformatf("ACL_FREE pool %0d base %0d order %0d: %s", blocks[i].pool,
+                               blocks[i].base, blocks[i].order, cs[i].status.name()));
+        end
+    endtask
+
+    // Right behind a flip and the frees of the old tree: take rule rows as they come back
+    // and fill them with a rule that matches every key. A free that took effect while keys
+    // of the old epoch could still read the rows would show this rule in their results.
+    int unsigned scribble_rows;
+    acl_held_block_t scribbled[$];
+
+    task scribble();
+      ilx_rule_t junk;
+      junk = '0;
+      junk.valid = 1;
+      junk.sport_hi = '1;
+      junk.dport_hi = '1;
+      junk.action = 16'hBAD0;
+      junk.rule_num = '1;
+      for (int i = 0; i < scribble_rows; i++) begin
+        ilx_status_e st;
+        int unsigned base;
+        for (int tries = 0; tries < 20; tries++) begin
+          alloc(ACL_POOL_RULE, 0, st, base);
+          if (st == ST_OK) break;
+          env.wait_cycles(50);
+        end
+        if (st != ST_OK) break;
+        scribbled.push_back('{pool: ACL_POOL_RULE, base: base, order: 0});
+        for (int b = 0; b < rules_per_bucket; b++) write_rule(b, base, junk);
+      end
+      scribble_rows = 0;
+    endtask
+
+    // Replace table `table_id` by `rules`: compile, allocate, stage every write, flip, then
+    // free the old tree right after the flip. st is OUT_OF_MEMORY when an allocation failed
+    // (the host then frees what it took, and the live table is unchanged).
+    task replace(int unsigned table_id, ref ilx_rule_t rules[$],
+                 input logic [ACTION_W-1:0] default_action, output ilx_status_e st,
+                 output ilx_cmd flip_cmd, input int unsigned max_buckets = 0);
+      ilx_acl_compiler comp;
+      acl_node_write_t node_writes[$];
+      acl_rule_write_t rule_writes[$];
+      acl_held_block_t taken[$];
+      acl_held_block_t old[$];
+      ilx_cmd frees[$];
+      longint unsigned t0;
+      comp = new(rules_per_bucket, TB_CUT_DEPTH, (max_buckets != 0) ? max_buckets : TB_RULE_ROWS);
+      st = ST_OK;
+      flip_cmd = null;
+      if (!comp.compile(rules, default_action)) begin
+        tb_error($sformatf("ACL compile of %0d rules failed: %s", rules.size(), comp.error));
+        st = ST_BAD_COMMAND;
+        return;
+      end
+      t0 = tb_cycle;
+      foreach (comp.blocks[i]) begin
+        int unsigned base;
+        alloc(comp.blocks[i].pool, comp.blocks[i].order, st, base);
+        if (st != ST_OK) break;
+        comp.blocks[i].base = base;
+        taken.push_back('{pool: comp.blocks[i].pool, base: base, order: comp.blocks[i].order});
+      end
+      if (st != ST_OK) begin
+        free_blocks(taken);
+        return;
+      end
+      comp.emit(node_writes, rule_writes);
+      // Interleave the banks so every bank's queue is fed.
+      begin
+        int unsigned ni, ri;
+        ni = 0;
+        ri = 0;
+        while (ni < node_writes.size() || ri < rule_writes.size()) begin
+          if (ri < rule_writes.size()) begin
+            write_rule(rule_writes[ri].bank, rule_writes[ri].row, rule_writes[ri].rule);
+            ri++;
+          end
+          if (ni < node_writes.size() && (ri % rules_per_bucket == 0 || ri >= rule_writes.size())) begin
+            write_node(node_writes[ni].level, node_writes[ni].row, node_writes[ni].node);
+            ni++;
+          end
+        end
+      end
+      flip(table_id, comp.root, flip_cmd);
+      // The old tree is freed right behind the flip: the block defers it past the flip's epoch.
+      if (live_blocks.exists(table_id)) old = live_blocks[table_id];
+      foreach (old[i]) begin
+        ilx_cmd c;
+        free(old[i].pool, old[i].base, old[i].order, c);
+        frees.push_back(c);
+      end
+      live_blocks[table_id] = taken;
+      if (scribble_rows != 0) scribble();
+      env.host.wait_done(flip_cmd);
+      commit_cycles = tb_cycle - t0;
+      if (flip_cmd.status == ST_OK) begin
+        ilx_acl_image img;
+        model.set_table(table_id, int'(flip_cmd.epoch), rules, default_action, comp.root.valid);
+        img = new(rules_per_bucket);
+        foreach (node_writes[i]) img.write_node(node_writes[i].level, node_writes[i].row, node_writes[i].node);
+        foreach (rule_writes[i]) img.write_rule(rule_writes[i].bank, rule_writes[i].row, rule_writes[i].rule);
+        images[table_id] = img;
+        roots[table_id] = comp.root;
+      end
+      wait_writes();
+      foreach (frees[i]) begin
+        env.host.wait_done(frees[i]);
+        if (frees[i].status != ST_OK)
+          tb_error($sformatf("ACL_FREE pool %0d base %0d order %0d: %s", old[i].pool,
+                             old[i].base, old[i].order, frees[i].status.name()));
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // ACL half of the scoreboard
+  // ---------------------------------------------------------------------------
+  class ilx_acl_check extends ilx_acl_checker;
+    ilx_ref_acl model;
+    bit acl_ecc_ok;  // results flagged acl_ecc carry the default action (ECC tests)
+    longint unsigned n_checked;
+    longint unsigned n_hits;
+    longint unsigned n_acl_ecc;
+
+    function new(ilx_ref_acl model);
+      this.model = model;
+    endfunction
+
+    virtual function bit acl_ok(ilx_key_t key, ilx_result_t res, epoch_t e);
+      string why;
+      bit ok;
+      bit bad;
+      acl_answer_t ans;
+      if (res.errors.acl_ecc) begin
+        // Interface: an uncorrectable cut node or rule word gives the default action.
+        ilx_ref_acl_version v;
+        if (!acl_ecc_ok) return 0;
+        if (key.acl_table >= model.num_tables) return 0;
+        v = model.version_at(key.acl_table, int'(e));
+        ok = v.valid && !res.acl_hit && res.acl_action == v.default_action && !res.errors.bad_acl_table;
+        if (ok) n_acl_ecc++;
+        return ok;
+      end
+      ok = model.result_ok(key, res, int'(e), why);
+      if (ok) begin
+        n_checked++;
+        if (res.acl_hit) n_hits++;
+      end
+      return ok;
+    endfunction
+
+    virtual function string expected(ilx_key_t key, epoch_t e);
+      acl_answer_t ans;
+      bit bad;
+      ans = model.answer(key.acl_table, key, int'(e), bad);
+      return $sformatf("table %0d bad %0d %s", key.acl_table, bad, answer_str(ans));
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Keys: the route mix of the framework, with ACL fields aimed at the rules of the
+  // tables in use for acl_pct of the keys.
+  // ---------------------------------------------------------------------------
+  class ilx_acl_key_gen extends ilx_key_gen;
+    ilx_acl_rule_gen rule_gen;  // key_for() draws keys inside rules
+    ilx_rule_t table_rules[int unsigned][$];  // the rules each table holds or will hold
+    int unsigned tables[$];
+    int unsigned acl_pct = 70;
+    int unsigned hit_pct = 85;
+
+    function new(int unsigned seed);
+      rule_gen = new(seed, TB_RULES_PER_BUCKET);
+    endfunction
+
+    function void aim(int unsigned table_id, ref ilx_rule_t rules[$]);
+      if (!table_rules.exists(table_id)) tables.push_back(table_id);
+      table_rules[table_id] = rules;
+    endfunction
+
+    virtual function void fill_acl(ref ilx_key_t k);
+      ilx_key_t a;
+      int unsigned t;
+      super.fill_acl(k);
+      if (tables.size() == 0 || !tb_chance(acl_pct)) return;
+      t = tables[tb_rand(0, tables.size() - 1)];
+      if (table_rules[t].size() == 0) a = rule_gen.key_for_rule('0, 0);
+      else
+        a = rule_gen.key_for_rule(table_rules[t][rule_gen.rng.below(table_rules[t].size())],
+                                  tb_chance(hit_pct));
+      k.acl_table = ACL_TABLE_W'(t);
+      k.af = a.af;
+      k.dst = a.dst;
+      k.src = a.src;
+      k.sport = a.sport;
+      k.dport = a.dport;
+      k.proto = a.proto;
+      k.dscp = a.dscp;
+      k.tcp_flags = a.tcp_flags;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Test base
+  // ---------------------------------------------------------------------------
+  virtual class ilx_acl_test extends ilx_test;
+    ilx_ref_acl acl_model;
+    ilx_acl_host acl;
+    ilx_acl_check acl_check;
+    ilx_acl_key_gen acl_keys;
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    // Saturating keys with ACL fields, random backpressure, ACL results checked.
+    virtual function void configure();
+      acl_model = new(TB_ACL_TABLES);
+      acl = new(env, acl_model);
+      acl_check = new(acl_model);
+      env.sb.acl = acl_check;
+      acl_keys = new($urandom());
+      env.keys.gen = acl_keys;
+      env.keys.gap_pct = 0;
+      env.keys.enabled = 1;
+      env.sink.stall_pct = 15;
+      env.sink.burst_max = 8;
+    endfunction
+
+    task wait_for_quiet(int unsigned cycles = 300);
+      env.host.wait_idle();
+      env.wait_cycles(cycles);
+    endtask
+
+    task set_slot_ratio(int unsigned ratio);
+      env.apb.wr(REG_CTRL, ratio);
+    endtask
+
+    function void make_rules(int unsigned seed, int unsigned count, ref ilx_rule_t rules[$]);
+      ilx_acl_rule_gen g;
+      g = new(seed, TB_RULES_PER_BUCKET);
+      g.make(count, rules);
+    endfunction
+
+    task expect_free_words_acl(int unsigned want[NUM_POOLS], string where);
+      int unsigned fw[NUM_POOLS];
+      wait_for_quiet();
+      env.read_free_words(fw);
+      for (int p = POOL_CUT0; p < NUM_POOLS; p++)
+        if (fw[p] != want[p])
+          tb_error($sformatf("%s: FREE_WORDS[%0d] = %0d, expected %0d", where, p, fw[p], want[p]));
+    endtask
+
+    // FREE_WORDS of the ACL pools from the rows the host holds.
+    function void acl_free_prediction(output int unsigned want[NUM_POOLS]);
+      foreach (want[p]) want[p] = init_free_words(p);
+      for (int p = 0; p < NUM_ACL_POOLS; p++) want[POOL_CUT0+p] = init_free_words(POOL_CUT0 + p) - acl.held_rows[p];
+    endfunction
+  endclass
+
+endpackage

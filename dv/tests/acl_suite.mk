@@ -1,0 +1,22 @@
+# ACL, ECC, register, command-framing and table-fit tests of the top-level testbench;
+# included by dv/Makefile.
+EXTRA_TB_SRCS += $(TB_DIR)/ilx_acl_pkg.sv $(TB_DIR)/ilx_ref_acl.sv $(TB_DIR)/ilx_table_pkg.sv \
+                 $(TB_DIR)/ilx_acl_tb.sv $(TB_DIR)/ilx_table_tb.sv
+EXTRA_TEST_SRCS += $(wildcard $(REPO)/dv/tests/acl_*.sv $(REPO)/dv/tests/ecc_*.sv \
+                              $(REPO)/dv/tests/regs_*.sv $(REPO)/dv/tests/cmd_*.sv \
+                              $(REPO)/dv/tests/fit_*.sv)
+EXTRA_TESTS += regs_access cmd_hostile ecc_inject fit_layout fit_load \
+               acl_replace acl_exhaust acl_commit_churn acl_replace_rpb4
+PERF_TESTS += fit_full
+
+# Full-size ACL memories (a 2,048-rule tree and its replacement side by side) over the
+# reduced route tables, with 8 and 4 rules per bucket.
+DEFINES_acl8 := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
+                ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
+DEFINES_acl4 := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
+                ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=4
+BUILD_acl_replace := acl8
+BUILD_acl_exhaust := acl8
+BUILD_acl_commit_churn := acl8
+BUILD_acl_replace_rpb4 := acl4
+BUILD_fit_full := full
