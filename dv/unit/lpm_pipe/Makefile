@@ -46,7 +46,7 @@ $(BUILD_DIR)/small/Vtb_lpm_pipe: $(SOURCES)
 $(BUILD_DIR)/full/Vtb_lpm_pipe: $(SOURCES)
 	mkdir -p $(BUILD_DIR)/full
 	$(VERILATOR) $(VFLAGS) -GVRF_COUNT=4096 -GNODE_DEPTH=16384 -GRESULT_DEPTH=98304 \
-	  -GKEYS_PER_PHASE=1500 -GSMOKE=1 --Mdir $(BUILD_DIR)/full -o Vtb_lpm_pipe $(SOURCES)
+	  -GKEYS_PER_PHASE=1500 -GSMOKE=1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" --Mdir $(BUILD_DIR)/full -o Vtb_lpm_pipe $(SOURCES)
 
 clean:
 	rm -rf $(BUILD_DIR)
