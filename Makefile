@@ -44,14 +44,14 @@ LINT_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/
 lint: $(LINT_STAMPS)
 	@echo "lint: $(words $(LINT_STAMPS)) runs clean"
 
-$(BUILD)/lint/%.verilator: $(RTL) $(RTL_F) $(MODELS) FORCE
+$(BUILD)/lint/%.verilator: FORCE
 	@mkdir -p $(@D)
 	@echo "lint verilator $*"
 	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) $(call gparams,$*) \
 	  -f $(RTL_F) $(MODELS) > $@.log 2>&1 || { cat $@.log; exit 1; }
 	@touch $@
 
-$(BUILD)/lint/%.slang: $(RTL) $(RTL_F) $(MODELS) FORCE
+$(BUILD)/lint/%.slang: FORCE
 	@mkdir -p $(@D)
 	@echo "lint slang $*"
 	@$(SLANG) -Werror --top $(TOP) $(call gparams,$*) -f $(RTL_F) $(MODELS) > $@.log 2>&1 || \
@@ -63,7 +63,7 @@ ELAB_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/elab/$(b).ok)
 elab: $(ELAB_STAMPS)
 	@echo "elab: $(words $(ELAB_STAMPS)) builds clean"
 
-$(BUILD)/elab/%.ok: $(RTL) $(RTL_F) FORCE
+$(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(@D)
 	@echo "elab $*"
 	@$(YOSYS) -l $(BUILD)/elab/$*.log -p "$(foreach l,$(MACRO_LIBS),read_liberty -lib $(l);) \
