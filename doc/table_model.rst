@@ -99,3 +99,23 @@ holds when every bank is at most 85% full at the default depths (16K node
 words, 96K result words). The same model predicts FREE_WORDS (depth minus
 scratch minus words) after every command batch when a reduced table is
 loaded through the command port.
+
+Measured fit
+------------
+
+Layout model on the seed-1 table (150,000 prefixes, 76,444 trie nodes) at the
+default depths; fill includes scratch. The fit does not hold: node banks 3, 4
+and 7 are above 85%.
+
+====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ======
+node 0 1      2      3      4      5      6      7      8      9      10     result
+====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ======
+987    1,474  6,505  21,992 15,931 12,449 7,295  14,980 1,259  2,814  2,335  75,567
+6.4%   9.4%   40.1%  134.6% 97.6%  76.4%  44.9%  91.8%  8.1%   17.6%  14.6%  76.9%
+====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ======
+
+Words per bank by part of the table (bank 3 / 4 / 7): VRF 0 IPv4 14,782 / 0 /
+0 (11,689 occupied /18s, about 8 of its /19../24 prefixes each); VRF 0 IPv6
+324 / 8,422 / 13,121; VPN IPv4 4,841 / 5,633 / 0; VPN IPv6 2,045 / 1,876 /
+1,859. The VPN tables cost most per prefix: each VPN trie is sparse, so a hot
+/24 or /56 takes nodes of its own at every level.
