@@ -1,4 +1,5 @@
 // Assertions for ilx_key: credits, in-flight counts, stream rules, probe slots.
+`ifndef SYNTHESIS
 module ilx_key_chk
   import ilx_pkg::*;
 #(
@@ -64,3 +65,4 @@ bind ilx_key ilx_key_chk #(
     .credits_q              (credits_q),
     .inflight_q             (inflight_q)
 );
+`endif

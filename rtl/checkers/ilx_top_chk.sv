@@ -1,5 +1,6 @@
 // Assertions for ilx_top: stream rules at the ports, merge alignment, result
 // FIFO never overflows (credits bound it).
+`ifndef SYNTHESIS
 module ilx_top_chk
   import ilx_pkg::*;
 #(
@@ -71,3 +72,4 @@ bind ilx_top ilx_top_chk #(
     .fifo_push_ready (fifo_push_ready),
     .fifo_count      (fifo_count)
 );
+`endif
