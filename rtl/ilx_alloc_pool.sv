@@ -1,0 +1,588 @@
+// Buddy allocator of one pool: a map word per 64-word superblock in an external
+// SECDED RAM, a flop summary (largest free aligned order) per superblock,
+// best-fit alloc and exact-block free, one operation at a time in fixed cycles.
+module ilx_alloc_pool
+  import ilx_pkg::*;
+  import ilx_alloc_pkg::*;
+#(
+    parameter  int unsigned DEPTH         = 1024,                        // words, a multiple of 64
+    parameter  int unsigned POOL_ID       = 0,
+    parameter  bit          SCRATCH_EN    = 1'b0,
+    parameter  int unsigned SCRATCH_BASE  = 0,
+    parameter  int unsigned SCRATCH_ORDER = 0,
+    localparam int unsigned NUM_SB        = DEPTH / SB_WORDS,
+    localparam int unsigned SB_W          = $clog2(NUM_SB),
+    localparam int unsigned MAP_CHECK_W   = secded_check_w(MAP_DATA_W),
+    localparam int unsigned MAP_CODE_W    = MAP_DATA_W + MAP_CHECK_W
+) (
+    input logic clk,
+    input logic rst_ni,
+    // request port: one operation outstanding
+    input logic req_valid_i,
+    output logic req_ready_o,
+    input ilx_alloc_req_t req_i,
+    output logic rsp_valid_o,
+    output ilx_alloc_rsp_t rsp_o,
+    input logic pending_i,  // deferred blocks of this pool not yet released
+    // release from a deferred-free list
+    input logic rel_valid_i,
+    output logic rel_ready_o,
+    input logic [BLOCK_PTR_W-1:0] rel_base_i,
+    input logic [ORDER_W-1:0] rel_order_i,
+    output logic rel_done_o,
+    // exact-block check (ACL deferred free), map unchanged
+    input logic chk_valid_i,
+    output logic chk_ready_o,
+    input logic [BLOCK_PTR_W-1:0] chk_base_i,
+    input logic [ORDER_W-1:0] chk_order_i,
+    output logic chk_rsp_valid_o,
+    output logic chk_rsp_ok_o,
+    // map RAM (ilx_ram_sp_ecc): read data one cycle after ce & !we
+    output logic map_ce_o,
+    output logic map_we_o,
+    output logic [SB_W-1:0] map_addr_o,
+    output logic [MAP_DATA_W-1:0] map_wdata_o,
+    input logic [MAP_CODE_W-1:0] map_rcode_i,
+    input logic [MAP_CHECK_W-1:0] map_rsyndrome_i,
+    // status
+    output logic [FREE_WORDS_W-1:0] free_words_o,
+    output logic init_done_o,
+    output logic busy_o,
+    output ilx_ecc_evt_t ecc_o
+);
+  // Best-fit pick in two registered steps: per-order hit bits of 32-superblock
+  // groups, then the group and the superblock inside it (1536 summaries at the
+  // largest result bank).
+  localparam int unsigned GROUP_W = (SB_W < 5) ? SB_W : 5;
+  localparam int unsigned GROUP = 1 << GROUP_W;
+  localparam int unsigned NUM_GROUPS = (NUM_SB + GROUP - 1) / GROUP;
+  localparam int unsigned GROUP_IDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned SB_PAD = NUM_GROUPS * GROUP;
+
+  localparam int unsigned SCRATCH_SB = SCRATCH_BASE / SB_WORDS;
+  localparam ilx_map_word_t SCRATCH_WORD = init_word(
+      SCRATCH_SB, SCRATCH_EN, SCRATCH_BASE, ORDER_W'(SCRATCH_ORDER)
+  );
+  localparam logic [ORDER_W-1:0] SCRATCH_SUMMARY = largest_free_order(SCRATCH_WORD.occ);
+  localparam logic [FREE_WORDS_W-1:0] FREE_WORDS_INIT =
+      FREE_WORDS_W'(DEPTH - (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0));
+
+  typedef enum logic [3:0] {
+    ST_SWEEP,       // init: clear map words, set summaries
+    ST_IDLE,
+    ST_PICK_GROUP,  // alloc: best order and group; free: superblock from base
+    ST_PICK_SB,     // alloc: superblock inside the group
+    ST_READ,        // map address to the RAM
+    ST_CAPTURE,     // RAM code word and syndrome
+    ST_CORRECT,     // SECDED correction
+    ST_EVAL,        // alloc: free block vectors; free: exact-block check
+    ST_SELECT,      // alloc: first preferred block
+    ST_PLACE,       // new map word
+    ST_WRITE        // map write-back, summary, counter, response
+  } stage_e;
+
+  typedef enum logic [1:0] {
+    SRC_PORT = 2'd0,
+    SRC_REL  = 2'd1,
+    SRC_CHK  = 2'd2
+  } src_e;
+
+  typedef enum logic [1:0] {
+    KIND_ALLOC = 2'd0,
+    KIND_FREE  = 2'd1,
+    KIND_CHECK = 2'd2
+  } kind_e;
+
+  stage_e               stage_q;
+  logic   [   SB_W-1:0] sweep_sb_q;
+  logic                 init_done_q;
+  logic   [ORDER_W-1:0] summary_q   [NUM_SB];
+  logic   [ORDER_W-1:0] summary_pad [SB_PAD];
+  logic [NUM_ORDERS-1:0][NUM_GROUPS-1:0] group_hit_d, group_hit_q;
+  logic           [  NUM_ORDERS-1:0] order_any_d;
+  logic           [  NUM_ORDERS-1:0] order_any_q;
+
+  // operation registers
+  src_e                              op_src_q;
+  kind_e                             op_kind_q;
+  logic           [     ORDER_W-1:0] op_order_q;
+  logic           [ BLOCK_PTR_W-1:0] op_base_q;
+  ilx_alloc_req_t                    port_req_q;  // held for a retry
+  logic                              parked_q;
+  logic                              wake_q;
+  logic           [             1:0] rr_last_q;
+  logic                              found_q;  // alloc: a superblock has a fit
+  logic           [     ORDER_W-1:0] pick_order_q;
+  logic           [ GROUP_IDX_W-1:0] group_q;
+  logic           [        SB_W-1:0] sb_q;
+  logic                              read_q;  // the map word is read
+  logic           [  MAP_CODE_W-1:0] code_q;
+  logic           [ MAP_CHECK_W-1:0] syndrome_q;
+  ilx_map_word_t                     map_q;
+  logic                              corr_q;
+  logic                              uncorr_q;
+  logic           [    SB_WORDS-1:0] win_mask_q;  // free: words of the block
+  logic           [    SB_WORDS-1:0] avail_q;
+  logic           [    SB_WORDS-1:0] pref_q;
+  logic           [    SB_WORDS-1:0] onehot_q;
+  logic                              sel_any_q;
+  logic                              ok_q;
+  ilx_map_word_t                     new_map_q;
+  logic                              write_q;
+  logic                              park_q;
+  logic           [ BLOCK_PTR_W-1:0] rsp_base_q;
+  logic           [FREE_WORDS_W-1:0] free_words_q;
+  ilx_ecc_evt_t                      ecc_q;
+
+  // ---------------------------------------------------------------------------
+  // Arbitration: request port (or its parked retry), release, check; round
+  // robin, one operation in flight.
+  // ---------------------------------------------------------------------------
+  logic           [             2:0] want;
+  logic           [             2:0] grant;
+  logic                              accept;
+  logic                              idle;
+
+  assign idle = (stage_q == ST_IDLE) & init_done_q;
+  assign want[SRC_PORT] = parked_q ? wake_q : req_valid_i;
+  assign want[SRC_REL] = rel_valid_i;
+  assign want[SRC_CHK] = chk_valid_i;
+
+  function automatic logic [1:0] next_src(input logic [1:0] src);
+    return (src == 2'd2) ? 2'd0 : src + 2'd1;
+  endfunction
+
+  always_comb begin
+    logic [1:0] first_src;
+    logic [1:0] second_src;
+    first_src = next_src(rr_last_q);
+    second_src = next_src(first_src);
+    grant = '0;
+    if (want[first_src]) grant[first_src] = 1'b1;
+    else if (want[second_src]) grant[second_src] = 1'b1;
+    else if (want[rr_last_q]) grant[rr_last_q] = 1'b1;
+    if (!idle) grant = '0;
+  end
+  assign accept = |grant;
+
+  assign req_ready_o = grant[SRC_PORT] & ~parked_q;
+  assign rel_ready_o = grant[SRC_REL];
+  assign chk_ready_o = grant[SRC_CHK];
+
+  ilx_alloc_req_t                   port_req;
+  kind_e                            acc_kind;
+  logic           [    ORDER_W-1:0] acc_order;
+  logic           [BLOCK_PTR_W-1:0] acc_base;
+  src_e                             acc_src;
+
+  assign port_req = parked_q ? port_req_q : req_i;
+
+  always_comb begin
+    acc_src   = SRC_PORT;
+    acc_kind  = (port_req.op == ALLOC_OP_ALLOC) ? KIND_ALLOC : KIND_FREE;
+    acc_order = port_req.order;
+    acc_base  = port_req.base;
+    if (grant[SRC_REL]) begin
+      acc_src   = SRC_REL;
+      acc_kind  = KIND_FREE;
+      acc_order = rel_order_i;
+      acc_base  = rel_base_i;
+    end else if (grant[SRC_CHK]) begin
+      acc_src   = SRC_CHK;
+      acc_kind  = KIND_CHECK;
+      acc_order = chk_order_i;
+      acc_base  = chk_base_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage sequence
+  // ---------------------------------------------------------------------------
+  logic sweep_last;
+  assign sweep_last = sweep_sb_q == SB_W'(NUM_SB - 1);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= ST_SWEEP;
+      sweep_sb_q <= '0;
+      init_done_q <= 1'b0;
+    end else begin
+      unique case (stage_q)
+        ST_SWEEP: begin
+          sweep_sb_q <= sweep_sb_q + 1'b1;
+          if (sweep_last) begin
+            stage_q <= ST_IDLE;
+            init_done_q <= 1'b1;
+          end
+        end
+        ST_IDLE:       if (accept) stage_q <= ST_PICK_GROUP;
+        ST_PICK_GROUP: stage_q <= ST_PICK_SB;
+        ST_PICK_SB:    stage_q <= ST_READ;
+        ST_READ:       stage_q <= ST_CAPTURE;
+        ST_CAPTURE:    stage_q <= ST_CORRECT;
+        ST_CORRECT:    stage_q <= ST_EVAL;
+        ST_EVAL:       stage_q <= ST_SELECT;
+        ST_SELECT:     stage_q <= ST_PLACE;
+        ST_PLACE:      stage_q <= ST_WRITE;
+        ST_WRITE:      stage_q <= ST_IDLE;
+        default:       stage_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_src_q   <= SRC_PORT;
+      op_kind_q  <= KIND_ALLOC;
+      op_order_q <= '0;
+      op_base_q  <= '0;
+      rr_last_q  <= 2'd0;
+    end else if (accept) begin
+      op_src_q   <= acc_src;
+      op_kind_q  <= acc_kind;
+      op_order_q <= acc_order;
+      op_base_q  <= acc_base;
+      rr_last_q  <= acc_src;
+    end
+  end
+
+  // Port request held while parked; an alloc that failed with deferred blocks
+  // of this pool still queued waits for a release and retries.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_req_q <= '0;
+    end else if (req_valid_i && req_ready_o) begin
+      port_req_q <= req_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= 1'b0;
+      wake_q   <= 1'b0;
+    end else begin
+      if (stage_q == ST_WRITE && op_src_q == SRC_PORT && park_q) begin
+        parked_q <= 1'b1;
+        wake_q   <= 1'b0;
+      end else if (grant[SRC_PORT] && parked_q) begin
+        parked_q <= 1'b0;
+        wake_q   <= 1'b0;
+      end else if (parked_q && (rel_done_o || !pending_i)) begin
+        wake_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Best-fit pick
+  // ---------------------------------------------------------------------------
+  for (genvar s = 0; s < SB_PAD; s++) begin : g_summary_pad
+    if (s < NUM_SB) begin : g_real
+      assign summary_pad[s] = summary_q[s];
+    end else begin : g_pad
+      assign summary_pad[s] = ORDER_NONE;
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < NUM_ORDERS; o++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        logic [GROUP-1:0] hit;
+        for (int j = 0; j < GROUP; j++) hit[j] = summary_pad[g*GROUP+j] == ORDER_W'(o);
+        group_hit_d[o][g] = |hit;
+      end
+      order_any_d[o] = |group_hit_d[o];
+    end
+  end
+
+  // Recomputed every cycle; an operation reads them at least one cycle after
+  // the previous one wrote its summary.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_hit_q <= '0;
+      order_any_q <= '0;
+    end else begin
+      group_hit_q <= group_hit_d;
+      order_any_q <= order_any_d;
+    end
+  end
+
+  logic [NUM_ORDERS-1:0] order_cand;
+  logic [NUM_ORDERS-1:0] order_first;
+  logic [NUM_GROUPS-1:0] group_vec;
+  logic [          63:0] group_first;
+  logic [     GROUP-1:0] sb_hit;
+  logic [          63:0] sb_first;
+  logic [           5:0] sb_in_group;
+  logic                  base_valid;
+
+  always_comb begin
+    for (int o = 0; o < NUM_ORDERS; o++) begin
+      order_cand[o] = order_any_q[o] & (ORDER_W'(o) >= op_order_q);
+    end
+    order_first = NUM_ORDERS'(first_onehot64(64'(order_cand)));
+    group_vec   = '0;
+    for (int o = 0; o < NUM_ORDERS; o++) begin
+      if (order_first[o]) group_vec = group_vec | group_hit_q[o];
+    end
+    group_first = first_onehot64(64'(group_vec));
+    for (int j = 0; j < GROUP; j++) begin
+      sb_hit[j] = summary_pad[int'(group_q)*GROUP+j] == pick_order_q;
+    end
+    sb_first = first_onehot64(64'(sb_hit));
+    sb_in_group = encode64(sb_first);
+  end
+
+  // free or check: base inside the pool and aligned to its order
+  assign base_valid = (op_base_q < BLOCK_PTR_W'(DEPTH)) & (op_order_q <= ORDER_W'(MAX_ORDER)) &
+      ((op_base_q[SB_OFF_W-1:0] & SB_OFF_W'((7'd1 << op_order_q) - 7'd1)) == '0);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      found_q <= 1'b0;
+      pick_order_q <= '0;
+      group_q <= '0;
+      sb_q <= '0;
+      read_q <= 1'b0;
+      win_mask_q <= '0;
+    end else begin
+      if (stage_q == ST_PICK_GROUP) begin
+        found_q <= |order_cand;
+        pick_order_q <= ORDER_W'(encode64(64'(order_first)));
+        group_q <= GROUP_IDX_W'(encode64(group_first));
+        win_mask_q <= block_mask(op_base_q[SB_OFF_W-1:0], op_order_q);
+        if (op_kind_q != KIND_ALLOC) begin
+          sb_q   <= op_base_q[SB_OFF_W+:SB_W];
+          read_q <= base_valid;
+        end
+      end
+      if (stage_q == ST_PICK_SB && op_kind_q == KIND_ALLOC) begin
+        sb_q   <= SB_W'(int'(group_q) * GROUP + int'(sb_in_group));
+        read_q <= found_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Map read and correction
+  // ---------------------------------------------------------------------------
+  logic [MAP_DATA_W-1:0] cor_data;
+  logic                  cor_corr;
+  logic                  cor_uncorr;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_q <= '0;
+      syndrome_q <= '0;
+    end else if (stage_q == ST_CAPTURE && read_q) begin
+      code_q <= map_rcode_i;
+      syndrome_q <= map_rsyndrome_i;
+    end
+  end
+
+  ilx_secded_cor #(
+      .DATA_W(MAP_DATA_W)
+  ) u_map_cor (
+      .code_i    (code_q),
+      .syndrome_i(syndrome_q),
+      .data_o    (cor_data),
+      .corr_o    (cor_corr),
+      .uncorr_o  (cor_uncorr)
+  );
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_q <= '0;
+      corr_q <= 1'b0;
+      uncorr_q <= 1'b0;
+    end else if (stage_q == ST_CORRECT) begin
+      map_q <= read_q ? ilx_map_word_t'(cor_data) : '0;
+      corr_q <= read_q & cor_corr;
+      uncorr_q <= read_q & cor_uncorr;
+    end
+  end
+
+  // One event per map read that found an error. An uncorrectable map word
+  // fails the operation (OOM for alloc, BAD_BLOCK for free) and takes the
+  // superblock out of service (summary none) until the next reset sweep.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_q <= '0;
+    end else begin
+      ecc_q.valid <= (stage_q == ST_CORRECT) & read_q & (cor_corr | cor_uncorr);
+      if (stage_q == ST_CORRECT) begin
+        ecc_q.uncorr <= cor_uncorr;
+        ecc_q.ram_id <= 6'(RAM_ID_MAP0 + POOL_ID);
+        ecc_q.addr <= ECC_ADDR_W'(sb_q);
+        ecc_q.syndrome <= SYNDROME_W'(syndrome_q);
+      end
+    end
+  end
+  assign ecc_o = ecc_q;
+
+  // ---------------------------------------------------------------------------
+  // Block choice and new map word
+  // ---------------------------------------------------------------------------
+  ilx_order_vec_t                free_vec;
+  logic           [SB_WORDS-1:0] avail_d;
+  logic           [SB_WORDS-1:0] pref_d;
+  logic           [SB_WORDS-1:0] sel_vec;
+  logic           [SB_WORDS-1:0] place_mask;
+  logic           [SB_WORDS-1:0] place_start;
+  logic           [SB_OFF_W-1:0] place_off;
+  logic                          alloc_ok;
+  logic                          read_fail;
+
+  always_comb begin
+    free_vec = free_blocks(map_q.occ);
+    avail_d  = '0;
+    for (int o = 0; o < NUM_ORDERS; o++) begin
+      if (op_order_q == ORDER_W'(o)) avail_d = free_vec[o];
+    end
+    // prefer a block whose buddy is in use, so larger free blocks stay whole
+    pref_d = avail_d;
+    if (op_order_q < ORDER_W'(MAX_ORDER)) begin
+      for (int i = 0; i < SB_WORDS; i++) pref_d[i] = avail_d[i] & ~avail_d[i^1];
+    end
+  end
+
+  assign sel_vec = (|pref_q) ? pref_q : avail_q;
+
+  always_comb begin
+    place_mask  = '0;
+    place_start = '0;
+    for (int w = 0; w < SB_WORDS; w++) begin
+      place_mask[w] = onehot_q[w>>op_order_q];
+      place_start[w] = place_mask[w] & ((SB_OFF_W'(w) & SB_OFF_W'((7'd1 << op_order_q) - 7'd1)) == '0);
+    end
+    place_off = SB_OFF_W'(encode64(onehot_q) << op_order_q);
+  end
+
+  assign read_fail = ~read_q | uncorr_q;
+  assign alloc_ok  = ~read_fail & sel_any_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q <= '0;
+      pref_q <= '0;
+      onehot_q <= '0;
+      sel_any_q <= 1'b0;
+      ok_q <= 1'b0;
+      new_map_q <= '0;
+      write_q <= 1'b0;
+      park_q <= 1'b0;
+      rsp_base_q <= '0;
+    end else begin
+      if (stage_q == ST_EVAL) begin
+        avail_q <= avail_d;
+        pref_q <= pref_d;
+        ok_q <= ~read_fail & exact_block(map_q, op_base_q[SB_OFF_W-1:0], op_order_q);
+      end
+      if (stage_q == ST_SELECT) begin
+        onehot_q  <= first_onehot64(sel_vec);
+        sel_any_q <= |sel_vec;
+      end
+      if (stage_q == ST_PLACE) begin
+        new_map_q <= map_q;
+        rsp_base_q <= '0;
+        park_q <= 1'b0;
+        if (op_kind_q == KIND_ALLOC) begin
+          ok_q <= alloc_ok;
+          if (alloc_ok) begin
+            new_map_q.occ <= map_q.occ | place_mask;
+            new_map_q.start <= map_q.start | place_start;
+            rsp_base_q <= BLOCK_PTR_W'({sb_q, place_off});
+          end
+          park_q <= ~alloc_ok & ~(read_q & uncorr_q) & (op_order_q <= ORDER_W'(MAX_ORDER)) &
+              (op_src_q == SRC_PORT) & pending_i;
+          write_q <= alloc_ok | (read_q & ~uncorr_q & corr_q);
+        end else if (op_kind_q == KIND_FREE) begin
+          if (ok_q) begin
+            new_map_q.occ   <= map_q.occ & ~win_mask_q;
+            new_map_q.start <= map_q.start & ~win_mask_q;
+          end
+          write_q <= ok_q | (read_q & ~uncorr_q & corr_q);
+        end else begin
+          write_q <= read_q & ~uncorr_q & corr_q;  // scrub a corrected word
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write-back, summaries, free-word counter, responses
+  // ---------------------------------------------------------------------------
+  logic                    write_stage;
+  logic                    summary_we;
+  logic [        SB_W-1:0] summary_waddr;
+  logic [     ORDER_W-1:0] summary_wdata;
+  logic [FREE_WORDS_W-1:0] block_words;
+
+  assign write_stage = stage_q == ST_WRITE;
+  assign block_words = FREE_WORDS_W'(1) << op_order_q;
+
+  always_comb begin
+    summary_we = 1'b0;
+    summary_waddr = sb_q;
+    summary_wdata = largest_free_order(new_map_q.occ);
+    if (stage_q == ST_SWEEP) begin
+      summary_we = 1'b1;
+      summary_waddr = sweep_sb_q;
+      summary_wdata = (SCRATCH_EN && sweep_sb_q == SB_W'(SCRATCH_SB)) ? SCRATCH_SUMMARY :
+          ORDER_W'(MAX_ORDER);
+    end else if (write_stage && read_q) begin
+      summary_we = 1'b1;
+      if (uncorr_q) summary_wdata = ORDER_NONE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NUM_SB; s++) summary_q[s] <= ORDER_NONE;
+    end else begin
+      for (int s = 0; s < NUM_SB; s++) begin
+        if (summary_we && summary_waddr == SB_W'(s)) summary_q[s] <= summary_wdata;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_words_q <= FREE_WORDS_INIT;
+    end else if (write_stage && ok_q && op_kind_q == KIND_ALLOC) begin
+      free_words_q <= free_words_q - block_words;
+    end else if (write_stage && ok_q && op_kind_q == KIND_FREE) begin
+      free_words_q <= free_words_q + block_words;
+    end
+  end
+
+  always_comb begin
+    map_ce_o = 1'b0;
+    map_we_o = 1'b0;
+    map_addr_o = sb_q;
+    map_wdata_o = new_map_q;
+    if (stage_q == ST_SWEEP) begin
+      map_ce_o = 1'b1;
+      map_we_o = 1'b1;
+      map_addr_o = sweep_sb_q;
+      map_wdata_o = (SCRATCH_EN && sweep_sb_q == SB_W'(SCRATCH_SB)) ? SCRATCH_WORD : '0;
+    end else if (stage_q == ST_READ) begin
+      map_ce_o = read_q;
+    end else if (write_stage) begin
+      map_ce_o = write_q;
+      map_we_o = write_q;
+    end
+  end
+
+  assign rsp_valid_o = write_stage & (op_src_q == SRC_PORT) & ~park_q;
+  assign rsp_o.status = ok_q ? ALLOC_OK : (op_kind_q == KIND_ALLOC) ? ALLOC_OOM : ALLOC_BAD_BLOCK;
+  assign rsp_o.base = rsp_base_q;
+  assign rel_done_o = write_stage & (op_src_q == SRC_REL);
+  assign chk_rsp_valid_o = write_stage & (op_src_q == SRC_CHK);
+  assign chk_rsp_ok_o = ok_q;
+
+  assign free_words_o = free_words_q;
+  assign init_done_o = init_done_q;
+  assign busy_o = (stage_q != ST_IDLE && stage_q != ST_SWEEP) | parked_q;
+
+endmodule
