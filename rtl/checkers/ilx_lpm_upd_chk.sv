@@ -82,20 +82,40 @@ module ilx_lpm_upd_chk
       upd_alloc_dfl_o
   ));
 
+  // Hold checks inside generate loops keep their own last value: $past and
+  // $stable of a per-iteration signal are not reliable in Verilator 5.052.
   for (genvar k = 0; k < LEVELS; k++) begin : g_node
     ilx_node_upd_req_t node_req;
+    ilx_node_upd_req_t node_req_q;
+    logic              node_wait_q;
     assign node_req = upd_lpm_node_req_o[k];
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        node_wait_q <= 1'b0;
+        node_req_q  <= '0;
+      end else begin
+        node_wait_q <= node_req.valid && !lpm_upd_node_ack_i[k];
+        node_req_q  <= node_req;
+      end
+    end
     a_node_hold :
-    assert property (upd_lpm_node_req_o[k].valid && !lpm_upd_node_ack_i[k] |=> $stable(node_req));
+    assert property (node_wait_q |-> node_req == node_req_q);
     // Visible node writes only under the grant.
     a_node_vis_gnt :
     assert property (upd_lpm_node_req_o[k].valid && upd_lpm_node_req_o[k].visible |->
                      commit_upd_vis_gnt_i && upd_commit_vis_req_o &&
                      upd_lpm_node_req_o[k].write);
     // Neighbour rule: a read returns UPD_RD_LAT cycles after its ack.
+    logic [UPD_RD_LAT-1:0] node_rd_q;
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) node_rd_q <= '0;
+      else
+        node_rd_q <= {
+          node_rd_q[UPD_RD_LAT-2:0], lpm_upd_node_ack_i[k] && node_req.valid && !node_req.write
+        };
+    end
     m_node_rsp :
-    assert property (lpm_upd_node_ack_i[k] && upd_lpm_node_req_o[k].valid &&
-                     !upd_lpm_node_req_o[k].write |-> ##UPD_RD_LAT lpm_upd_node_rsp_i[k].valid);
+    assert property (node_rd_q[UPD_RD_LAT-1] |-> lpm_upd_node_rsp_i[k].valid);
   end
 
   a_vrf_vis_gnt :
@@ -108,12 +128,20 @@ module ilx_lpm_upd_chk
   for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_pool
     logic           outstanding_q;
     ilx_alloc_req_t alloc_req;
+    ilx_alloc_req_t alloc_req_q;
+    logic           alloc_wait_q;
     assign alloc_req = upd_alloc_req_o[p];
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        alloc_wait_q <= 1'b0;
+        alloc_req_q  <= '0;
+      end else begin
+        alloc_wait_q <= upd_alloc_req_valid_o[p] && !alloc_upd_req_ready_i[p];
+        alloc_req_q  <= alloc_req;
+      end
+    end
     a_alloc_hold :
-    assert property (upd_alloc_req_valid_o[p] && !alloc_upd_req_ready_i[p] |=>
-                     upd_alloc_req_valid_o[p] && $stable(
-        alloc_req
-    ));
+    assert property (alloc_wait_q |-> upd_alloc_req_valid_o[p] && alloc_req == alloc_req_q);
     // One request per pool until its response.
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) outstanding_q <= 1'b0;
@@ -199,9 +227,11 @@ module ilx_lpm_upd_chk
   assert property ($rose(upd_commit_vis_req_o) |-> !copies_busy);
   a_vis_req_drop :
   assert property (vis_acked_q && commit_upd_epoch_i != vis_epoch_q |-> !upd_commit_vis_req_o);
+  // Entries carry the epoch right after this command's visible write (the
+  // epoch may have moved on since by other units' writes).
   a_push_after_epoch :
   assert property (upd_alloc_dfl_valid_o |-> vis_moved_q &&
-                   upd_alloc_dfl_o.epoch == commit_upd_epoch_i);
+                   upd_alloc_dfl_o.epoch == vis_epoch_q + 1'b1);
   // The epoch of a completion that changed the table is the one after its write.
   a_cpl_visible :
   assert property (upd_regs_cpl_valid_o &&
