@@ -59,96 +59,98 @@ module ilx_lpm_upd
   // ---------------------------------------------------------------------------
   // Command control (with the planner), copy engines, flush walker
   // ---------------------------------------------------------------------------
-  logic                                 ctrl_node_start    [       LEVELS];
-  node_job_t                            ctrl_node_job      [       LEVELS];
-  logic              [  NODE_PTR_W-1:0] ctrl_node_dst      [       LEVELS];
-  ilx_node_t                            ctrl_node_ins      [       LEVELS];
-  logic                                 copy_node_busy     [       LEVELS];
-  logic                                 copy_node_err      [       LEVELS];
-  ilx_node_upd_req_t                    copy_node_req      [       LEVELS];
-  logic                                 copy_node_ack      [       LEVELS];
-  logic                                 ctrl_res_start;
-  res_job_t                             ctrl_res_job;
-  logic              [RESULT_PTR_W-1:0] ctrl_res_dst;
-  logic                                 copy_res_busy;
-  logic                                 copy_res_err;
-  ilx_node_upd_req_t                    ctrl_vis_node_req;
-  logic              [     LEVEL_W-1:0] ctrl_vis_node_bank;
-  logic                                 ctrl_vis_node_ack;
-  logic                                 ctrl_alloc_valid   [NUM_LPM_POOLS];
-  logic                                 ctrl_alloc_ready   [NUM_LPM_POOLS];
-  ilx_alloc_req_t                       ctrl_alloc_req     [NUM_LPM_POOLS];
-  logic                                 ctrl_rsp_valid     [NUM_LPM_POOLS];
-  logic                                 ctrl_walk_start;
-  logic              [  NODE_PTR_W-1:0] ctrl_walk_root;
-  logic                                 ctrl_walk_af;
-  logic              [     EPOCH_W-1:0] ctrl_walk_epoch;
-  logic                                 ctrl_lost_inc;
-  logic                                 ctrl_busy;
-  logic                                 walk_busy;
-  ilx_node_upd_req_t                    walk_node_req;
-  logic              [     LEVEL_W-1:0] walk_node_bank;
-  logic                                 walk_node_ack;
-  logic                                 walk_free_valid;
-  logic                                 walk_free_ready;
-  logic              [      POOL_W-1:0] walk_free_pool;
-  ilx_alloc_req_t                       walk_free_req;
-  logic                                 walk_lost_inc;
+  logic                                  ctrl_node_start    [       LEVELS];
+  node_job_t                             ctrl_node_job      [       LEVELS];
+  logic              [   NODE_PTR_W-1:0] ctrl_node_dst      [       LEVELS];
+  ilx_node_t                             ctrl_node_ins      [       LEVELS];
+  logic                                  copy_node_busy     [       LEVELS];
+  logic                                  copy_node_err      [       LEVELS];
+  ilx_node_upd_req_t                     copy_node_req      [       LEVELS];
+  logic                                  copy_node_ack      [       LEVELS];
+  logic                                  ctrl_res_start;
+  res_job_t                              ctrl_res_job;
+  logic              [ RESULT_PTR_W-1:0] ctrl_res_dst;
+  logic                                  copy_res_busy;
+  logic                                  copy_res_err;
+  ilx_node_upd_req_t                     ctrl_vis_node_req;
+  logic              [      LEVEL_W-1:0] ctrl_vis_node_bank;
+  logic                                  ctrl_vis_node_ack;
+  logic                                  ctrl_alloc_valid   [NUM_LPM_POOLS];
+  logic                                  ctrl_alloc_ready   [NUM_LPM_POOLS];
+  ilx_alloc_req_t                        ctrl_alloc_req     [NUM_LPM_POOLS];
+  logic                                  ctrl_rsp_valid     [NUM_LPM_POOLS];
+  logic                                  ctrl_walk_start;
+  logic              [   NODE_PTR_W-1:0] ctrl_walk_root;
+  logic                                  ctrl_walk_af;
+  logic              [      EPOCH_W-1:0] ctrl_walk_epoch;
+  logic                                  ctrl_lost_inc;
+  logic                                  ctrl_busy;
+  logic                                  walk_busy;
+  ilx_node_upd_req_t                     walk_node_req;
+  logic              [      LEVEL_W-1:0] walk_node_bank;
+  logic                                  walk_node_ack;
+  logic                                  walk_free_valid;
+  logic                                  walk_free_ready;
+  logic              [       POOL_W-1:0] walk_free_pool;
+  ilx_alloc_req_t                        walk_free_req;
+  logic                                  walk_lost_inc;
+  logic              [NUM_LPM_POOLS-1:0] walk_scratch_met;
 
   ilx_lpm_upd_ctrl #(
       .VRF_COUNT   (VRF_COUNT),
       .NODE_DEPTH  (NODE_DEPTH),
       .RESULT_DEPTH(RESULT_DEPTH)
   ) u_ctrl (
-      .clk              (clk),
-      .rst_ni           (rst_ni),
-      .init_done_i      (init_done_i),
-      .cmd_valid_i      (regs_upd_cmd_valid_i),
-      .cmd_ready_o      (upd_regs_cmd_ready_o),
-      .cmd_i            (regs_upd_cmd_i),
-      .cpl_valid_o      (upd_regs_cpl_valid_o),
-      .cpl_ready_i      (regs_upd_cpl_ready_i),
-      .cpl_o            (upd_regs_cpl_o),
-      .probe_valid_o    (upd_key_probe_valid_o),
-      .probe_ready_i    (key_upd_probe_ready_i),
-      .probe_o          (upd_key_probe_o),
-      .probe_rsp_i      (lpm_upd_probe_rsp_i),
-      .node_start_o     (ctrl_node_start),
-      .node_job_o       (ctrl_node_job),
-      .node_dst_o       (ctrl_node_dst),
-      .node_ins_o       (ctrl_node_ins),
-      .node_busy_i      (copy_node_busy),
-      .node_err_i       (copy_node_err),
-      .res_start_o      (ctrl_res_start),
-      .res_job_o        (ctrl_res_job),
-      .res_dst_o        (ctrl_res_dst),
-      .res_busy_i       (copy_res_busy),
-      .res_err_i        (copy_res_err),
-      .vis_vrf_req_o    (upd_lpm_vrf_req_o),
-      .vis_vrf_ack_i    (lpm_upd_vrf_ack_i),
-      .vis_node_req_o   (ctrl_vis_node_req),
-      .vis_node_bank_o  (ctrl_vis_node_bank),
-      .vis_node_ack_i   (ctrl_vis_node_ack),
-      .alloc_valid_o    (ctrl_alloc_valid),
-      .alloc_ready_i    (ctrl_alloc_ready),
-      .alloc_req_o      (ctrl_alloc_req),
-      .alloc_rsp_valid_i(ctrl_rsp_valid),
-      .alloc_rsp_i      (alloc_upd_rsp_i),
-      .dfl_valid_o      (upd_alloc_dfl_valid_o),
-      .dfl_ready_i      (alloc_upd_dfl_ready_i),
-      .dfl_o            (upd_alloc_dfl_o),
-      .dfl_space_i      (alloc_upd_dfl_space_i),
-      .vis_req_o        (upd_commit_vis_req_o),
-      .vis_gnt_i        (commit_upd_vis_gnt_i),
-      .epoch_i          (commit_upd_epoch_i),
-      .older_inflight_i (key_upd_older_inflight_i),
-      .walk_start_o     (ctrl_walk_start),
-      .walk_root_o      (ctrl_walk_root),
-      .walk_af_o        (ctrl_walk_af),
-      .walk_epoch_o     (ctrl_walk_epoch),
-      .walk_busy_i      (walk_busy),
-      .lost_inc_o       (ctrl_lost_inc),
-      .busy_o           (ctrl_busy)
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .init_done_i       (init_done_i),
+      .cmd_valid_i       (regs_upd_cmd_valid_i),
+      .cmd_ready_o       (upd_regs_cmd_ready_o),
+      .cmd_i             (regs_upd_cmd_i),
+      .cpl_valid_o       (upd_regs_cpl_valid_o),
+      .cpl_ready_i       (regs_upd_cpl_ready_i),
+      .cpl_o             (upd_regs_cpl_o),
+      .probe_valid_o     (upd_key_probe_valid_o),
+      .probe_ready_i     (key_upd_probe_ready_i),
+      .probe_o           (upd_key_probe_o),
+      .probe_rsp_i       (lpm_upd_probe_rsp_i),
+      .node_start_o      (ctrl_node_start),
+      .node_job_o        (ctrl_node_job),
+      .node_dst_o        (ctrl_node_dst),
+      .node_ins_o        (ctrl_node_ins),
+      .node_busy_i       (copy_node_busy),
+      .node_err_i        (copy_node_err),
+      .res_start_o       (ctrl_res_start),
+      .res_job_o         (ctrl_res_job),
+      .res_dst_o         (ctrl_res_dst),
+      .res_busy_i        (copy_res_busy),
+      .res_err_i         (copy_res_err),
+      .vis_vrf_req_o     (upd_lpm_vrf_req_o),
+      .vis_vrf_ack_i     (lpm_upd_vrf_ack_i),
+      .vis_node_req_o    (ctrl_vis_node_req),
+      .vis_node_bank_o   (ctrl_vis_node_bank),
+      .vis_node_ack_i    (ctrl_vis_node_ack),
+      .alloc_valid_o     (ctrl_alloc_valid),
+      .alloc_ready_i     (ctrl_alloc_ready),
+      .alloc_req_o       (ctrl_alloc_req),
+      .alloc_rsp_valid_i (ctrl_rsp_valid),
+      .alloc_rsp_i       (alloc_upd_rsp_i),
+      .dfl_valid_o       (upd_alloc_dfl_valid_o),
+      .dfl_ready_i       (alloc_upd_dfl_ready_i),
+      .dfl_o             (upd_alloc_dfl_o),
+      .dfl_space_i       (alloc_upd_dfl_space_i),
+      .vis_req_o         (upd_commit_vis_req_o),
+      .vis_gnt_i         (commit_upd_vis_gnt_i),
+      .epoch_i           (commit_upd_epoch_i),
+      .older_inflight_i  (key_upd_older_inflight_i),
+      .walk_start_o      (ctrl_walk_start),
+      .walk_root_o       (ctrl_walk_root),
+      .walk_af_o         (ctrl_walk_af),
+      .walk_epoch_o      (ctrl_walk_epoch),
+      .walk_busy_i       (walk_busy),
+      .walk_scratch_met_i(walk_scratch_met),
+      .lost_inc_o        (ctrl_lost_inc),
+      .busy_o            (ctrl_busy)
   );
 
   for (genvar k = 0; k < LEVELS; k++) begin : g_copy
@@ -180,7 +182,10 @@ module ilx_lpm_upd
       .rsp_i     (lpm_upd_result_rsp_i)
   );
 
-  ilx_lpm_upd_walk u_walk (
+  ilx_lpm_upd_walk #(
+      .NODE_DEPTH  (NODE_DEPTH),
+      .RESULT_DEPTH(RESULT_DEPTH)
+  ) u_walk (
       .clk             (clk),
       .rst_ni          (rst_ni),
       .start_i         (ctrl_walk_start),
@@ -198,6 +203,7 @@ module ilx_lpm_upd
       .free_ready_i    (walk_free_ready),
       .free_pool_o     (walk_free_pool),
       .free_req_o      (walk_free_req),
+      .scratch_met_o   (walk_scratch_met),
       .lost_inc_o      (walk_lost_inc)
   );
 

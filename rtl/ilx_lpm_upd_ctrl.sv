@@ -9,66 +9,67 @@ module ilx_lpm_upd_ctrl
     parameter int unsigned NODE_DEPTH   = DEF_NODE_DEPTH,
     parameter int unsigned RESULT_DEPTH = DEF_RESULT_DEPTH
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_ni,
-    input  logic                                 init_done_i,
+    input logic clk,
+    input logic rst_ni,
+    input logic init_done_i,
     // commands and completions
-    input  logic                                 cmd_valid_i,
-    output logic                                 cmd_ready_o,
-    input  ilx_route_cmd_t                       cmd_i,
-    output logic                                 cpl_valid_o,
-    input  logic                                 cpl_ready_i,
-    output ilx_cpl_t                             cpl_o,
+    input logic cmd_valid_i,
+    output logic cmd_ready_o,
+    input ilx_route_cmd_t cmd_i,
+    output logic cpl_valid_o,
+    input logic cpl_ready_i,
+    output ilx_cpl_t cpl_o,
     // probe
-    output logic                                 probe_valid_o,
-    input  logic                                 probe_ready_i,
-    output ilx_probe_req_t                       probe_o,
+    output logic probe_valid_o,
+    input logic probe_ready_i,
+    output ilx_probe_req_t probe_o,
     // correctable words on the path need nothing: the pipe returns them corrected
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ilx_probe_rsp_t                       probe_rsp_i,
+    input ilx_probe_rsp_t probe_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // copy engines
-    output logic                                 node_start_o     [       LEVELS],
-    output node_job_t                            node_job_o       [       LEVELS],
-    output logic              [  NODE_PTR_W-1:0] node_dst_o       [       LEVELS],
-    output ilx_node_t                            node_ins_o       [       LEVELS],
-    input  logic                                 node_busy_i      [       LEVELS],
-    input  logic                                 node_err_i       [       LEVELS],
-    output logic                                 res_start_o,
-    output res_job_t                             res_job_o,
-    output logic              [RESULT_PTR_W-1:0] res_dst_o,
-    input  logic                                 res_busy_i,
-    input  logic                                 res_err_i,
+    output logic node_start_o[LEVELS],
+    output node_job_t node_job_o[LEVELS],
+    output logic [NODE_PTR_W-1:0] node_dst_o[LEVELS],
+    output ilx_node_t node_ins_o[LEVELS],
+    input logic node_busy_i[LEVELS],
+    input logic node_err_i[LEVELS],
+    output logic res_start_o,
+    output res_job_t res_job_o,
+    output logic [RESULT_PTR_W-1:0] res_dst_o,
+    input logic res_busy_i,
+    input logic res_err_i,
     // visible writes
-    output ilx_vrf_upd_req_t                     vis_vrf_req_o,
-    input  logic                                 vis_vrf_ack_i,
-    output ilx_node_upd_req_t                    vis_node_req_o,
-    output logic              [     LEVEL_W-1:0] vis_node_bank_o,
-    input  logic                                 vis_node_ack_i,
+    output ilx_vrf_upd_req_t vis_vrf_req_o,
+    input logic vis_vrf_ack_i,
+    output ilx_node_upd_req_t vis_node_req_o,
+    output logic [LEVEL_W-1:0] vis_node_bank_o,
+    input logic vis_node_ack_i,
     // allocator, command side of pools 0..11
-    output logic                                 alloc_valid_o    [NUM_LPM_POOLS],
-    input  logic                                 alloc_ready_i    [NUM_LPM_POOLS],
-    output ilx_alloc_req_t                       alloc_req_o      [NUM_LPM_POOLS],
-    input  logic                                 alloc_rsp_valid_i[NUM_LPM_POOLS],
-    input  ilx_alloc_rsp_t                       alloc_rsp_i      [NUM_LPM_POOLS],
+    output logic alloc_valid_o[NUM_LPM_POOLS],
+    input logic alloc_ready_i[NUM_LPM_POOLS],
+    output ilx_alloc_req_t alloc_req_o[NUM_LPM_POOLS],
+    input logic alloc_rsp_valid_i[NUM_LPM_POOLS],
+    input ilx_alloc_rsp_t alloc_rsp_i[NUM_LPM_POOLS],
     // deferred free
-    output logic                                 dfl_valid_o,
-    input  logic                                 dfl_ready_i,
-    output ilx_dfl_entry_t                       dfl_o,
-    input  logic              [             5:0] dfl_space_i,
+    output logic dfl_valid_o,
+    input logic dfl_ready_i,
+    output ilx_dfl_entry_t dfl_o,
+    input logic [5:0] dfl_space_i,
     // grant and epoch
-    output logic                                 vis_req_o,
-    input  logic                                 vis_gnt_i,
-    input  logic              [     EPOCH_W-1:0] epoch_i,
-    input  logic                                 older_inflight_i,
+    output logic vis_req_o,
+    input logic vis_gnt_i,
+    input logic [EPOCH_W-1:0] epoch_i,
+    input logic older_inflight_i,
     // flush walk
-    output logic                                 walk_start_o,
-    output logic              [  NODE_PTR_W-1:0] walk_root_o,
-    output logic                                 walk_af_o,
-    output logic              [     EPOCH_W-1:0] walk_epoch_o,
-    input  logic                                 walk_busy_i,
-    output logic                                 lost_inc_o,
-    output logic                                 busy_o
+    output logic walk_start_o,
+    output logic [NODE_PTR_W-1:0] walk_root_o,
+    output logic walk_af_o,
+    output logic [EPOCH_W-1:0] walk_epoch_o,
+    input logic walk_busy_i,
+    input logic [NUM_LPM_POOLS-1:0] walk_scratch_met_i,  // walk met an array in scratch
+    output logic lost_inc_o,
+    output logic busy_o
 );
 
   localparam logic [NODE_PTR_W-1:0] NodeScratch = NODE_PTR_W'(scratch_base(NODE_DEPTH));
@@ -101,62 +102,63 @@ module ilx_lpm_upd_ctrl
     S_CPL
   } state_e;
 
-  state_e                             state_q;
-  state_e                             state_d;
+  state_e state_q;
+  state_e state_d;
 
   // Command
-  ilx_route_cmd_t                     cmd_q;
-  logic           [     PREFIX_W-1:0] prefix_q;  // masked to len
-  logic           [      LEVEL_W-1:0] level_q;  // L
-  logic           [              6:0] int_bit_q;
-  ilx_status_e                        status_q;
-  logic                               is_flush;
+  ilx_route_cmd_t cmd_q;
+  logic [PREFIX_W-1:0] prefix_q;  // masked to len
+  logic [LEVEL_W-1:0] level_q;  // L
+  logic [6:0] int_bit_q;
+  ilx_status_e status_q;
+  logic is_flush;
 
   // Probe path
-  ilx_vrf_entry_t                     probe_vrf_q;
-  logic                               probe_vrf_uncorr_q;
-  logic                               probe_node_uncorr_q;
-  logic           [      LEVEL_W-1:0] probe_last_level_q;
-  ilx_node_t                          probe_last_node_q;
-  logic                               probe_keep_valid_q;
-  logic           [      LEVEL_W-1:0] probe_keep_level_q;
-  ilx_node_t                          probe_keep_node_q;
-  logic           [   NODE_PTR_W-1:0] probe_addr_q                                [       LEVELS];
+  ilx_vrf_entry_t probe_vrf_q;
+  logic probe_vrf_uncorr_q;
+  logic probe_node_uncorr_q;
+  logic [LEVEL_W-1:0] probe_last_level_q;
+  ilx_node_t probe_last_node_q;
+  logic probe_keep_valid_q;
+  logic [LEVEL_W-1:0] probe_keep_level_q;
+  ilx_node_t probe_keep_node_q;
+  logic [NODE_PTR_W-1:0] probe_addr_q[LEVELS];
 
   // Plan
-  logic                               plan_start;
-  logic                               plan_done;
-  plan_t                              plan;
+  logic plan_start;
+  logic plan_done;
+  plan_t plan;
 
   // Pools: requests to present, responses awaited, blocks held
-  logic           [NUM_LPM_POOLS-1:0] pool_pend_q;
-  logic           [NUM_LPM_POOLS-1:0] pool_wait_q;
-  logic           [NUM_LPM_POOLS-1:0] pool_held_q;
-  ilx_alloc_op_e                      pool_op_q;
-  logic                               pool_fail_q;
-  logic           [  BLOCK_PTR_W-1:0] base_q                                      [NUM_LPM_POOLS];
-  logic                               pool_idle;
+  logic [NUM_LPM_POOLS-1:0] pool_pend_q;
+  logic [NUM_LPM_POOLS-1:0] pool_wait_q;
+  logic [NUM_LPM_POOLS-1:0] pool_held_q;
+  ilx_alloc_op_e pool_op_q;
+  logic pool_fail_q;
+  logic [BLOCK_PTR_W-1:0] base_q[NUM_LPM_POOLS];
+  logic pool_idle;
 
   // Scratch
-  logic                               move_q;  // building the move out of scratch
-  logic                               scratch_used_q;
-  logic           [   LPM_POOL_W-1:0] scratch_pool_q;
-  logic           [NUM_LPM_POOLS-1:0] scratch_busy_q;
-  logic           [NUM_LPM_POOLS-1:0] scratch_stuck_q;
-  logic           [      EPOCH_W-1:0] scratch_epoch_q                             [NUM_LPM_POOLS];
-  logic           [   LPM_POOL_W-1:0] need_pool;
+  logic move_q;  // building the move out of scratch
+  logic scratch_used_q;
+  logic [LPM_POOL_W-1:0] scratch_pool_q;
+  logic [NUM_LPM_POOLS-1:0] scratch_busy_q;
+  logic [NUM_LPM_POOLS-1:0] scratch_stuck_q;
+  logic [EPOCH_W-1:0] scratch_epoch_q[NUM_LPM_POOLS];
+  logic [LPM_POOL_W-1:0] need_pool;
 
   // Visible write and completion
-  logic           [      EPOCH_W-1:0] ack_epoch_q;
-  logic           [      EPOCH_W-1:0] cpl_epoch_q;
-  logic                               vis_done_q;
-  logic           [NUM_LPM_POOLS-1:0] push_left_q;
-  logic           [   LPM_POOL_W-1:0] push_pool;
-  logic                               push_any;
-  logic                               epoch_moved;
-  logic                               build_busy;
-  logic                               build_err;
-  logic                               vis_acked;
+  logic [EPOCH_W-1:0] ack_epoch_q;
+  logic [EPOCH_W-1:0] cpl_epoch_q;
+  logic vis_done_q;
+  logic [NUM_LPM_POOLS-1:0] push_left_q;
+  logic [LPM_POOL_W-1:0] push_pool;
+  logic push_any;
+  logic push_scratch;  // superseded array that sits in scratch
+  logic epoch_moved;
+  logic build_busy;
+  logic build_err;
+  logic vis_acked;
 
   assign is_flush = (cmd_q.opcode == OP_ROUTE_FLUSH);
   assign epoch_moved = (epoch_i != ack_epoch_q);
@@ -279,8 +281,6 @@ module ilx_lpm_upd_ctrl
                  (!plan.scratch_ok || scratch_stuck_q[need_pool])) begin
       status_q <= ST_OUT_OF_MEMORY;
     end else if ((state_q == S_BUILD_WAIT) && !build_busy && build_err) begin
-      status_q <= ST_ECC_ERROR;
-    end else if ((state_q == S_MOVE_BUILD_WAIT) && !build_busy && build_err) begin
       status_q <= ST_ECC_ERROR;
     end
   end
@@ -470,6 +470,8 @@ module ilx_lpm_upd_ctrl
       scratch_busy_q  <= '0;
       scratch_stuck_q <= '0;
     end else begin
+      // The walk runs after the drain: no key can reach what it met.
+      scratch_stuck_q <= scratch_stuck_q & ~walk_scratch_met_i;
       for (int p = 0; p < NUM_LPM_POOLS; p++) begin
         if (scratch_busy_q[p] && ((epoch_i != scratch_epoch_q[p]) || !older_inflight_i)) begin
           scratch_busy_q[p] <= 1'b0;
@@ -492,8 +494,13 @@ module ilx_lpm_upd_ctrl
       if ((state_q == S_VIS_EPOCH) && epoch_moved && move_q) begin
         scratch_busy_q[scratch_pool_q] <= 1'b1;
       end
+      if ((state_q == S_PUSH) && push_any && push_scratch) begin
+        scratch_busy_q[push_pool]  <= 1'b1;
+        scratch_stuck_q[push_pool] <= 1'b0;
+      end
       if ((state_q == S_MOVE_FREE) && (state_d == S_CPL)) begin
-        // The array stays in scratch, reachable: that scratch is not reused.
+        // Scratch went bad under the moved array: the delete stands (it was made
+        // visible), the array stays in scratch and that scratch is retired.
         scratch_stuck_q[scratch_pool_q] <= 1'b1;
       end
     end
@@ -503,6 +510,8 @@ module ilx_lpm_upd_ctrl
     always_ff @(posedge clk) begin
       if ((state_q == S_VIS_EPOCH) && epoch_moved && move_q && (scratch_pool_q == LPM_POOL_W'(p))) begin
         scratch_epoch_q[p] <= epoch_i;
+      end else if ((state_q == S_PUSH) && push_any && push_scratch && (push_pool == LPM_POOL_W'(p))) begin
+        scratch_epoch_q[p] <= cpl_epoch_q;
       end
     end
   end
@@ -634,6 +643,9 @@ module ilx_lpm_upd_ctrl
       if (dfl_valid_o && dfl_ready_i) begin
         push_left_q[push_pool] <= 1'b0;
       end
+      if ((state_q == S_PUSH) && push_any && push_scratch) begin
+        push_left_q[push_pool] <= 1'b0;
+      end
     end
   end
 
@@ -651,7 +663,12 @@ module ilx_lpm_upd_ctrl
     end
   end
 
-  assign dfl_valid_o = (state_q == S_PUSH) && push_any;
+  // An array left in a retired scratch block (see S_MOVE_FREE) is not the
+  // allocator's block: when it is superseded, scratch is given back instead.
+  assign push_scratch = (push_pool == LPM_POOL_W'(POOL_RESULT)) ?
+      (plan.super_base[push_pool] >= BLOCK_PTR_W'(ResScratch)) :
+      (plan.super_base[push_pool] >= BLOCK_PTR_W'(NodeScratch));
+  assign dfl_valid_o = (state_q == S_PUSH) && push_any && !push_scratch;
   always_comb begin
     dfl_o       = '0;
     dfl_o.pool  = POOL_W'(push_pool);

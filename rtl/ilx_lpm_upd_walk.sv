@@ -4,7 +4,10 @@
 module ilx_lpm_upd_walk
   import ilx_pkg::*;
   import ilx_lpm_upd_pkg::*;
-(
+#(
+    parameter int unsigned NODE_DEPTH   = DEF_NODE_DEPTH,
+    parameter int unsigned RESULT_DEPTH = DEF_RESULT_DEPTH
+) (
     input logic clk,
     input logic rst_ni,
     input logic start_i,
@@ -24,6 +27,8 @@ module ilx_lpm_upd_walk
     input logic free_ready_i,
     output logic [POOL_W-1:0] free_pool_o,
     output ilx_alloc_req_t free_req_o,
+    // an array left in a retired scratch block is not freed: scratch is back
+    output logic [NUM_LPM_POOLS-1:0] scratch_met_o,
     // an unreadable node word: the blocks below it stay allocated
     output logic lost_inc_o
 );
@@ -43,6 +48,8 @@ module ilx_lpm_upd_walk
   } walk_state_e;
 
   localparam int unsigned LAT_W = $clog2(UPD_RD_LAT + 1);
+  localparam logic [BLOCK_PTR_W-1:0] NodeScratch = scratch_base(NODE_DEPTH);
+  localparam logic [BLOCK_PTR_W-1:0] ResScratch = result_scratch_base(RESULT_DEPTH);
 
   walk_state_e                        state_q;
   walk_state_e                        state_d;
@@ -62,6 +69,8 @@ module ilx_lpm_upd_walk
   logic              [           6:0] ext_count_q;
   logic              [     CNT_W-1:0] entries_q;
   logic                               drained;
+  logic                               free_step;
+  logic                               free_in_scratch;
   logic                               at_bottom;
   /* verilator lint_off UNUSEDSIGNAL */
   ilx_node_upd_rsp_t                  rsp;  // valid implied by the ack timing
@@ -83,9 +92,9 @@ module ilx_lpm_upd_walk
       end
       W_COUNT:    state_d = W_SUM;
       W_SUM:      state_d = W_FREE_RES;
-      W_FREE_RES: if ((entries_q == '0) || free_ready_i) state_d = W_DESCEND;
+      W_FREE_RES: if ((entries_q == '0) || free_in_scratch || free_ready_i) state_d = W_DESCEND;
       W_DESCEND:  state_d = W_NEXT;
-      W_FREE_ARR: if (free_ready_i) state_d = W_POP;
+      W_FREE_ARR: if (free_in_scratch || free_ready_i) state_d = W_POP;
       W_POP:      state_d = (level_q == '0) ? W_IDLE : W_NEXT;
       default:    state_d = W_IDLE;
     endcase
@@ -160,10 +169,17 @@ module ilx_lpm_upd_walk
     node_req_o.valid = (state_q == W_READ);
     node_req_o.addr  = base_q[level_q] | NODE_PTR_W'(index_q[level_q]);
   end
-  assign node_bank_o  = level_q;
+  assign node_bank_o = level_q;
 
   // Result array of the node just read, or the array finished at this level.
-  assign free_valid_o = ((state_q == W_FREE_RES) && (entries_q != '0)) || (state_q == W_FREE_ARR);
+  assign free_step = ((state_q == W_FREE_RES) && (entries_q != '0)) || (state_q == W_FREE_ARR);
+  assign free_in_scratch = (free_pool_o == POOL_W'(POOL_RESULT)) ? (free_req_o.base >= ResScratch) :
+      (free_req_o.base >= NodeScratch);
+  assign free_valid_o = free_step && !free_in_scratch;
+  always_comb begin
+    scratch_met_o = '0;
+    scratch_met_o[free_pool_o[LPM_POOL_W-1:0]] = free_step && free_in_scratch;
+  end
   always_comb begin
     free_req_o    = '0;
     free_req_o.op = ALLOC_OP_FREE;

@@ -270,18 +270,25 @@ module tb_lpm_upd;
   // ---------------------------------------------------------------------------
   // Allocator and deferred-free list
   // ---------------------------------------------------------------------------
-  bit             alloc_busy         [NUM_LPM_POOLS];
-  int unsigned    alloc_timer        [NUM_LPM_POOLS];
-  ilx_alloc_req_t alloc_req_q        [NUM_LPM_POOLS];
-  logic           alloc_rdy_q        [NUM_LPM_POOLS];
-  int unsigned    alloc_cursor       [NUM_LPM_POOLS];
-  ilx_dfl_entry_t dfl_list           [            $];
+  bit             alloc_busy                [NUM_LPM_POOLS];
+  int unsigned    alloc_timer               [NUM_LPM_POOLS];
+  ilx_alloc_req_t alloc_req_q               [NUM_LPM_POOLS];
+  logic           alloc_rdy_q               [NUM_LPM_POOLS];
+  int unsigned    alloc_cursor              [NUM_LPM_POOLS];
+  ilx_dfl_entry_t dfl_list                  [            $];
   logic           dfl_rdy_q;
   int unsigned    allocs_ok = 0;
   int unsigned    allocs_oom = 0;
   int unsigned    scratch_writes = 0;
+  // Corner-case knobs: corrupt the next scratch word written in this pool;
+  // answer OOM without waiting for deferred blocks; hold deferred releases.
+  int             corrupt_scratch_pool = -1;
+  bit             alloc_no_wait = 1'b0;
+  int unsigned    dfl_hold = 0;
+  int unsigned    dfl_hold_cnt = 0;
+  bit             scratch_in_use            [NUM_LPM_POOLS];  // a live array is expected in scratch
 
-  logic           alloc_busy_q       [NUM_LPM_POOLS];
+  logic           alloc_busy_q              [NUM_LPM_POOLS];
   int unsigned    dfl_count_q;
   for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_alloc_ready
     assign alloc_ready[p] = !alloc_busy_q[p] && alloc_rdy_q[p];
@@ -553,7 +560,8 @@ module tb_lpm_upd;
         drop_epoch[p][w] = '0;
       end
       block_take(p, scratch_of(p), (p == POOL_RESULT) ? 5 : 6, OWN_SCRATCH);
-      alloc_busy[p]   = 0;
+      scratch_in_use[p] = 1'b0;
+      alloc_busy[p] = 0;
       alloc_cursor[p] = $urandom_range(0, 15);
     end
     dfl_list.delete();
@@ -644,6 +652,12 @@ module tb_lpm_upd;
           end
           node_mem[k][node_req[k].addr] = node_req[k].data;
           node_bad[k][node_req[k].addr] = 0;
+          if (!node_req[k].visible) begin
+            if (corrupt_scratch_pool == k && in_scratch(k, node_req[k].addr)) begin
+              node_bad[k][node_req[k].addr] = 2;
+              corrupt_scratch_pool = -1;
+            end
+          end
         end else begin
           r.valid      = 1'b1;
           r.data       = node_mem[k][node_req[k].addr];
@@ -662,8 +676,14 @@ module tb_lpm_upd;
           fail("result access out of range");
         end else if (res_req.write) begin
           check_write(POOL_RESULT, res_req.addr);
-          res_mem[res_req.addr] = res_req.data;
-          res_bad[res_req.addr] = 0;
+          if (corrupt_scratch_pool == POOL_RESULT && in_scratch(POOL_RESULT, res_req.addr)) begin
+            corrupt_scratch_pool  = -1;
+            res_mem[res_req.addr] = res_req.data;
+            res_bad[res_req.addr] = 2;
+          end else begin
+            res_mem[res_req.addr] = res_req.data;
+            res_bad[res_req.addr] = 0;
+          end
         end else begin
           r.valid      = 1'b1;
           r.data       = res_mem[res_req.addr];
@@ -730,7 +750,7 @@ module tb_lpm_upd;
             rv = 1'b1;
             alloc_busy[p] = 1'b0;
             allocs_ok++;
-          end else if (!dfl_holds(p)) begin
+          end else if (!dfl_holds(p) || alloc_no_wait) begin
             r.status = ALLOC_OOM;
             rv = 1'b1;
             alloc_busy[p] = 1'b0;
@@ -766,7 +786,9 @@ module tb_lpm_upd;
     end
     if (dfl_list.size() != 0) begin
       ilx_dfl_entry_t h = dfl_list[0];
-      if (epoch_q != h.epoch || !older_q) begin
+      if (epoch_q != h.epoch || !older_q) dfl_hold_cnt++;
+      if (dfl_hold_cnt > dfl_hold) begin
+        dfl_hold_cnt = 0;
         if (release_ok(h.pool, h.base, h.order, "deferred release"))
           block_free(h.pool, h.base, h.order);
         void'(dfl_list.pop_front());
@@ -900,6 +922,12 @@ module tb_lpm_upd;
         walk_table(i / 2, i[0], 1'b0);
         foreach (walk_blocks[b]) begin
           int unsigned key = (walk_blocks[b].pool << 20) | walk_blocks[b].base;
+          if (in_scratch(walk_blocks[b].pool, walk_blocks[b].base)) begin
+            if (!scratch_in_use[walk_blocks[b].pool]) begin
+              fail($sformatf("a table still points into scratch of pool %0d", walk_blocks[b].pool));
+            end
+            continue;
+          end
           if (seen.exists(key))
             fail($sformatf(
                  "block reached twice: pool %0d base %0d", walk_blocks[b].pool, walk_blocks[b].base

@@ -681,6 +681,70 @@ task automatic test_flush_background();
   end_test();
 endtask
 
+// Scratch corners: the move-out allocation retried after early OOMs; a
+// scratch word that goes bad before the move-out (the delete stands, that
+// scratch is retired until the array in it is superseded or flushed).
+task automatic test_scratch_corners();
+  int unsigned oom0;
+  int unsigned writes0;
+  start_test("scratch corners: early OOM retry, scratch word lost before the move");
+  // vrf 25 and 27: a level-3 node with two /24 entries and a child (a /30)
+  for (int v = 25; v <= 27; v += 2) begin
+    ins(v, 0, 24, v4(10, 0, 0, 0), 1);
+    ins(v, 0, 24, v4(10, 0, 1, 0), 2);
+    ins(v, 0, 30, v4(10, 0, 0, 4), 3);
+  end
+  for (int i = 0; i < 6; i++) ins(26, 0, 24, v4(10, 0, 8'(i), 0), 1 + i);
+  wait_quiet();
+  // the allocator answers OOM at once and releases deferred blocks late
+  alloc_no_wait = 1'b1;
+  dfl_hold = 80;
+  fill_pool(POOL_RESULT);
+  oom0 = allocs_oom;
+  del(26, 0, 24, v4(10, 0, 5, 0));  // 6 -> 5 entries, 2 words
+  if (allocs_oom < oom0 + 2) fail("the move out of scratch was not retried");
+  alloc_no_wait = 1'b0;
+  dfl_hold = 0;
+  unfill_pool(POOL_RESULT);
+  wait_quiet();
+  // the word written to scratch goes bad: the move-out cannot copy it
+  fill_pool(POOL_RESULT);
+  corrupt_scratch_pool = POOL_RESULT;
+  del(25, 0, 24, v4(10, 0, 1, 0));  // 2 -> 1 entry
+  scratch_in_use[POOL_RESULT] = 1'b1;
+  fill_pool(POOL_RESULT);
+  route_op(OP_ROUTE_DELETE, 26, 0, 24, v4(10, 0, 0, 0), 0, ST_OUT_OF_MEMORY);  // scratch retired
+  unfill_pool(POOL_RESULT);
+  quiet_and_account();
+  // the last entry goes: the array in scratch is superseded unread, scratch is back
+  del(25, 0, 24, v4(10, 0, 0, 0));
+  scratch_in_use[POOL_RESULT] = 1'b0;
+  wait_quiet();
+  fill_pool(POOL_RESULT);
+  writes0 = scratch_writes;
+  del(26, 0, 24, v4(10, 0, 0, 0));  // 5 -> 4 entries, 2 words -> 1
+  if (scratch_writes == writes0) fail("scratch not back after its array was superseded");
+  unfill_pool(POOL_RESULT);
+  wait_quiet();
+  // again, then the flush walk meets the array in scratch
+  fill_pool(POOL_RESULT);
+  corrupt_scratch_pool = POOL_RESULT;
+  del(27, 0, 24, v4(10, 0, 1, 0));
+  scratch_in_use[POOL_RESULT] = 1'b1;
+  unfill_pool(POOL_RESULT);
+  flush(27, 0, 1'b0, 0);
+  wait_quiet();
+  scratch_in_use[POOL_RESULT] = 1'b0;
+  exec_account();
+  fill_pool(POOL_RESULT);
+  writes0 = scratch_writes;
+  del(26, 0, 24, v4(10, 0, 2, 0));  // 4 -> 3 entries, 1 word
+  if (scratch_writes == writes0) fail("scratch not back after the flush walk");
+  unfill_pool(POOL_RESULT);
+  quiet_and_account();
+  end_test();
+endtask
+
 // Reset in the middle of a command: the engine comes back idle.
 task automatic test_reset();
   start_test("reset during a command");
@@ -754,6 +818,7 @@ initial begin
   test_ecc();
   test_flush();
   test_flush_background();
+  test_scratch_corners();
   test_reset();
 
   $display("visible writes %0d, allocations %0d (%0d out of memory), scratch writes %0d",
