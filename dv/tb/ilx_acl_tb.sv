@@ -130,6 +130,23 @@ package ilx_acl_tb_pkg;
       c = env.host.packet(beats, lasts, 0);
     endtask
 
+    // Completion wait with a bound, so a command the block never completes is named.
+    longint unsigned cmd_timeout = 200_000;
+    task wait_cmd(ilx_cmd c);
+      longint unsigned t0;
+      t0 = tb_cycle;
+      while (!c.done) begin
+        @(posedge env.vif.clk);
+        if (tb_cycle - t0 > cmd_timeout) begin
+          tb_error($sformatf("ACL command tag %0h (%s, queued cycle %0d, first beat accepted %0d) has no completion after %0d cycles",
+                             c.tag, c.opcode.name(), c.t_queued, c.accepted ? longint'(c.t_first) : -1,
+                             cmd_timeout));
+          tb_stop_request = 1;
+          wait (0);
+        end
+      end
+    endtask
+
     // Blocks until the bank has room under the staging limit.
     task wait_bank(int unsigned bank);
       forever begin
@@ -141,7 +158,7 @@ package ilx_acl_tb_pkg;
           break;
         end
         if (in_flight[bank].size() < stage_depth) return;
-        @(posedge env.vif.clk);
+        wait_cmd(in_flight[bank][0]);
       end
     endtask
 
@@ -175,7 +192,7 @@ package ilx_acl_tb_pkg;
     endtask
 
     task wait_writes();
-      foreach (in_flight[b]) foreach (in_flight[b][i]) env.host.wait_done(in_flight[b][i]);
+      foreach (in_flight[b]) foreach (in_flight[b][i]) wait_cmd(in_flight[b][i]);
       foreach (in_flight[b]) in_flight[b].delete();
     endtask
 
@@ -187,7 +204,7 @@ package ilx_acl_tb_pkg;
       beats.push_back(alloc_beat(pool, order));
       lasts.push_back(1);
       send(beats, lasts, c);
-      env.host.wait_done(c);
+      wait_cmd(c);
       st = c.status;
       base = c.data;
       n_allocs++;
@@ -226,7 +243,7 @@ package ilx_acl_tb_pkg;
       end
       if (wait_all)
         foreach (cs[i]) begin
-          env.host.wait_done(cs[i]);
+          wait_cmd(cs[i]);
           if (cs[i].status != ST_OK)
             tb_error($sformatf("ACL_FREE pool %0d base %0d order %0d: %s", blocks[i].pool,
                                blocks[i].base, blocks[i].order, cs[i].status.name()));
@@ -262,6 +279,32 @@ package ilx_acl_tb_pkg;
       scribble_rows = 0;
     endtask
 
+    // The image about to be written answers like the linear scan (a compiler fault would
+    // otherwise show up as a block fault).
+    function void self_check(ilx_acl_compiler comp, ref ilx_rule_t rules[$],
+                             ref acl_node_write_t node_writes[$],
+                             ref acl_rule_write_t rule_writes[$],
+                             input logic [ACTION_W-1:0] default_action);
+      ilx_acl_image img;
+      ilx_acl_rule_gen keys;
+      img = new(rules_per_bucket);
+      keys = new(rules.size() + 7, rules_per_bucket);
+      foreach (node_writes[i]) img.write_node(node_writes[i].level, node_writes[i].row, node_writes[i].node);
+      foreach (rule_writes[i]) img.write_rule(rule_writes[i].bank, rule_writes[i].row, rule_writes[i].rule);
+      for (int i = 0; i < 256; i++) begin
+        ilx_key_t k;
+        acl_answer_t want, got;
+        string why;
+        k = keys.key_for(rules, 80);
+        want = linear_scan(rules, k, default_action);
+        if (!img.walk(comp.root, k, got, why) || got != want) begin
+          tb_error($sformatf("ACL compiler: image answers %s, rules say %s %s", answer_str(got),
+                             answer_str(want), why));
+          return;
+        end
+      end
+    endfunction
+
     // Replace table `table_id` by `rules`: compile, allocate, stage every write, flip, then
     // free the old tree right after the flip. st is OUT_OF_MEMORY when an allocation failed
     // (the host then frees what it took, and the live table is unchanged).
@@ -284,6 +327,8 @@ package ilx_acl_tb_pkg;
         return;
       end
       t0 = tb_cycle;
+      tb_info($sformatf("ACL table %0d: %0d rules compiled to %0d buckets, %0d blocks", table_id,
+                        rules.size(), comp.bucket_rules.size(), comp.blocks.size()));
       foreach (comp.blocks[i]) begin
         int unsigned base;
         alloc(comp.blocks[i].pool, comp.blocks[i].order, st, base);
@@ -296,6 +341,7 @@ package ilx_acl_tb_pkg;
         return;
       end
       comp.emit(node_writes, rule_writes);
+      self_check(comp, rules, node_writes, rule_writes, default_action);
       // Interleave the banks so every bank's queue is fed.
       begin
         int unsigned ni, ri;
@@ -312,6 +358,8 @@ package ilx_acl_tb_pkg;
           end
         end
       end
+      tb_info($sformatf("ACL table %0d: %0d node and %0d rule writes sent, flipping", table_id,
+                        node_writes.size(), rule_writes.size()));
       flip(table_id, comp.root, flip_cmd);
       // The old tree is freed right behind the flip: the block defers it past the flip's epoch.
       if (live_blocks.exists(table_id)) old = live_blocks[table_id];
@@ -322,7 +370,7 @@ package ilx_acl_tb_pkg;
       end
       live_blocks[table_id] = taken;
       if (scribble_rows != 0) scribble();
-      env.host.wait_done(flip_cmd);
+      wait_cmd(flip_cmd);
       commit_cycles = tb_cycle - t0;
       if (flip_cmd.status == ST_OK) begin
         ilx_acl_image img;
@@ -335,7 +383,7 @@ package ilx_acl_tb_pkg;
       end
       wait_writes();
       foreach (frees[i]) begin
-        env.host.wait_done(frees[i]);
+        wait_cmd(frees[i]);
         if (frees[i].status != ST_OK)
           tb_error($sformatf("ACL_FREE pool %0d base %0d order %0d: %s", old[i].pool,
                              old[i].base, old[i].order, frees[i].status.name()));

@@ -9,14 +9,9 @@ EXTRA_TESTS += regs_access cmd_hostile ecc_inject fit_layout fit_load \
                acl_replace acl_exhaust acl_commit_churn acl_replace_rpb4
 PERF_TESTS += fit_full
 
-# Full-size ACL memories (a 2,048-rule tree and its replacement side by side) over the
-# reduced route tables, with 8 and 4 rules per bucket.
-DEFINES_acl8 := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
-                ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
+# The small build carries full-size ACL memories (8 rules per bucket); the 4-rule build
+# differs only in RULES_PER_BUCKET.
 DEFINES_acl4 := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
                 ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=4
-BUILD_acl_replace := acl8
-BUILD_acl_exhaust := acl8
-BUILD_acl_commit_churn := acl8
 BUILD_acl_replace_rpb4 := acl4
 BUILD_fit_full := full

@@ -25,7 +25,7 @@ package cmd_hostile_pkg;
       probe_n++;
       c = env.host.insert(2, 0, 24, {8'd10, 8'(probe_n >> 8), 8'(probe_n), 40'h0}, NH_W'(probe_n));
       env.keys.gen.add_target(2, 0, 24, {8'd10, 8'(probe_n >> 8), 8'(probe_n), 40'h0});
-      env.host.wait_done(c);
+      acl.wait_cmd(c);
       if (c.status != ST_OK)
         tb_error($sformatf("good insert after a hostile packet: %s", c.status.name()));
     endtask
@@ -42,7 +42,8 @@ package cmd_hostile_pkg;
       env.apb.rd(REG_EPOCH, e0);
       env.read_free_words(fw0);
       c = env.host.packet(beats, lasts, 1);
-      env.host.wait_done(c);
+      tb_info($sformatf("hostile: %s", what));
+      acl.wait_cmd(c);
       if (c.status != want)
         tb_error($sformatf("%s: status %s, expected %s", what, c.status.name(), want.name()));
       env.wait_cycles(50);

@@ -318,12 +318,12 @@ package ecc_inject_pkg;
       void'(acl.images[acl_table].walk(acl.roots[acl_table], k, ans, why));
       for (int l = 0; l < CUT_LEVELS; l++)
       if (acl.images[acl_table].path_rows[l] >= 0) begin
-        rams.push_back(find_one("cut", "", l));
+        rams.push_back(find_one("g_cut", "", l));
         ids.push_back(RAM_ID_CUT0 + l);
         words.push_back(acl.images[acl_table].path_rows[l]);
       end
       for (int b = 0; b < TB_RULES_PER_BUCKET && acl.images[acl_table].path_bucket >= 0; b++) begin
-        rams.push_back(find_one("rule", "", b));
+        rams.push_back(find_one("u_bucket", "", b));
         ids.push_back(RAM_ID_RULE0 + b);
         words.push_back(acl.images[acl_table].path_bucket);
       end
@@ -542,16 +542,16 @@ package ecc_inject_pkg;
       while (due_cut_level > 0 && acl.images[acl_table].path_rows[due_cut_level] < 0) due_cut_level--;
       due_cut_row = acl.images[acl_table].path_rows[due_cut_level];
       n_due_seen = 0;
-      flip_bits(find_one("cut", "", due_cut_level), due_cut_row, '{2, 9});
+      flip_bits(find_one("g_cut", "", due_cut_level), due_cut_row, '{2, 9});
       env.wait_cycles(3000);
       if (n_due_seen == 0) tb_error("no key read the bad cut row");
       drain_log('{RAM_ID_CUT0 + due_cut_level}, '{due_cut_row}, 1, "double-bit cut row");
-      flip_bits(find_one("cut", "", due_cut_level), due_cut_row, '{2, 9});
+      flip_bits(find_one("g_cut", "", due_cut_level), due_cut_row, '{2, 9});
       env.wait_cycles(100);
       due_cut_level = -1;
       due_bucket = acl.images[acl_table].path_bucket;
       n_due_seen = 0;
-      flip_bits(find_one("rule", "", 1), due_bucket, '{20, 200});
+      flip_bits(find_one("u_bucket", "", 1), due_bucket, '{20, 200});
       env.wait_cycles(3000);
       if (n_due_seen == 0) tb_error("no key read the bad rule word");
       drain_log('{RAM_ID_RULE0 + 1}, '{due_bucket}, 1, "double-bit rule word");
@@ -571,7 +571,7 @@ package ecc_inject_pkg;
       logic [31:0] c0, u0, c1, u1;
       int unsigned ids[$], words[$];
       // Result-pool map, every superblock.
-      ram = find_one("alloc", "", POOL_RESULT);
+      ram = find_one("u_alloc", "", POOL_RESULT);
       if (ram == "") tb_info("result-pool allocator map is not a macro in this build");
       else begin
         for (int w = 0; w < TB_RESULT_DEPTH / SUPERBLOCK; w++) begin

@@ -74,7 +74,10 @@ package fit_table_pkg;
       lm = new();
       env.layout = lm;
       env.keys.enabled = 1;
-      env.keys.gap_pct = 50;  // lookups run; idle cycles leave update slots
+      env.keys.gap_pct = full ? 80 : 50;  // lookups run; idle cycles leave update slots
+      // The write monitor walks a table again after every visible write: too slow at 100K
+      // routes per table, so the full load leaves it out.
+      if (full) env.mem_check = 0;
       env.sink.stall_pct = 10;
       env.sink.burst_max = 4;
     endfunction
@@ -84,6 +87,7 @@ package fit_table_pkg;
       tbl_route_t routes[$];
       ilx_cmd q[$];
       int unsigned batch;
+      int unsigned n_oom;
       int unsigned vrf_limit;
       gen = new();
       vrf_limit = TB_VRF_COUNT - 1;
@@ -101,19 +105,27 @@ package fit_table_pkg;
       foreach (routes[i]) begin
         ilx_cmd c;
         c = env.host.insert(routes[i].vrf, routes[i].af, routes[i].len, routes[i].prefix, routes[i].nh);
+        c.allow_oom = 1;  // counted below: the table must load without one
         env.keys.gen.add_target(routes[i].vrf, routes[i].af, routes[i].len, routes[i].prefix);
         q.push_back(c);
         if (q.size() >= 8) begin
           c = q.pop_front();
           env.host.wait_done(c);
-          if (c.status != ST_OK) tb_error($sformatf("%s: %s while loading", c.describe(), c.status.name()));
+          if (c.status == ST_OUT_OF_MEMORY) n_oom++;
+          else if (c.status != ST_OK) tb_error($sformatf("%s: %s while loading", c.describe(), c.status.name()));
         end
         if ((i + 1) % batch == 0 || i + 1 == routes.size()) begin
-          foreach (q[j]) env.host.wait_done(q[j]);
+          foreach (q[j]) begin
+            env.host.wait_done(q[j]);
+            if (q[j].status == ST_OUT_OF_MEMORY) n_oom++;
+          end
           q.delete();
           env.check_free_words($sformatf("after %0d routes", i + 1));
         end
       end
+      tb_metric({name, "_routes"}, routes.size(), "info");
+      tb_metric({name, "_out_of_memory"}, n_oom, "0");
+      if (n_oom != 0) tb_error($sformatf("%0d of %0d inserts ran out of memory", n_oom, routes.size()));
       // Withdraw a third (the model follows every collapse) and flush one VPN table.
       for (int i = 0; i < routes.size(); i += 3) begin
         ilx_cmd c;
