@@ -1,0 +1,1152 @@
+// ilx_regs unit test cases, included into tb_regs.
+
+// Expected dispatch and completions, built by the test from what it sent.
+ilx_route_cmd_t route_expected[$];
+ilx_acl_cmd_t acl_expected[$];
+ilx_cpl_t cpl_expected[$];  // framer completions, in order
+int unsigned next_tag = 1;
+
+function automatic int new_tag();
+  next_tag = (next_tag + 1) & 16'hFFFF;
+  return next_tag;
+endfunction
+
+function automatic ilx_cpl_t bad_cpl(input int code, input int tag);
+  ilx_cpl_t cpl = '0;
+  cpl.opcode = ilx_opcode_e'(code);
+  cpl.status = ST_BAD_COMMAND;
+  cpl.tag = 16'(tag);
+  cpl.epoch = epoch;
+  return cpl;
+endfunction
+
+function automatic void send_good_route(input int code);
+  ilx_route_cmd_t cmd = rand_route_cmd(code, new_tag());
+  route_expected.push_back(cmd);
+  send_packet(one_beat(encode_route(cmd), 1'b1));
+endfunction
+
+function automatic void send_good_acl(input int code);
+  ilx_acl_cmd_t cmd = rand_acl_cmd(code, new_tag());
+  acl_expected.push_back(cmd);
+  send_packet(encode_acl(cmd));
+endfunction
+
+function automatic void send_good_random();
+  int code = $urandom_range(1, 8);
+  if (code <= 3) send_good_route(code);
+  else send_good_acl(code);
+endfunction
+
+// Waits until every expected command and framer completion has come out.
+task automatic drain(input string what);
+  int unsigned guard = 0;
+  while ((route_seen.size() < route_expected.size() || acl_seen.size() < acl_expected.size() ||
+          cpl_seen.size() < cpl_expected.size()) && guard < 20000) begin
+    @(negedge clk);
+    guard++;
+  end
+  repeat (20) @(negedge clk);
+  check(route_seen.size() == route_expected.size(), $sformatf(
+        "%s: %0d route commands dispatched, expected %0d",
+        what,
+        route_seen.size(),
+        route_expected.size()
+        ));
+  check(acl_seen.size() == acl_expected.size(), $sformatf(
+        "%s: %0d ACL commands dispatched, expected %0d", what, acl_seen.size(), acl_expected.size()
+        ));
+  check(cpl_seen.size() == cpl_expected.size(), $sformatf(
+        "%s: %0d completions, expected %0d", what, cpl_seen.size(), cpl_expected.size()));
+  for (int i = 0; i < route_seen.size() && i < route_expected.size(); i++) begin
+    check(route_seen[i] == route_expected[i], $sformatf(
+          "%s: route command %0d decoded %h, expected %h", what, i, route_seen[i], route_expected[i]
+          ));
+  end
+  for (int i = 0; i < acl_seen.size() && i < acl_expected.size(); i++) begin
+    check(acl_seen[i] == acl_expected[i], $sformatf(
+          "%s: ACL command %0d decoded\n  %h\nexpected\n  %h", what, i, acl_seen[i], acl_expected[i]
+          ));
+  end
+  for (int i = 0; i < cpl_seen.size() && i < cpl_expected.size(); i++) begin
+    check(cpl_seen[i] == cpl_expected[i], $sformatf(
+          "%s: completion %0d is %p, expected %p", what, i, cpl_seen[i], cpl_expected[i]));
+  end
+  route_seen.delete();
+  acl_seen.delete();
+  cpl_seen.delete();
+  route_expected.delete();
+  acl_expected.delete();
+  cpl_expected.delete();
+endtask
+
+// ---------------------------------------------------------------------------
+// Header agreement: codes and encoders
+// ---------------------------------------------------------------------------
+task automatic test_header_codes();
+  check(hdr_value("OP_ROUTE_INSERT") == OP_ROUTE_INSERT, "header OP_ROUTE_INSERT");
+  check(hdr_value("OP_ROUTE_DELETE") == OP_ROUTE_DELETE, "header OP_ROUTE_DELETE");
+  check(hdr_value("OP_ROUTE_FLUSH") == OP_ROUTE_FLUSH, "header OP_ROUTE_FLUSH");
+  check(hdr_value("OP_ACL_ALLOC") == OP_ACL_ALLOC, "header OP_ACL_ALLOC");
+  check(hdr_value("OP_ACL_FREE") == OP_ACL_FREE, "header OP_ACL_FREE");
+  check(hdr_value("OP_ACL_WRITE_NODE") == OP_ACL_WRITE_NODE, "header OP_ACL_WRITE_NODE");
+  check(hdr_value("OP_ACL_WRITE_RULE") == OP_ACL_WRITE_RULE, "header OP_ACL_WRITE_RULE");
+  check(hdr_value("OP_ACL_FLIP") == OP_ACL_FLIP, "header OP_ACL_FLIP");
+  check(hdr_value("OP_CONT") == OP_CONT, "header OP_CONT");
+  check(hdr_value("ST_OK") == ST_OK, "header ST_OK");
+  check(hdr_value("ST_REPLACED") == ST_REPLACED, "header ST_REPLACED");
+  check(hdr_value("ST_NOT_FOUND") == ST_NOT_FOUND, "header ST_NOT_FOUND");
+  check(hdr_value("ST_OUT_OF_MEMORY") == ST_OUT_OF_MEMORY, "header ST_OUT_OF_MEMORY");
+  check(hdr_value("ST_BAD_LENGTH") == ST_BAD_LENGTH, "header ST_BAD_LENGTH");
+  check(hdr_value("ST_BAD_VRF") == ST_BAD_VRF, "header ST_BAD_VRF");
+  check(hdr_value("ST_BAD_COMMAND") == ST_BAD_COMMAND, "header ST_BAD_COMMAND");
+  check(hdr_value("ST_ECC_ERROR") == ST_ECC_ERROR, "header ST_ECC_ERROR");
+  check(hdr_value("ST_BAD_BLOCK") == ST_BAD_BLOCK, "header ST_BAD_BLOCK");
+  check(hdr_value("NUM_STATUS") == NUM_STATUS, "header NUM_STATUS");
+  check(hdr_value("RAM_ID_VRF") == RAM_ID_VRF, "header RAM_ID_VRF");
+  check(hdr_value("RAM_ID_NODE0") == RAM_ID_NODE0, "header RAM_ID_NODE0");
+  check(hdr_value("RAM_ID_RESULT") == RAM_ID_RESULT, "header RAM_ID_RESULT");
+  check(hdr_value("RAM_ID_CUT0") == RAM_ID_CUT0, "header RAM_ID_CUT0");
+  check(hdr_value("RAM_ID_RULE0") == RAM_ID_RULE0, "header RAM_ID_RULE0");
+  check(hdr_value("RAM_ID_MAP0") == RAM_ID_MAP0, "header RAM_ID_MAP0");
+  check(hdr_value("RAM_ID_RESULT_FIFO") == RAM_ID_RESULT_FIFO, "header RAM_ID_RESULT_FIFO");
+  check(hdr_value("RAM_ID_CMD_FIFO") == RAM_ID_CMD_FIFO, "header RAM_ID_CMD_FIFO");
+  check(hdr_value("RAM_ID_CPL_FIFO") == RAM_ID_CPL_FIFO, "header RAM_ID_CPL_FIFO");
+  check(hdr_value("POOL_RESULT") == POOL_RESULT, "header POOL_RESULT");
+  check(hdr_value("POOL_CUT0") == POOL_CUT0, "header POOL_CUT0");
+  check(hdr_value("POOL_RULE") == POOL_RULE, "header POOL_RULE");
+  check(hdr_value("NUM_POOLS") == NUM_POOLS, "header NUM_POOLS");
+  check(hdr_value("ACL_POOL_RULE") == ACL_POOL_RULE, "header ACL_POOL_RULE");
+  check(hdr_value("RULE_W") == $bits(ilx_rule_t), "header RULE_W");
+  check(hdr_value("CTRL_RESET") == DEF_SLOT_RATIO, "header CTRL_RESET");
+  check(hdr_value("SLOT_RATIO_MIN") == MIN_SLOT_RATIO, "header SLOT_RATIO_MIN");
+  check(hdr_value("SLOT_RATIO_MAX") == MAX_SLOT_RATIO, "header SLOT_RATIO_MAX");
+endtask
+
+// The header's beat field positions must give the same beats as the
+// specification's bit table.
+task automatic test_header_encoders();
+  int unsigned mismatches = 0;
+  for (int n = 0; n < 200; n++) begin
+    int code = $urandom_range(1, 8);
+    logic [255:0] spec_beat0;
+    logic [255:0] spec_beat1;
+    bit [255:0] hdr_beat0;
+    bit [255:0] hdr_beat1;
+    if (code <= 3) begin
+      ilx_route_cmd_t cmd = rand_route_cmd(code, $urandom_range(0, 65535));
+      spec_beat0 = encode_route(cmd);
+      spec_beat1 = '0;
+      hdr_encode_route(code, int'(cmd.tag), int'(cmd.vrf), int'(cmd.af), int'(cmd.len),
+                       longint'(cmd.prefix), int'(cmd.next_hop), int'(cmd.default_valid),
+                       hdr_beat0);
+      hdr_beat1 = '0;
+    end else begin
+      ilx_acl_cmd_t cmd = rand_acl_cmd(code, $urandom_range(0, 65535));
+      packet_t pkt = encode_acl(cmd);
+      spec_beat0 = pkt.tdata[0];
+      spec_beat1 = (pkt.tdata.size() > 1) ? pkt.tdata[1] : '0;
+      hdr_encode_acl(code, int'(cmd.tag), int'(cmd.pool), int'(cmd.addr), int'(cmd.order),
+                     longint'(cmd.node), int'(cmd.table_id), int'(cmd.root), cmd.rule, hdr_beat0,
+                     hdr_beat1);
+    end
+    if (spec_beat0 != hdr_beat0 || spec_beat1 != hdr_beat1) begin
+      mismatches++;
+      if (mismatches < 4) begin
+        $display("opcode %0d: spec beat0 %h\n            header beat0 %h", code, spec_beat0,
+                 hdr_beat0);
+      end
+    end
+  end
+  check(mismatches == 0, $sformatf(
+        "header encoders disagree with the spec on %0d commands", mismatches));
+endtask
+
+// The header's ACL word field positions must match the package structs.
+function automatic logic [RULE_DATA_W-1:0] word_with_field(input string name,
+                                                           input logic [127:0] value);
+  ilx_rule_t rule = '0;
+  ilx_cut_node_t node = '0;
+  ilx_acl_root_t root = '0;
+  case (name)
+    "RULE_VALID": rule.valid = value[0];
+    "RULE_AF": rule.af = value[0];
+    "RULE_AF_CARE": rule.af_care = value[0];
+    "RULE_SRC_PREFIX": rule.src_prefix = value[63:0];
+    "RULE_SRC_LEN": rule.src_len = value[6:0];
+    "RULE_DST_PREFIX": rule.dst_prefix = value;
+    "RULE_DST_LEN": rule.dst_len = value[7:0];
+    "RULE_SPORT_LO": rule.sport_lo = value[15:0];
+    "RULE_SPORT_HI": rule.sport_hi = value[15:0];
+    "RULE_DPORT_LO": rule.dport_lo = value[15:0];
+    "RULE_DPORT_HI": rule.dport_hi = value[15:0];
+    "RULE_PROTO": rule.proto = value[7:0];
+    "RULE_PROTO_MASK": rule.proto_mask = value[7:0];
+    "RULE_DSCP": rule.dscp = value[5:0];
+    "RULE_DSCP_MASK": rule.dscp_mask = value[5:0];
+    "RULE_TCP_FLAGS": rule.tcp_flags = value[7:0];
+    "RULE_TCP_FLAGS_MASK": rule.tcp_flags_mask = value[7:0];
+    "RULE_PRIO": rule.prio = value[11:0];
+    "RULE_ACTION": rule.action = value[15:0];
+    "RULE_NUM": rule.rule_num = value[10:0];
+    "CUT_KIND": node.kind = ilx_acl_kind_e'(value[1:0]);
+    "CUT_FIELD_A": node.field_a = ilx_acl_field_e'(value[2:0]);
+    "CUT_LSB_A": node.lsb_a = value[6:0];
+    "CUT_NBITS_A": node.nbits_a = value[2:0];
+    "CUT_FIELD_B": node.field_b = ilx_acl_field_e'(value[2:0]);
+    "CUT_LSB_B": node.lsb_b = value[6:0];
+    "CUT_NBITS_B": node.nbits_b = value[2:0];
+    "CUT_CHILD_BASE": node.child_base = value[11:0];
+    "ROOT_VALID": root.valid = value[0];
+    "ROOT_KIND": root.kind = ilx_acl_kind_e'(value[1:0]);
+    "ROOT_ROW": root.row = value[11:0];
+    "ROOT_DEFAULT_ACTION": root.default_action = value[15:0];
+    default: check(0, {"header field without a struct field: ", name});
+  endcase
+  if (name.substr(0, 3) == "CUT_") return RULE_DATA_W'(node);
+  if (name.substr(0, 4) == "ROOT_") return RULE_DATA_W'(root);
+  return rule;
+endfunction
+
+task automatic test_header_words();
+  string name;
+  int lsb;
+  int width;
+  for (int i = 0; i < hdr_field_count(); i++) begin
+    hdr_field(i, name, lsb, width);
+    for (int n = 0; n < 4; n++) begin
+      logic [127:0] value = {$urandom, $urandom, $urandom, $urandom};
+      logic [RULE_DATA_W-1:0] expected = '0;
+      value = (width >= 128) ? value : (value & ((128'd1 << width) - 1));
+      if (n == 0) value = (width >= 128) ? '1 : ((128'd1 << width) - 1);
+      expected = RULE_DATA_W'(value) << lsb;
+      check(word_with_field(name, value) == expected, $sformatf(
+            "header field %s at [%0d +: %0d] disagrees with the package struct", name, lsb, width));
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Registers: reset values, access rules, pslverr
+// ---------------------------------------------------------------------------
+localparam int ACC_RO = 0;
+localparam int ACC_RW = 1;
+localparam int ACC_W1C = 2;
+localparam int ACC_WO = 3;
+localparam int ACC_INPUT = 4;
+
+function automatic bit header_maps(input int addr);
+  int offset, reset_value, access, write_mask;
+  for (int i = 0; i < hdr_reg_count(); i++) begin
+    hdr_reg(i, offset, reset_value, access, write_mask);
+    if (offset == addr) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic logic [31:0] input_value(input int addr);
+  int pool;
+  if (addr == reg_addr("REG_EPOCH")) return epoch;
+  if (addr == reg_addr("REG_LOST_WORDS")) return lost_words;
+  pool = (addr - reg_addr("REG_FREE_WORDS0")) / 4;
+  return 32'(free_words[pool]);
+endfunction
+
+task automatic test_reset_values();
+  int offset, reset_value, access, write_mask;
+  logic [31:0] value;
+  bit err;
+  for (int i = 0; i < hdr_reg_count(); i++) begin
+    hdr_reg(i, offset, reset_value, access, write_mask);
+    if (access == ACC_WO) continue;
+    apb_read(12'(offset), value, err);
+    if (access == ACC_INPUT) begin
+      check(!err && value == input_value(offset), $sformatf(
+            "reg 0x%03h reads 0x%08h, input is 0x%08h", offset, value, input_value(offset)));
+    end else begin
+      check(!err && value == 32'(reset_value), $sformatf(
+            "reg 0x%03h reset 0x%08h err %0d, header says 0x%08h", offset, value, err, reset_value
+            ));
+    end
+  end
+  check(slot_ratio == SLOT_RATIO_W'(hdr_value("CTRL_RESET")), "slot ratio output after reset");
+  check(irq == 1'b0, "irq low after reset");
+endtask
+
+task automatic test_unmapped();
+  logic [31:0] value;
+  bit err;
+  int unsigned read_errors = 0;
+  int unsigned unmapped = 0;
+  logic [11:0] unmapped_sample[] = '{12'h01C, 12'h038, 12'h058, 12'h070, 12'h0A4, 12'h14C, 12'hFFC};
+  for (int addr = 0; addr < hdr_value("REG_SPACE"); addr += 4) begin
+    if (header_maps(addr)) continue;
+    unmapped++;
+    apb_read(12'(addr), value, err);
+    if (!err) begin
+      read_errors++;
+      if (read_errors < 4) $display("unmapped 0x%03h read without pslverr", addr);
+    end
+  end
+  check(read_errors == 0, $sformatf(
+        "%0d of %0d unmapped words read without pslverr", read_errors, unmapped));
+  // Writes to a sample of unmapped words, and byte offsets inside mapped words.
+  foreach (unmapped_sample[i]) begin
+    apb_write(unmapped_sample[i], 32'hFFFF_FFFF, err);
+    check(err, $sformatf("write to unmapped 0x%03h without pslverr", unmapped_sample[i]));
+  end
+  apb_read(12'(reg_addr("REG_ID") + 1), value, err);
+  check(err, "read of a byte offset inside ID without pslverr");
+  apb_write(12'(reg_addr("REG_CTRL") + 2), 32'd100, err);
+  check(err, "write to a byte offset inside CTRL without pslverr");
+  expect_read("REG_CTRL", 32'(hdr_value("CTRL_RESET")));
+endtask
+
+task automatic test_read_only();
+  int offset, reset_value, access, write_mask;
+  logic [31:0] old_value;
+  logic [31:0] new_value;
+  bit err;
+  for (int i = 0; i < hdr_reg_count(); i++) begin
+    hdr_reg(i, offset, reset_value, access, write_mask);
+    if (access != ACC_RO && access != ACC_INPUT) continue;
+    apb_read(12'(offset), old_value, err);
+    apb_write(12'(offset), ~old_value, err);
+    check(err, $sformatf("write to read-only 0x%03h without pslverr", offset));
+    apb_read(12'(offset), new_value, err);
+    check(new_value == old_value, $sformatf("write to read-only 0x%03h changed it", offset));
+  end
+  apb_read(12'(reg_addr("REG_ECC_LOG_POP")), old_value, err);
+  check(err, "read of ECC_LOG_POP without pslverr");
+endtask
+
+task automatic test_ctrl();
+  logic [31:0] unused;
+  bit err;
+  int unsigned legal[] = '{16, 256, 100, 17, 255};
+  int unsigned illegal[] = '{0, 15, 257, 511, 32'hFFFF_FFFF, 8};
+  logic [3:0] bad_strb[] = '{4'h0, 4'h1, 4'h7, 4'hE};
+  foreach (legal[i]) begin
+    apb_write(12'(reg_addr("REG_CTRL")), legal[i], err);
+    check(!err, $sformatf("CTRL write %0d refused", legal[i]));
+    expect_read("REG_CTRL", legal[i]);
+    check(slot_ratio == SLOT_RATIO_W'(legal[i]), "slot ratio output follows CTRL");
+  end
+  foreach (illegal[i]) begin
+    apb_write(12'(reg_addr("REG_CTRL")), illegal[i], err);
+    check(err, $sformatf("CTRL write 0x%0h without pslverr", illegal[i]));
+    expect_read("REG_CTRL", 255);
+  end
+  // pstrb other than 0xF: refused, nothing changes
+  foreach (bad_strb[i]) begin
+    logic [3:0] strb = bad_strb[i];
+    apb_access(1'b1, 12'(reg_addr("REG_CTRL")), 32'd64, strb, unused, err);
+    check(err, $sformatf("CTRL write with pstrb %h without pslverr", strb));
+    expect_read("REG_CTRL", 255);
+    apb_access(1'b1, 12'(reg_addr("REG_IRQ_ENABLE")), 32'd7, strb, unused, err);
+    check(err, $sformatf("IRQ_ENABLE write with pstrb %h without pslverr", strb));
+    expect_read("REG_IRQ_ENABLE", 0);
+  end
+  apb_write(12'(reg_addr("REG_CTRL")), 32'(hdr_value("CTRL_RESET")), err);
+  check(!err, "CTRL restore");
+  // IRQ_ENABLE keeps only its three bits
+  apb_write(12'(reg_addr("REG_IRQ_ENABLE")), 32'hFFFF_FFFF, err);
+  check(!err, "IRQ_ENABLE write refused");
+  expect_read("REG_IRQ_ENABLE", 32'(hdr_value("IRQ_MASK")));
+  apb_write(12'(reg_addr("REG_IRQ_ENABLE")), 32'h0, err);
+  expect_read("REG_IRQ_ENABLE", 0);
+endtask
+
+task automatic test_status_inputs();
+  bit err;
+  logic [31:0] value;
+  int unsigned init_bit = hdr_value("STATUS_INIT_DONE");
+  int unsigned route_bit = hdr_value("STATUS_ROUTE_BUSY");
+  int unsigned acl_bit = hdr_value("STATUS_ACL_BUSY");
+  int unsigned empty_bit = hdr_value("STATUS_CMD_EMPTY");
+  expect_read("REG_STATUS", empty_bit | init_bit);
+  upd_busy = 1'b1;
+  expect_read("REG_STATUS", empty_bit | init_bit | route_bit);
+  commit_busy = 1'b1;
+  upd_busy = 1'b0;
+  expect_read("REG_STATUS", empty_bit | init_bit | acl_bit);
+  commit_busy = 1'b0;
+  epoch = 32'hDEAD_0001;
+  lost_words = 32'h0000_1234;
+  expect_read("REG_EPOCH", 32'hDEAD_0001);
+  expect_read("REG_LOST_WORDS", 32'h0000_1234);
+  for (int p = 0; p < NUM_POOLS; p++) free_words[p] = FREE_WORDS_W'($urandom);
+  for (int p = 0; p < NUM_POOLS; p++) begin
+    apb_read(12'(reg_addr("REG_FREE_WORDS0") + 4 * p), value, err);
+    check(!err && value == 32'(free_words[p]), $sformatf(
+          "FREE_WORDS[%0d] 0x%0h, expected 0x%0h", p, value, free_words[p]));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Command path
+// ---------------------------------------------------------------------------
+task automatic test_ready_before_init();
+  int unsigned ready_seen = 0;
+  cmd_tvalid = 1'b1;
+  cmd_tdata  = header_word(OP_ROUTE_INSERT, 1, 7);
+  cmd_tlast  = 1'b1;
+  repeat (50) begin
+    @(negedge clk);
+    #1;
+    if (cmd_tready) ready_seen++;
+  end
+  cmd_tvalid = 1'b0;
+  check(ready_seen == 0, "cmd_tready high before init done");
+  @(negedge clk);
+  init_done = 1'b1;
+  @(negedge clk);
+  #1;
+  check(cmd_tready, "cmd_tready low new_value init done");
+endtask
+
+task automatic test_dispatch_all_opcodes();
+  for (int code = 1; code <= 8; code++) begin
+    for (int n = 0; n < 6; n++) begin
+      if (code <= 3) send_good_route(code);
+      else send_good_acl(code);
+    end
+  end
+  for (int n = 0; n < 300; n++) send_good_random();
+  drain("dispatch");
+endtask
+
+task automatic test_framing();
+  int tag;
+  logic [255:0] beat;
+  packet_t pkt;
+  ilx_acl_cmd_t rule;
+  int bad_beats[] = '{0, 2, 3};
+  int bad_cont[] = '{0, 1, 7, 14};
+  int unknown[] = '{0, 9, 10, 11, 12, 13, 14};
+
+  // wrong beat count: one-beat opcodes with beats 0, 2, 3
+  for (int code = 1; code <= 8; code++) begin
+    if (code == OP_ACL_WRITE_RULE) continue;
+    foreach (bad_beats[i]) begin
+      tag = new_tag();
+      cpl_expected.push_back(bad_cpl(code, tag));
+      send_packet(one_beat(header_word(code, bad_beats[i], tag), 1'b1));
+      send_good_random();
+    end
+  end
+  // wrong beat count: ACL_WRITE_RULE with beats 1, as one beat and as two
+  tag = new_tag();
+  cpl_expected.push_back(bad_cpl(OP_ACL_WRITE_RULE, tag));
+  send_packet(one_beat(header_word(OP_ACL_WRITE_RULE, 1, tag), 1'b1));
+  send_good_random();
+  rule = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+  pkt = encode_acl(rule);
+  pkt.tdata[0][5:4] = 2'd1;
+  cpl_expected.push_back(bad_cpl(OP_ACL_WRITE_RULE, rule.tag));
+  send_packet(pkt);
+  send_good_random();
+
+  // early tlast: ACL_WRITE_RULE ending on beat 0
+  rule = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+  pkt  = encode_acl(rule);
+  cpl_expected.push_back(bad_cpl(OP_ACL_WRITE_RULE, rule.tag));
+  send_packet(one_beat(pkt.tdata[0], 1'b1));
+  send_good_random();
+  // ... and its continuation sent afterwards is a stray continuation
+  cpl_expected.push_back(bad_cpl(OP_CONT, pkt.tdata[1][23:8]));
+  send_packet(one_beat(pkt.tdata[1], 1'b1));
+  send_good_random();
+
+  // late tlast: a one-beat command running into a second beat that looks good
+  for (int code = 1; code <= 8; code++) begin
+    if (code == OP_ACL_WRITE_RULE) continue;
+    tag = new_tag();
+    cpl_expected.push_back(bad_cpl(code, tag));
+    pkt = one_beat(header_word(code, 1, tag), 1'b0);
+    pkt.tdata.push_back(encode_route(rand_route_cmd(OP_ROUTE_INSERT, new_tag())));
+    pkt.tlast.push_back(1'b1);
+    send_packet(pkt);
+    send_good_random();
+  end
+  // late tlast: ACL_WRITE_RULE with a third beat
+  rule = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+  pkt = encode_acl(rule);
+  pkt.tlast[1] = 1'b0;
+  pkt.tdata.push_back(header_word(OP_CONT, 0, 0));
+  pkt.tlast.push_back(1'b1);
+  cpl_expected.push_back(bad_cpl(OP_ACL_WRITE_RULE, rule.tag));
+  send_packet(pkt);
+  send_good_random();
+  // late tlast: a long packet of four beats
+  tag = new_tag();
+  cpl_expected.push_back(bad_cpl(OP_ROUTE_FLUSH, tag));
+  pkt = one_beat(header_word(OP_ROUTE_FLUSH, 1, tag), 1'b0);
+  for (int b = 0; b < 3; b++) begin
+    pkt.tdata.push_back(header_word(OP_ACL_FLIP, 1, 0));
+    pkt.tlast.push_back(b == 2);
+  end
+  send_packet(pkt);
+  send_good_random();
+
+  // wrong continuation code on beat 1 of ACL_WRITE_RULE
+  foreach (bad_cont[i]) begin
+    rule = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+    pkt = encode_acl(rule);
+    pkt.tdata[1][3:0] = 4'(bad_cont[i]);
+    cpl_expected.push_back(bad_cpl(OP_ACL_WRITE_RULE, rule.tag));
+    send_packet(pkt);
+    send_good_random();
+  end
+
+  // stray continuation, one beat and two beats
+  tag = new_tag();
+  beat = header_word(OP_CONT, 1, tag);
+  beat[255:32] = {7{$urandom}};
+  cpl_expected.push_back(bad_cpl(OP_CONT, tag));
+  send_packet(one_beat(beat, 1'b1));
+  send_good_random();
+  tag = new_tag();
+  cpl_expected.push_back(bad_cpl(OP_CONT, tag));
+  pkt = one_beat(header_word(OP_CONT, 2, tag), 1'b0);
+  pkt.tdata.push_back(header_word(OP_CONT, 0, 0));
+  pkt.tlast.push_back(1'b1);
+  send_packet(pkt);
+  send_good_random();
+
+  // unknown opcodes, with and without a second beat
+  foreach (unknown[i]) begin
+    int code = unknown[i];
+    tag = new_tag();
+    cpl_expected.push_back(bad_cpl(code, tag));
+    send_packet(one_beat(header_word(code, 1, tag), 1'b1));
+    send_good_random();
+    tag = new_tag();
+    cpl_expected.push_back(bad_cpl(code, tag));
+    pkt = one_beat(header_word(code, 2, tag), 1'b0);
+    pkt.tdata.push_back(header_word(OP_CONT, 0, 0));
+    pkt.tlast.push_back(1'b1);
+    send_packet(pkt);
+    send_good_random();
+  end
+
+  // back-to-back bad packets with no gap
+  cmd_gap_pct = 0;
+  for (int n = 0; n < 20; n++) begin
+    tag = new_tag();
+    cpl_expected.push_back(bad_cpl(OP_CONT, tag));
+    send_packet(one_beat(header_word(OP_CONT, 1, tag), 1'b1));
+  end
+  cmd_gap_pct = 30;
+  drain("framing");
+endtask
+
+// A stalled ACL class does not hold route commands behind it.
+task automatic test_class_bypass();
+  int unsigned guard = 0;
+  acl_ready_pct = 0;
+  @(negedge clk);
+  send_good_acl(OP_ACL_FLIP);
+  send_good_acl(OP_ACL_WRITE_NODE);
+  for (int n = 0; n < 8; n++) send_good_route($urandom_range(1, 3));
+  while (route_seen.size() < 8 && guard < 2000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(route_seen.size() == 8, "route commands held behind a stalled ACL class");
+  check(acl_seen.size() == 0, "ACL command dispatched while commit not ready");
+  check(!dut.cmd_empty, "command path reported empty with ACL commands queued");
+  acl_ready_pct = 70;
+  drain("class bypass, ACL side");
+  // and the reverse: a stalled route class does not hold ACL commands
+  route_ready_pct = 0;
+  guard = 0;
+  @(negedge clk);
+  for (int n = 0; n < 4; n++) send_good_route($urandom_range(1, 3));
+  for (int n = 0; n < 8; n++) send_good_acl($urandom_range(4, 8));
+  while (acl_seen.size() < 8 && guard < 2000) begin
+    @(negedge clk);
+    guard++;
+  end
+  check(acl_seen.size() == 8, "ACL commands held behind a stalled route class");
+  check(route_seen.size() == 0, "route command dispatched while the engine not ready");
+  route_ready_pct = 70;
+  drain("class bypass, route side");
+endtask
+
+// ---------------------------------------------------------------------------
+// Completion merge: order within a source, round-robin fairness
+// ---------------------------------------------------------------------------
+localparam int NUM_CPL_SRC = 3;
+int unsigned taken_while_waiting[NUM_CPL_SRC][NUM_CPL_SRC];
+int unsigned fairness_violations = 0;
+bit fairness_on = 1'b0;
+
+// While source i waits (valid, not taken), each other source is taken at most
+// once old_value i.
+initial begin
+  forever begin
+    @(negedge clk);
+    #2;
+    if (fairness_on) begin
+      for (int i = 0; i < NUM_CPL_SRC; i++) begin
+        if (dut.cpl_src_valid[i] && dut.cpl_src_ready[i]) begin
+          for (int j = 0; j < NUM_CPL_SRC; j++) taken_while_waiting[i][j] = 0;
+        end else if (dut.cpl_src_valid[i]) begin
+          for (int j = 0; j < NUM_CPL_SRC; j++) begin
+            if (j != i && dut.cpl_src_valid[j] && dut.cpl_src_ready[j]) begin
+              taken_while_waiting[i][j]++;
+              if (taken_while_waiting[i][j] > 1) fairness_violations++;
+            end
+          end
+        end else begin
+          for (int j = 0; j < NUM_CPL_SRC; j++) taken_while_waiting[i][j] = 0;
+        end
+      end
+    end
+  end
+end
+
+function automatic ilx_cpl_t make_cpl(input int source, input int seq);
+  /*verilator no_inline_task*/  // pure; kept out of line
+  ilx_cpl_t cpl;
+  cpl.opcode = ilx_opcode_e'(source == 0 ? $urandom_range(1, 3) : $urandom_range(4, 8));
+  cpl.status = ilx_status_e'($urandom_range(0, 2));
+  cpl.tag = 16'((source << 12) | seq);
+  cpl.epoch = $urandom;
+  cpl.data = $urandom;
+  return cpl;
+endfunction
+
+task automatic test_merge();
+  ilx_cpl_t upd_sent[$];
+  ilx_cpl_t commit_sent[$];
+  int unsigned upd_next = 0;
+  int unsigned commit_next = 0;
+  int unsigned framer_seen = 0;
+  int unsigned framer_sent = 0;
+  int unsigned guard = 0;
+  int tag;
+  fairness_violations = 0;
+  cpl_ready_pct = 0;
+  fairness_on = 1'b1;
+  for (int n = 0; n < 60; n++) begin
+    ilx_cpl_t cpl_u = make_cpl(1, n);
+    ilx_cpl_t cpl_c = make_cpl(2, n);
+    upd_cpl_queue.push_back(cpl_u);
+    upd_sent.push_back(cpl_u);
+    commit_cpl_queue.push_back(cpl_c);
+    commit_sent.push_back(cpl_c);
+  end
+  // Bad packets keep the framer source busy; they back up until the sink runs.
+  cmd_gap_pct = 0;
+  for (int n = 0; n < 30; n++) begin
+    tag = new_tag();
+    send_packet(one_beat(header_word(OP_CONT, 1, tag), 1'b1));
+    framer_sent++;
+  end
+  repeat (100) @(negedge clk);
+  cpl_ready_pct = 60;
+  while (cpl_seen.size() < 150 && guard < 20000) begin
+    @(negedge clk);
+    guard++;
+  end
+  repeat (20) @(negedge clk);
+  fairness_on = 1'b0;
+  cmd_gap_pct = 30;
+  check(cpl_seen.size() == 150, $sformatf(
+        "merge: %0d completions out, expected 150", cpl_seen.size()));
+  foreach (cpl_seen[i]) begin
+    if (cpl_seen[i].status == ST_BAD_COMMAND) begin
+      framer_seen++;
+    end else if (cpl_seen[i].tag[15:12] == 4'd1) begin
+      check(upd_next < upd_sent.size() && cpl_seen[i] == upd_sent[upd_next], $sformatf(
+            "merge: route completion %0d out of order or changed", upd_next));
+      upd_next++;
+    end else begin
+      check(commit_next < commit_sent.size() && cpl_seen[i] == commit_sent[commit_next], $sformatf(
+            "merge: ACL completion %0d out of order or changed", commit_next));
+      commit_next++;
+    end
+  end
+  check(framer_seen == framer_sent, "merge: framer completions lost");
+  check(fairness_violations == 0, $sformatf(
+        "merge: %0d round-robin fairness violations", fairness_violations));
+  cpl_seen.delete();
+  cpl_ready_pct = 70;
+endtask
+
+// ---------------------------------------------------------------------------
+// ECC log
+// ---------------------------------------------------------------------------
+typedef struct packed {
+  logic                  uncorr;
+  logic [5:0]            ram_id;
+  logic [ECC_ADDR_W-1:0] addr;
+  logic [SYNDROME_W-1:0] syndrome;
+} ecc_rec_t;
+
+longint unsigned corr_sent = 0;
+longint unsigned uncorr_sent = 0;
+
+function automatic ecc_rec_t rand_rec(input int source, input bit uncorr);
+  /*verilator no_inline_task*/  // pure; kept out of line
+  ecc_rec_t rec;
+  rec.uncorr = uncorr;
+  rec.ram_id = 6'(source);
+  rec.addr = 17'($urandom);
+  rec.syndrome = 10'($urandom);
+  return rec;
+endfunction
+
+// Drives one cycle of events: recs[i] valid for sources in fire. One process
+// does the driving; the task hands it the cycle's events and waits.
+bit fire_req = 1'b0;
+bit fire_ack = 1'b0;
+bit fire_sel[NUM_ECC_SRC];
+ecc_rec_t fire_recs[NUM_ECC_SRC];
+
+initial begin
+  forever begin
+    @(negedge clk);
+    if (fire_req) begin
+      for (int i = 0; i < NUM_ECC_SRC; i++) begin
+        ecc_evt[i] = '0;
+        if (fire_sel[i]) begin
+          ecc_evt[i].valid = 1'b1;
+          ecc_evt[i].uncorr = fire_recs[i].uncorr;
+          ecc_evt[i].ram_id = fire_recs[i].ram_id;
+          ecc_evt[i].addr = fire_recs[i].addr;
+          ecc_evt[i].syndrome = fire_recs[i].syndrome;
+          if (fire_recs[i].uncorr) uncorr_sent++;
+          else corr_sent++;
+        end
+      end
+      @(negedge clk);
+      for (int i = 0; i < NUM_ECC_SRC; i++) ecc_evt[i] = '0;
+      fire_req = 1'b0;
+      fire_ack = 1'b1;
+    end
+  end
+end
+
+task automatic fire_events(input bit fire[NUM_ECC_SRC], input ecc_rec_t recs[NUM_ECC_SRC]);
+  fire_sel  = fire;
+  fire_recs = recs;
+  fire_ack  = 1'b0;
+  fire_req  = 1'b1;
+  wait (fire_ack);
+endtask
+
+task automatic read_log(output ecc_rec_t recs[$], output bit overflow);
+  logic [31:0] status;
+  logic [31:0] head0;
+  logic [31:0] head1;
+  bit err;
+  int count;
+  repeat (40) @(negedge clk);
+  apb_read(12'(reg_addr("REG_ECC_LOG_STATUS")), status, err);
+  count = status & hdr_value("ECC_LOG_COUNT_MASK");
+  overflow = (status & hdr_value("ECC_LOG_OVERFLOW")) != 0;
+  recs.delete();
+  for (int n = 0; n < count; n++) begin
+    ecc_rec_t rec;
+    apb_read(12'(reg_addr("REG_ECC_LOG_HEAD0")), head0, err);
+    apb_read(12'(reg_addr("REG_ECC_LOG_HEAD1")), head1, err);
+    check((head0 & hdr_value("ECC_HEAD0_VALID")) != 0, "ECC log head not valid with records held");
+    rec.uncorr = (head0 & hdr_value("ECC_HEAD0_UNCORR")) != 0;
+    rec.ram_id =
+        6'((head0 & hdr_value("ECC_HEAD0_RAM_ID_MASK")) >> hdr_value("ECC_HEAD0_RAM_ID_SHIFT"));
+    rec.syndrome = 10'(head0 & hdr_value("ECC_HEAD0_SYNDROME_MASK"));
+    rec.addr = 17'(head1 & hdr_value("ECC_HEAD1_ADDR_MASK"));
+    recs.push_back(rec);
+    apb_write(12'(reg_addr("REG_ECC_LOG_POP")), 32'h0, err);
+    check(!err, "ECC_LOG_POP write refused");
+  end
+  expect_read("REG_ECC_LOG_HEAD0", 0);
+  apb_read(12'(reg_addr("REG_ECC_LOG_STATUS")), status, err);
+  check((status & hdr_value("ECC_LOG_COUNT_MASK")) == 0, "ECC log not empty new_value popping all");
+endtask
+
+task automatic clear_overflow();
+  bit err;
+  apb_write(12'(reg_addr("REG_ECC_LOG_STATUS")), hdr_value("ECC_LOG_OVERFLOW"), err);
+  check(!err, "ECC_LOG_STATUS W1C refused");
+endtask
+
+function automatic bit rec_in(input ecc_rec_t rec, inout ecc_rec_t pool[$]);
+  foreach (pool[i]) begin
+    if (pool[i] == rec) begin
+      pool.delete(i);
+      return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+task automatic expect_counters();
+  repeat (10) @(negedge clk);
+  expect_read("REG_ECC_CORR_COUNT", 32'(corr_sent));
+  expect_read("REG_ECC_UNCORR_COUNT", 32'(uncorr_sent));
+endtask
+
+task automatic test_ecc_log();
+  bit fire[NUM_ECC_SRC];
+  ecc_rec_t recs[NUM_ECC_SRC];
+  ecc_rec_t sent[$];
+  ecc_rec_t logged[$];
+  bit overflow;
+  bit all_found;
+  int picked;
+
+  // Ten sources in one cycle: all logged, counted, no overflow
+  for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = 1'b0;
+  sent.delete();
+  for (int n = 0; n < 10; n++) begin
+    do picked = $urandom_range(0, NUM_ECC_SRC - 1); while (fire[picked]);
+    fire[picked] = 1'b1;
+    recs[picked] = rand_rec(picked, 1'($urandom_range(0, 2) == 0));
+    sent.push_back(recs[picked]);
+  end
+  fire_events(fire, recs);
+  expect_counters();
+  // a refused pop (pstrb not 0xF) leaves the log alone
+  begin
+    logic [31:0] unused;
+    bit err;
+    apb_access(1'b1, 12'(reg_addr("REG_ECC_LOG_POP")), 32'h0, 4'h1, unused, err);
+    check(err, "ECC_LOG_POP with pstrb 1 without pslverr");
+    expect_read("REG_ECC_LOG_STATUS", 10);
+  end
+  read_log(logged, overflow);
+  check(logged.size() == 10 && !overflow, $sformatf(
+        "10 simultaneous events: %0d logged, overflow %0d", logged.size(), overflow));
+  all_found = 1'b1;
+  foreach (logged[i]) if (!rec_in(logged[i], sent)) all_found = 1'b0;
+  check(all_found && sent.size() == 0, "10 simultaneous events: records differ from events");
+
+  // Every source in one cycle: 16 logged, the rest dropped with overflow
+  sent.delete();
+  for (int i = 0; i < NUM_ECC_SRC; i++) begin
+    fire[i] = 1'b1;
+    recs[i] = rand_rec(i, 1'($urandom_range(0, 1)));
+    sent.push_back(recs[i]);
+  end
+  fire_events(fire, recs);
+  expect_counters();
+  read_log(logged, overflow);
+  check(logged.size() == 16 && overflow, $sformatf(
+        "%0d simultaneous events: %0d logged, overflow %0d", NUM_ECC_SRC, logged.size(), overflow));
+  all_found = 1'b1;
+  foreach (logged[i]) if (!rec_in(logged[i], sent)) all_found = 1'b0;
+  check(all_found, "all-source burst: a logged record was never sent, or logged twice");
+  clear_overflow();
+  expect_read("REG_ECC_LOG_STATUS", 0);
+
+  // A source that fires on consecutive cycles while ten others wait finds its
+  // holding register full. A lone event from source 0 first puts the
+  // round-robin pointer at 0, so source 30 is served after 20..29.
+  for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = (i == 0);
+  recs[0] = rand_rec(0, 1'b0);
+  fire_events(fire, recs);
+  expect_counters();
+  read_log(logged, overflow);
+  for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = (i >= 20 && i <= 30);
+  @(negedge clk);
+  for (int cyc = 0; cyc < 3; cyc++) begin
+    for (int i = 0; i < NUM_ECC_SRC; i++) begin
+      ecc_evt[i] = '0;
+      if (fire[i] && (cyc == 0 || i == 30)) begin
+        ecc_evt[i].valid = 1'b1;
+        ecc_evt[i].ram_id = 6'(i);
+        ecc_evt[i].addr = 17'(cyc);
+        ecc_evt[i].syndrome = 10'(i);
+        corr_sent++;
+      end
+    end
+    @(negedge clk);
+  end
+  for (int i = 0; i < NUM_ECC_SRC; i++) ecc_evt[i] = '0;
+  expect_counters();
+  read_log(logged, overflow);
+  check(overflow && logged.size() == 11, $sformatf(
+        "holding register full: %0d logged, overflow %0d", logged.size(), overflow));
+  // the first event found the register empty, so it is the one kept
+  begin
+    bit first_kept = 1'b0;
+    foreach (logged[i]) if (logged[i].ram_id == 6'd30 && logged[i].addr == 17'd0) first_kept = 1'b1;
+    check(first_kept, "holding register full: the held record was overwritten");
+  end
+  clear_overflow();
+
+  // One source firing every cycle does not lock others out of the log
+  begin
+    bit found = 1'b0;
+    @(negedge clk);
+    for (int cyc = 0; cyc < 40; cyc++) begin
+      for (int i = 0; i < NUM_ECC_SRC; i++) ecc_evt[i] = '0;
+      ecc_evt[3].valid  = 1'b1;
+      ecc_evt[3].ram_id = 6'd3;
+      ecc_evt[3].addr   = 17'(cyc);
+      corr_sent++;
+      if (cyc == 4) begin
+        ecc_evt[40].valid = 1'b1;
+        ecc_evt[40].uncorr = 1'b1;
+        ecc_evt[40].ram_id = 6'd40;
+        ecc_evt[40].addr = 17'h1ABCD;
+        ecc_evt[40].syndrome = 10'h2A5;
+        uncorr_sent++;
+      end
+      @(negedge clk);
+    end
+    for (int i = 0; i < NUM_ECC_SRC; i++) ecc_evt[i] = '0;
+    expect_counters();
+    read_log(logged, overflow);
+    foreach (logged[i]) begin
+      if (logged[i].ram_id == 6'd40 && logged[i].addr == 17'h1ABCD && logged[i].uncorr &&
+          logged[i].syndrome == 10'h2A5)
+        found = 1'b1;
+    end
+    check(found, "a busy source locked another out of the log");
+    check(logged.size() == 16 && overflow, "busy source: log not full with overflow");
+    clear_overflow();
+  end
+
+  // Random bursts checked against counters and a drop-aware log model
+  for (int round = 0; round < 20; round++) begin
+    int unsigned events = 0;
+    sent.delete();
+    for (int i = 0; i < NUM_ECC_SRC; i++) begin
+      fire[i] = ($urandom_range(0, 99) < 25);
+      recs[i] = rand_rec(i, 1'($urandom_range(0, 3) == 0));
+      if (fire[i]) begin
+        sent.push_back(recs[i]);
+        events++;
+      end
+    end
+    fire_events(fire, recs);
+    expect_counters();
+    read_log(logged, overflow);
+    check(logged.size() == ((events > 16) ? 16 : events) && overflow == (events > 16), $sformatf(
+          "burst of %0d: %0d logged, overflow %0d", events, logged.size(), overflow));
+    all_found = 1'b1;
+    foreach (logged[i]) if (!rec_in(logged[i], sent)) all_found = 1'b0;
+    check(all_found, "random burst: logged record not among the events");
+    if (overflow) clear_overflow();
+  end
+endtask
+
+task automatic test_ecc_saturation();
+  bit fire[NUM_ECC_SRC];
+  ecc_rec_t recs[NUM_ECC_SRC];
+  ecc_rec_t logged[$];
+  bit overflow;
+  // Start the counters near the top; the state is put there by the test.
+  @(negedge clk);
+  dut.u_ecc_log.corr_count_q   = 32'hFFFF_FFF0;
+  dut.u_ecc_log.uncorr_count_q = 32'hFFFF_FFFE;
+  for (int i = 0; i < NUM_ECC_SRC; i++) begin
+    fire[i] = 1'b1;
+    recs[i] = rand_rec(i, i < 10);
+  end
+  fire_events(fire, recs);
+  repeat (10) @(negedge clk);
+  expect_read("REG_ECC_CORR_COUNT", 32'hFFFF_FFFF);
+  expect_read("REG_ECC_UNCORR_COUNT", 32'hFFFF_FFFF);
+  read_log(logged, overflow);
+  clear_overflow();
+endtask
+
+// ---------------------------------------------------------------------------
+// Interrupts
+// ---------------------------------------------------------------------------
+task automatic test_irq();
+  bit fire[NUM_ECC_SRC];
+  ecc_rec_t recs[NUM_ECC_SRC];
+  ecc_rec_t logged[$];
+  bit overflow;
+  bit err;
+  int unsigned log_bit = hdr_value("IRQ_ECC_LOG");
+  int unsigned uncorr_bit = hdr_value("IRQ_ECC_UNCORR");
+  int unsigned cmd_bit = hdr_value("IRQ_CMD_ERROR");
+  ilx_cpl_t cpl;
+  logic [31:0] unused;
+
+  // clear whatever earlier tests left
+  apb_write(12'(reg_addr("REG_IRQ_STATUS")), 32'hFFFF_FFFF, err);
+  expect_read("REG_IRQ_STATUS", 0);
+
+  // a corrected event: log bit only
+  for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = (i == 7);
+  recs[7] = rand_rec(7, 1'b0);
+  fire_events(fire, recs);
+  repeat (10) @(negedge clk);
+  expect_read("REG_IRQ_STATUS", log_bit);
+  check(!irq, "irq with every enable off");
+  apb_write(12'(reg_addr("REG_IRQ_ENABLE")), log_bit, err);
+  repeat (3) @(negedge clk);
+  check(irq, "irq low with the log bit set and enabled");
+  apb_write(12'(reg_addr("REG_IRQ_STATUS")), log_bit, err);
+  expect_read("REG_IRQ_STATUS", log_bit);  // live, not clearable
+  read_log(logged, overflow);
+  repeat (3) @(negedge clk);
+  expect_read("REG_IRQ_STATUS", 0);
+  check(!irq, "irq high new_value the log emptied");
+
+  // an uncorrectable event: sticky bit until written 1
+  fire[7]  = 1'b0;
+  fire[30] = 1'b1;
+  recs[30] = rand_rec(30, 1'b1);
+  fire_events(fire, recs);
+  repeat (10) @(negedge clk);
+  read_log(logged, overflow);
+  expect_read("REG_IRQ_STATUS", uncorr_bit);
+  check(!irq, "irq from a disabled cause");
+  apb_write(12'(reg_addr("REG_IRQ_ENABLE")), uncorr_bit, err);
+  repeat (3) @(negedge clk);
+  check(irq, "irq low with the uncorrectable bit set and enabled");
+  apb_write(12'(reg_addr("REG_IRQ_STATUS")), cmd_bit | log_bit, err);
+  expect_read("REG_IRQ_STATUS", uncorr_bit);
+  apb_access(1'b1, 12'(reg_addr("REG_IRQ_STATUS")), uncorr_bit, 4'h3, unused, err);
+  check(err, "IRQ_STATUS write with pstrb 3 without pslverr");
+  expect_read("REG_IRQ_STATUS", uncorr_bit);
+  apb_write(12'(reg_addr("REG_IRQ_STATUS")), uncorr_bit, err);
+  expect_read("REG_IRQ_STATUS", 0);
+  repeat (3) @(negedge clk);
+  check(!irq, "irq high new_value W1C");
+
+  // command errors: statuses below OUT_OF_MEMORY do not count
+  apb_write(12'(reg_addr("REG_IRQ_ENABLE")), cmd_bit, err);
+  for (int s = 0; s < 3; s++) begin
+    cpl = make_cpl(1, s);
+    cpl.status = ilx_status_e'(s);
+    upd_cpl_queue.push_back(cpl);
+  end
+  repeat (40) @(negedge clk);
+  expect_read("REG_IRQ_STATUS", 0);
+  for (int s = 3; s < NUM_STATUS; s++) begin
+    cpl = make_cpl(2, s);
+    cpl.status = ilx_status_e'(s);
+    commit_cpl_queue.push_back(cpl);
+    repeat (40) @(negedge clk);
+    expect_read("REG_IRQ_STATUS", cmd_bit);
+    check(irq, $sformatf("irq low new_value a status %0d completion", s));
+    apb_write(12'(reg_addr("REG_IRQ_STATUS")), cmd_bit, err);
+    expect_read("REG_IRQ_STATUS", 0);
+  end
+  apb_write(12'(reg_addr("REG_IRQ_ENABLE")), 0, err);
+  cpl_seen.delete();
+endtask
+
+// ---------------------------------------------------------------------------
+// Traffic counters
+// ---------------------------------------------------------------------------
+int unsigned keys_sent = 0;
+int unsigned results_sent = 0;
+int unsigned cpl_total = 0;
+int unsigned status_total[NUM_STATUS];
+
+initial begin
+  forever begin
+    @(negedge clk);
+    #3;
+    if (cpl_tvalid && cpl_tready) begin
+      int opcode, status, tag, cpl_epoch, data;
+      hdr_decode_cpl(cpl_tdata, opcode, status, tag, cpl_epoch, data);
+      cpl_total++;
+      if (status < NUM_STATUS) status_total[status]++;
+    end
+  end
+end
+
+task automatic test_counters();
+  logic [31:0] value;
+  bit err;
+  repeat (2000) begin
+    @(negedge clk);
+    key_accept   = ($urandom_range(0, 99) < 80);
+    result_leave = ($urandom_range(0, 99) < 60);
+    if (key_accept) keys_sent++;
+    if (result_leave) results_sent++;
+  end
+  @(negedge clk);
+  key_accept   = 1'b0;
+  result_leave = 1'b0;
+  expect_read("REG_KEY_COUNT", keys_sent);
+  expect_read("REG_RESULT_COUNT", results_sent);
+  expect_read("REG_CMD_COUNT", packets_sent);
+  expect_read("REG_CPL_COUNT", cpl_total);
+  for (int s = 0; s < NUM_STATUS; s++) begin
+    apb_read(12'(reg_addr("REG_STATUS_COUNT0") + 4 * s), value, err);
+    check(!err && value == status_total[s], $sformatf(
+          "STATUS_COUNT[%0d] %0d, expected %0d", s, value, status_total[s]));
+  end
+endtask
+
+// Reset in the middle of command traffic empties every queue and counter.
+task automatic test_reset_under_traffic();
+  for (int n = 0; n < 40; n++) send_good_random();
+  repeat (30) @(negedge clk);
+  rst_ni = 1'b0;
+  cmd_queue.delete();
+  repeat (3) @(negedge clk);
+  #1;
+  check(!route_cmd_valid && !acl_cmd_valid && !cpl_tvalid, "queues not empty in reset");
+  rst_ni = 1'b1;
+  route_seen.delete();
+  acl_seen.delete();
+  cpl_seen.delete();
+  route_expected.delete();
+  acl_expected.delete();
+  cpl_expected.delete();
+  upd_cpl_queue.delete();
+  commit_cpl_queue.delete();
+  repeat (5) @(negedge clk);
+  expect_read("REG_CMD_COUNT", 0);
+  expect_read("REG_CPL_COUNT", 0);
+  expect_read("REG_CTRL", 32'(hdr_value("CTRL_RESET")));
+  expect_read("REG_STATUS", hdr_value("STATUS_CMD_EMPTY") | hdr_value("STATUS_INIT_DONE"));
+  // the block works again
+  for (int n = 0; n < 30; n++) send_good_random();
+  drain("after reset");
+endtask
+
+// Each test runs in its own process (smaller simulator code per process);
+// the tests still run one after another, in this order.
+int test_running = -1;
+
+`define REGS_TEST(ID, NAME) \
+  initial begin \
+    forever begin \
+      wait (test_running == ID); \
+      $display("[cycle %0d] %s", cycle, `"NAME`"); \
+      test_``NAME(); \
+      test_running = -1; \
+    end \
+  end
+
+`REGS_TEST(0, header_codes)
+`REGS_TEST(1, header_encoders)
+`REGS_TEST(2, header_words)
+`REGS_TEST(3, reset_values)
+`REGS_TEST(4, unmapped)
+`REGS_TEST(5, read_only)
+`REGS_TEST(6, ctrl)
+`REGS_TEST(7, ready_before_init)
+`REGS_TEST(8, status_inputs)
+`REGS_TEST(9, dispatch_all_opcodes)
+`REGS_TEST(10, framing)
+`REGS_TEST(11, class_bypass)
+`REGS_TEST(12, merge)
+`REGS_TEST(13, ecc_log)
+`REGS_TEST(14, ecc_saturation)
+`REGS_TEST(15, irq)
+`REGS_TEST(16, counters)
+`REGS_TEST(17, reset_under_traffic)
+
+task automatic run_all_tests();
+  for (int id = 0; id < 18; id++) begin
+    test_running = id;
+    wait (test_running == -1);
+  end
+endtask
