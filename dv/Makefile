@@ -38,20 +38,28 @@ ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
 PERF_TESTS ?= route_perf
 BUILD_route_perf := full
 
+# Other areas' suites (test lists, sources, builds).
+include $(wildcard $(REPO)/dv/tests/*_suite.mk)
+
 # Builds: reduced tables for `make run`, default sizes for `make perf`.
 BUILDS := small full
+# `small` keeps the ACL memories at full size so that ACL tests share its binary.
 DEFINES_small := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
-                 ILX_CUT_DEPTH=512 ILX_RULE_ROWS=256 ILX_RULES_PER_BUCKET=8
+                 ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
 DEFINES_full :=
 
+# Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
           --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
           -Wno-MULTITOP -Wno-SYMRSVDWORD \
-          --build-jobs $(JOBS) -CFLAGS -O1 -I$(TB_DIR) -I$(RTL_ROOT)/rtl $(EXTRA_VFLAGS)
+          --build-jobs $(JOBS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 \
+          -MAKEFLAGS OPT_GLOBAL=-O0 -I$(TB_DIR) -I$(RTL_ROOT)/rtl $(EXTRA_VFLAGS)
 
 run_name = $(firstword $(subst @, ,$1))
 run_seed = $(or $(word 2,$(subst @, ,$1)),1)
-run_build = $(or $(BUILD_$(call run_name,$1)),small)
+# A build with the same defines as `small` shares its binary.
+same_as_small = $(if $(filter-out $(DEFINES_small),$(DEFINES_$1))$(filter-out $(DEFINES_$1),$(DEFINES_small)),$1,small)
+run_build = $(call same_as_small,$(or $(BUILD_$(call run_name,$1)),small))
 runs_of = $(foreach t,$1,$(if $(findstring @,$t),$t,$t@1))
 RUNS = $(call runs_of,$(ALL_TESTS))
 LOG_DIR := $(BUILD_DIR)/logs

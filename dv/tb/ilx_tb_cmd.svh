@@ -81,6 +81,7 @@ class ilx_cmd_host;
   logic [TAG_W-1:0] next_tag;
   int unsigned outstanding;
   int unsigned n_route_cpl;
+  int unsigned n_deletes;  // deletes that changed the table since reset
   ilx_cmd route_order[$];  // route commands awaiting completion, in order
 
   // beat being driven
@@ -259,6 +260,10 @@ class ilx_cmd_host;
     c.epoch  = epoch_t'(b.epoch);
     c.data   = b.data;
     c.t_done = tb_cycle;
+    if (tb_verbose)
+      tb_info($sformatf(
+              "completion %s: %s epoch %0d data %0h", c.describe(), b.status.name(), b.epoch, b.data
+              ));
     if (!c.accepted)
       tb_error($sformatf("completion before the command was sent: %s", c.describe()));
     if (b.opcode != ilx_opcode_e'(c.beats[0][3:0]))
@@ -355,6 +360,7 @@ class ilx_cmd_host;
           tb_error($sformatf("%s changed the table without a new epoch (%0d)", c.describe(), c.epoch
                    ));
         claim(c);
+        n_deletes++;
         model.set_route(c.vrf, c.af, c.len, c.prefix, 1'b0, '0, c.epoch);
       end
       default:
@@ -375,6 +381,7 @@ class ilx_cmd_host;
       cur.idx = accepted.size();
       cur.accepted = 1;
       cur.t_first = tb_cycle;
+      if (tb_verbose) tb_info($sformatf("sent %s", cur.describe()));
       accepted.push_back(cur);
       if (!cur.raw && (cur.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH}))
         route_order.push_back(cur);
@@ -432,6 +439,7 @@ class ilx_cmd_host;
     gen_starts.push_back(gen_start);
     epoch_lo = 0;
     last_route_epoch = 0;
+    n_deletes = 0;
     claimed.delete();
   endfunction
 endclass

@@ -11,10 +11,10 @@
 `define ILX_RESULT_DEPTH 2048
 `endif
 `ifndef ILX_CUT_DEPTH
-`define ILX_CUT_DEPTH 512
+`define ILX_CUT_DEPTH 4096
 `endif
 `ifndef ILX_RULE_ROWS
-`define ILX_RULE_ROWS 256
+`define ILX_RULE_ROWS 1024
 `endif
 `ifndef ILX_RULES_PER_BUCKET
 `define ILX_RULES_PER_BUCKET 8

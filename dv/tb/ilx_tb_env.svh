@@ -100,11 +100,11 @@ class ilx_env;
     if (vif.rst_ni === 1'b1) begin
       host.sample_cpl();
       if (keys.sample(k)) begin
-        sb.on_accept(k);
+        sb.on_accept(k, epoch_t'(vif.epoch));
         mem.on_accept(epoch_t'(vif.epoch));
       end
       sb.watch_valid(vif.result_valid === 1'b1);
-      if (sink.sample(r)) sb.on_result(r);
+      if (sink.sample(r)) sb.on_result(r, epoch_t'(vif.epoch));
       host.sample_cmd();
       sb.process();
       mem.tick(epoch_t'(vif.epoch));
@@ -223,12 +223,27 @@ class ilx_env;
     end
   endtask
 
+  // Quiescent point: every command complete, STATUS shows no route or ACL work left (a
+  // flush frees the old trie by a walk after its completion), deferred frees released.
+  task quiesce(int unsigned limit = 200_000);
+    logic [31:0] st;
+    longint unsigned start;
+    host.wait_idle();
+    start = tb_cycle;
+    do begin
+      wait_cycles(16);
+      apb.rd(REG_STATUS, st);
+    end while (st[2:1] != 2'b00 && tb_cycle - start < limit);
+    if (st[2:1] != 2'b00)
+      tb_error($sformatf("STATUS busy bits %b after %0d cycles", st[2:1], limit));
+    wait_cycles(200);  // deferred frees release once the last old key retires
+  endtask
+
   // Allocator invariant at a quiescent point: FREE_WORDS equal the layout prediction.
   task check_free_words(string where);
     int unsigned fw[NUM_POOLS];
     if (layout == null) return;
-    host.wait_idle();
-    wait_cycles(200);  // deferred frees release once the last old key retires
+    quiesce();
     read_free_words(fw);
     for (int p = 0; p < NUM_POOLS; p++) begin
       int unsigned want = layout.free_words(p, model);
@@ -266,13 +281,18 @@ class ilx_env;
 
   function void report_summary();
     tb_info($sformatf(
-            "keys %0d, results %0d checked %0d (spanning an epoch change %0d, dropped by reset %0d), commands %0d",
-            keys.n_accepted,
-            sb.n_results,
-            sb.n_checked,
+            "keys %0d, results %0d, checked %0d", keys.n_accepted, sb.n_results, sb.n_checked));
+    tb_info($sformatf(
+            "  spanning an epoch change %0d, entered in an epoch no completion carried %0d",
             sb.n_spanning,
+            sb.n_unclaimed
+            ));
+    tb_info($sformatf(
+            "  dropped by reset %0d, commands %0d, table writes seen %0d, visible %0d",
             sb.n_dropped,
-            host.n_cmds_done
+            host.n_cmds_done,
+            mem.n_writes,
+            mem.n_visible
             ));
   endfunction
 endclass

@@ -100,8 +100,7 @@ virtual class ilx_route_test extends ilx_test;
 
   // FREE_WORDS once deferred frees have had time to release.
   task quiet_free_words(output int unsigned fw[NUM_POOLS]);
-    env.host.wait_idle();
-    env.wait_cycles(300);
+    env.quiesce();
     env.read_free_words(fw);
   endtask
 

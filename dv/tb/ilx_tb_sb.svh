@@ -12,6 +12,8 @@ class ilx_sb_item;
   int unsigned n_acc;  // commands accepted before the key
   int unsigned n_out;  // commands accepted before the result left
   int unsigned gen;  // reset generation
+  epoch_t top_entry;  // the top's epoch register in the accept cycle
+  epoch_t top_exit;  // and in the cycle the result left
   epoch_t exit_hi;  // entry epoch of a key accepted once this result had left
   bit has_exit_hi;
 endclass
@@ -37,6 +39,7 @@ class ilx_scoreboard;
   longint unsigned n_dropped;  // dropped by a reset before they could be checked
   longint unsigned n_lpm_ecc;
   longint unsigned n_spanning;  // results whose epoch range held more than one epoch
+  longint unsigned n_unclaimed;  // keys that entered in an epoch no completion carried
   longint unsigned head_valid_since;
   bit head_valid;
 
@@ -64,9 +67,10 @@ class ilx_scoreboard;
     lat_measuring = 0;
   endfunction
 
-  function void on_accept(ilx_key_t k);
+  function void on_accept(ilx_key_t k, epoch_t top_epoch);
     ilx_sb_item it = new();
     it.key = k;
+    it.top_entry = top_epoch;
     it.t_acc = tb_cycle;
     it.lo = host.epoch_lo;
     it.n_acc = host.n_accepted();
@@ -82,7 +86,7 @@ class ilx_scoreboard;
     end
   endfunction
 
-  function void on_result(ilx_result_t r);
+  function void on_result(ilx_result_t r, epoch_t top_epoch);
     ilx_sb_item  it;
     int unsigned lat;
     n_results++;
@@ -94,6 +98,7 @@ class ilx_scoreboard;
     it = inflight.pop_front();
     it.res = r;
     it.t_out = tb_cycle;
+    it.top_exit = top_epoch;
     it.t_valid = head_valid ? head_valid_since : tb_cycle;
     it.n_out = host.n_accepted();
     head_valid = 0;
@@ -175,14 +180,10 @@ class ilx_scoreboard;
     bit ok;
     n_checked++;
     e0 = entry_epoch(it.lo, it.res.epoch);
-    hi_acc = host.epoch_hi(it.n_acc, it.gen);
-    hi = host.epoch_hi(it.n_out, it.gen);
-    if (it.has_exit_hi && it.exit_hi < hi) hi = it.exit_hi;
-    if (hi < e0) begin
-      tb_error($sformatf(
-               "tag %0h: entry epoch %0d above the epoch %0d of a later key", it.key.tag, e0, hi));
-      return;
-    end
+    // Completions bound the entry epoch from above, give or take epochs that no completion
+    // carries (a delete built in scratch moves its array out by a second visible write).
+    hi_acc = host.epoch_hi(it.n_acc, it.gen) + host.n_deletes;
+    hi = host.epoch_hi(it.n_out, it.gen) + host.n_deletes;
     if (e0 > hi_acc) begin
       tb_error($sformatf(
                "tag %0h: entry epoch (low bits %0h) not in [%0d, %0d] known at accept (cycle %0d)",
@@ -192,6 +193,24 @@ class ilx_scoreboard;
                hi_acc,
                it.t_acc
                ));
+      return;
+    end
+    if (e0 != it.top_entry) begin
+      tb_error($sformatf(
+               "tag %0h: result epoch %0h, the epoch register held %0d at accept (cycle %0d)",
+               it.key.tag,
+               it.res.epoch,
+               it.top_entry,
+               it.t_acc
+               ));
+      return;
+    end
+    if (e0 > host.epoch_hi(it.n_acc, it.gen)) n_unclaimed++;
+    if (it.has_exit_hi && it.exit_hi < hi) hi = it.exit_hi;
+    if (it.top_exit < hi) hi = it.top_exit;
+    if (hi < e0) begin
+      tb_error($sformatf(
+               "tag %0h: entry epoch %0d above the epoch %0d when it left", it.key.tag, e0, hi));
       return;
     end
     if (it.res.errors.lpm_ecc && lpm_ecc_ok) begin

@@ -78,6 +78,7 @@ module ilx_tb;
       $display("TEST %s FAILED", test_name);
       $finish;
     end
+    tb_verbose = $test$plusargs("VERBOSE");
     if ($test$plusargs("LIST_RAMS")) begin
       #1;
       foreach (mem_mon.macros[i])

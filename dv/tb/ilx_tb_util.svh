@@ -56,6 +56,7 @@ longint unsigned tb_cycle;  // clock edges since time 0
 int unsigned tb_errors;
 int unsigned tb_max_errors = 20;
 bit tb_stop_request;  // set when too many errors; the top ends the run
+bit tb_verbose;  // +VERBOSE: log every command and completion
 
 function automatic void tb_error(string msg);
   tb_errors++;

@@ -4,6 +4,8 @@ package route_churn_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
 
+  localparam logic [VRF_W-1:0] DEEP_VRF = 7;
+
   class route_churn_test extends ilx_route_test;
     int unsigned ratio;
     int unsigned n_measured;
@@ -45,32 +47,53 @@ package route_churn_pkg;
       return c;
     endfunction
 
+    // Measured churn: one command at a time, its time from first beat to completion.
+    task measured_churn(int unsigned n, string sfx, bit with_targets);
+      ilx_cmd c;
+      clear_times();
+      env.keys.start_measure();
+      for (int i = 0; i < n; i++) begin
+        c = churn_cmd();
+        env.host.wait_done(c);
+        note_time(c);
+      end
+      env.keys.stop_measure();
+      report_intake(sfx, with_targets ? ">=63" : "info");
+      report_cmd_times(sfx, with_targets);
+      if (with_targets && env.keys.win_min < 63)
+        tb_error($sformatf(
+                 "intake %0d keys in a 64-cycle window under churn, target 63", env.keys.win_min));
+    endtask
+
     virtual task run();
       ilx_cmd c;
       ilx_cmd q[$];
+      ilx_key_gen::target_t saved[$];
+      logic [63:0] deep[$];
       string sfx = $sformatf("_r%0d", ratio);
       logic [31:0] lost;
       env.keys.gen.vrfs = vrfs;
       env.keys.gap_pct  = 60;
       load_table(240, 80, vrfs);
       set_slot_ratio(ratio);
-      // Measured phase: one command at a time, saturating keys, output always ready.
+      // IPv6 /64 routes in a VRF of their own: keys under them read every bank.
+      for (int i = 0; i < 6; i++) begin
+        deep.push_back(tb_rand64());
+        ins(DEEP_VRF, 1, 64, deep[i], NH_W'(20'hDEE00 + i), c);
+      end
+      // Measured phases: output always ready, saturating keys of the usual mix, then keys
+      // that all walk the full IPv6 depth so that only reserved cycles are left for updates.
       env.keys.gap_pct   = 0;
       env.sink.stall_pct = 0;
       settle(200);
-      clear_times();
-      env.keys.start_measure();
-      for (int i = 0; i < n_measured; i++) begin
-        c = churn_cmd();
-        env.host.wait_done(c);
-        note_time(c);
-      end
-      env.keys.stop_measure();
-      report_intake(sfx, ratio == 64 ? ">=63" : "info");
-      report_cmd_times(sfx, ratio == 64);
-      if (ratio == 64 && env.keys.win_min < 63)
-        tb_error($sformatf(
-                 "intake %0d keys in a 64-cycle window under churn, target 63", env.keys.win_min));
+      measured_churn(n_measured, sfx, ratio == 64);
+      saved = env.keys.gen.targets;
+      env.keys.gen.clear_targets();
+      foreach (deep[i]) env.keys.gen.add_target(DEEP_VRF, 1, 64, deep[i]);
+      env.keys.gen.random_pct = 0;
+      measured_churn(n_measured / 2, {"_deep", sfx}, ratio == 64);
+      env.keys.gen.targets = saved;
+      env.keys.gen.random_pct = 10;
       // Function phase: commands queued back to back, random output backpressure.
       env.sink.stall_pct = 20;
       for (int i = 0; i < n_pipelined; i++) begin
@@ -85,6 +108,7 @@ package route_churn_pkg;
         flush_expect(vrfs[i], 0, 0, 0, ST_OK);
         flush_expect(vrfs[i], 1, 0, 0, ST_OK);
       end
+      flush_expect(DEEP_VRF, 1, 0, 0, ST_OK);
       settle(300);
       begin
         int unsigned fw0[NUM_POOLS];

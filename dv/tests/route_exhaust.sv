@@ -13,10 +13,11 @@ package route_exhaust_pkg;
       max_cycles = 3_000_000;
     endfunction
 
-    // /24 number n: level-1 chunk n/64 + 1, level-2 chunk n%64, level-3 chunk fixed, so every
-    // route has its own level-3 node and bank 3 takes 64-word arrays.
+    // /24 number n: group n/33 under its own level-2 node (level-1 chunk), member n%33 its
+    // own level-3 node. 33 children take a 64-word block, so bank 3 fills after about
+    // 15 groups, and every route has its own level-3 node.
     function logic [63:0] route_n(int unsigned n);
-      return {6'd2, 6'(n / 64 + 1), 6'(n % 64), 6'd5, 40'h0};
+      return {6'd2, 6'(n / 33 + 1), 6'(n % 33), 6'd5, 40'h0};
     endfunction
 
     // Insert that may run out of memory; on OUT_OF_MEMORY the pools must be as before.
@@ -38,26 +39,37 @@ package route_exhaust_pkg;
       ilx_cmd c;
       int unsigned fw0[NUM_POOLS];
       int unsigned fw[NUM_POOLS];
-      int unsigned n_oom;
       int unsigned n;
-      logic [63:0] victims[$];
       env.keys.gen.vrfs  = '{0};
       env.keys.gap_pct   = 90;  // mostly idle cycles while filling: update slots are plenty
       env.sink.stall_pct = 5;
       quiet_free_words(fw0);
-      // Fill bank 3 until the first OUT_OF_MEMORY.
+      // Fill bank 3 until the first OUT_OF_MEMORY: batches while there is room, then one
+      // insert at a time with the pools read before each.
       n = 0;
+      fw[3] = fw0[3];
       forever begin
-        if (n % 64 == 0 || fw[3] < 160) quiet_free_words(fw);
-        if (fw[3] < 160) begin
-          env.keys.gap_pct = 0;  // the failing command runs under saturating lookups
-          try_insert(0, 0, 24, route_n(n), c);
-        end else begin
-          c = env.host.insert(0, 0, 24, route_n(n), NH_W'(n + 1));
-          c.allow_oom = 1;
-          env.keys.gen.add_target(0, 0, 24, route_n(n));
-          env.host.wait_done(c);
+        if (fw[3] >= 200) begin
+          ilx_cmd q[$];
+          for (int i = 0; i < 33; i++) begin
+            c = env.host.insert(0, 0, 24, route_n(n + i), NH_W'(n + i + 1));
+            c.allow_oom = 1;
+            env.keys.gen.add_target(0, 0, 24, route_n(n + i));
+            q.push_back(c);
+          end
+          foreach (q[i]) begin
+            env.host.wait_done(q[i]);
+            if (q[i].status != ST_OK)
+              tb_error($sformatf("%s: %s while filling", q[i].describe(), q[i].status.name()));
+            loaded.push_back(q[i].prefix);
+            loaded_len.push_back(24);
+          end
+          n += 33;
+          quiet_free_words(fw);
+          continue;
         end
+        env.keys.gap_pct = 0;  // the failing command runs under saturating lookups
+        try_insert(0, 0, 24, route_n(n), c);
         if (c.status == ST_OUT_OF_MEMORY) break;
         if (c.status != ST_OK) begin
           tb_error($sformatf("%s: %s while filling", c.describe(), c.status.name()));
@@ -66,7 +78,7 @@ package route_exhaust_pkg;
         loaded.push_back(route_n(n));
         loaded_len.push_back(24);
         n++;
-        if (n > 2000) begin
+        if (n > 1200) begin
           tb_error("bank 3 never ran out of memory");
           break;
         end
@@ -106,12 +118,20 @@ package route_exhaust_pkg;
           loaded_len.push_back(24);
         end
       end
+      env.keys.gap_pct = 80;
       while (loaded.size() != 0) begin
-        int unsigned k = tb_rand(0, loaded.size() - 1);
-        del(0, 0, loaded_len[k], loaded[k], c);
-        if (c.status != ST_OK) tb_error($sformatf("%s: %s", c.describe(), c.status.name()));
-        loaded.delete(k);
-        loaded_len.delete(k);
+        ilx_cmd q[$];
+        for (int i = 0; i < 4 && loaded.size() != 0; i++) begin
+          int unsigned k = tb_rand(0, loaded.size() - 1);
+          q.push_back(env.host.delete(0, 0, loaded_len[k], loaded[k]));
+          loaded.delete(k);
+          loaded_len.delete(k);
+        end
+        foreach (q[i]) begin
+          env.host.wait_done(q[i]);
+          if (q[i].status != ST_OK)
+            tb_error($sformatf("%s: %s", q[i].describe(), q[i].status.name()));
+        end
       end
       settle(300);
       expect_free_words(fw0, "after deleting every route");
