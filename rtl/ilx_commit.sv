@@ -5,7 +5,9 @@ module ilx_commit
 #(
     parameter int unsigned RULES_PER_BUCKET = DEF_RULES_PER_BUCKET,
     parameter int unsigned ACL_STAGE_DEPTH  = DEF_ACL_STAGE_DEPTH,
-    parameter int unsigned ACL_TABLES       = DEF_ACL_TABLES
+    parameter int unsigned ACL_TABLES       = DEF_ACL_TABLES,
+    parameter int unsigned CUT_DEPTH        = DEF_CUT_DEPTH,
+    parameter int unsigned RULE_ROWS        = DEF_RULE_ROWS
 ) (
     input  logic                                 clk,
     input  logic                                 rst_ni,
@@ -154,26 +156,330 @@ module ilx_commit
   assign commit_epoch_o = epoch_q;
 
   // ---------------------------------------------------------------------------
-  // ACL command side
+  // ACL command head. Commands are taken in order from the input, which holds
+  // a command stable until it is taken; one that can't proceed holds those
+  // behind it. ALLOC, FREE and FLIP complete in order through one register;
+  // writes complete from their bank once in memory.
   // ---------------------------------------------------------------------------
-  assign flip_req = 1'b0;
-  assign flip_done = 1'b0;
-  assign acl_busy = 1'b0;
-  assign commit_regs_cmd_ready_o = 1'b0;
-  assign commit_regs_cpl_valid_o = 1'b0;
-  assign commit_regs_cpl_o = '0;
-  assign commit_alloc_dfl_valid_o = 1'b0;
-  assign commit_alloc_dfl_o = '0;
-  assign commit_acl_root_wr_o = '0;
+  localparam int unsigned NUM_BANKS = CUT_LEVELS + RULES_PER_BUCKET;
+  localparam int unsigned NUM_CPL_SRC = 1 + NUM_BANKS;  // 0: in-order completions
+  localparam int unsigned CPL_SRC_W = $clog2(NUM_CPL_SRC);
+
+  typedef enum logic [1:0] {
+    PH_START,     // first cycle(s): issue the request
+    PH_WAIT,      // request taken, waiting for the allocator's answer
+    PH_FLIP_DONE  // root written; the epoch has incremented
+  } head_phase_e;
+
+  ilx_acl_cmd_t                                           cmd;
+  head_phase_e                                            phase_q;
+  logic                                                   is_alloc;
+  logic                                                   is_free;
+  logic                                                   is_node;
+  logic                                                   is_rule;
+  logic                                                   is_flip;
+  logic                                                   pool_ok;
+  logic                                                   order_ok;
+  logic                                                   base_ok;
+  logic                                                   root_ok;
+  logic                                                   cmd_ok;
+  logic                                                   head_retire;
+  logic                                                   alloc_fire;
+  logic                                                   alloc_rsp_hit;
+  logic                                                   dfl_fire;
+  logic                                                   dfl_rsp_hit;
+  ilx_alloc_rsp_t                                         alloc_rsp;
+  logic                                                   ord_valid_q;
+  ilx_cpl_t                                               ord_cpl_q;
+  logic                                                   ord_load;
+  ilx_cpl_t                                               ord_cpl_d;
+  logic           [       NUM_BANKS-1:0]                  stage_push;
+  logic           [       NUM_BANKS-1:0]                  stage_ready;
+  logic           [       NUM_BANKS-1:0]                  stage_empty;
+  logic           [       NUM_BANKS-1:0]                  stage_req_valid;
+  logic           [       NUM_BANKS-1:0]                  stage_ack;
+  logic           [       NUM_BANKS-1:0]                  stage_done_valid;
+  logic           [       NUM_BANKS-1:0][      TAG_W-1:0] stage_done_tag;
+  logic           [       NUM_BANKS-1:0]                  stage_done_take;
+  logic                                                   all_stages_empty;
+  logic           [RULES_PER_BUCKET-1:0][RULE_DATA_W-1:0] rule_req_data;
+  logic           [      CUT_LEVELS-1:0][ CUT_DATA_W-1:0] cut_req_data;
+
+  assign cmd = regs_commit_cmd_i;
+  assign is_alloc = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_ALLOC);
+  assign is_free = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_FREE);
+  assign is_node = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_WRITE_NODE);
+  assign is_rule = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_WRITE_RULE);
+  assign is_flip = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_FLIP);
+
+  // Range checks: an out-of-range field completes BAD_COMMAND, nothing done.
+  always_comb begin
+    pool_ok = 32'(cmd.pool) <= ACL_POOL_RULE;
+    order_ok = 32'(cmd.order) <= MAX_ORDER;
+    base_ok  = (32'(cmd.pool) == ACL_POOL_RULE) ? (32'(cmd.addr) < RULE_ROWS) :
+                                                  (32'(cmd.addr) < CUT_DEPTH);
+    root_ok = 1'b1;
+    if (cmd.root.valid) begin
+      case (cmd.root.kind)
+        ACL_KIND_EMPTY: root_ok = 1'b1;
+        ACL_KIND_CUT:   root_ok = 32'(cmd.root.row) < CUT_DEPTH;
+        ACL_KIND_LEAF:  root_ok = 32'(cmd.root.row) < RULE_ROWS;
+        default:        root_ok = 1'b0;
+      endcase
+    end
+    cmd_ok = 1'b0;
+    case (cmd.opcode)
+      OP_ACL_ALLOC: cmd_ok = pool_ok && order_ok;
+      OP_ACL_FREE: cmd_ok = pool_ok && order_ok && base_ok;
+      OP_ACL_WRITE_NODE: cmd_ok = (32'(cmd.pool) < CUT_LEVELS) && (32'(cmd.addr) < CUT_DEPTH);
+      OP_ACL_WRITE_RULE: cmd_ok = (32'(cmd.pool) < RULES_PER_BUCKET) && (32'(cmd.addr) < RULE_ROWS);
+      OP_ACL_FLIP: cmd_ok = (32'(cmd.table_id) < ACL_TABLES) && root_ok;
+      default: cmd_ok = 1'b0;
+    endcase
+  end
+
+  // Allocator request for ALLOC, held until taken; the answer may come in the
+  // same cycle. The request does not look at ready.
+  logic alloc_issue;
+  assign alloc_issue = is_alloc && cmd_ok && (phase_q == PH_START) && !ord_valid_q;
+
+  for (genvar p = 0; p < NUM_ACL_POOLS; p++) begin : g_alloc_port
+    assign commit_alloc_req_valid_o[p] = alloc_issue && (32'(cmd.pool) == p);
+    assign commit_alloc_req_o[p] = '{op: ALLOC_OP_ALLOC, order: cmd.order, base: '0};
+  end
+
+  always_comb begin
+    alloc_rsp = '0;
+    alloc_rsp_hit = 1'b0;
+    alloc_fire = 1'b0;
+    for (int p = 0; p < int'(NUM_ACL_POOLS); p++) begin
+      if (32'(cmd.pool) == p) begin
+        alloc_fire = alloc_issue && alloc_commit_req_ready_i[p];
+        alloc_rsp = alloc_commit_rsp_i[p];
+        alloc_rsp_hit = is_alloc && cmd_ok && alloc_commit_rsp_valid_i[p];
+      end
+    end
+    alloc_rsp_hit = alloc_rsp_hit && ((phase_q == PH_WAIT) || alloc_fire);
+  end
+
+  // ACL_FREE: the allocator checks the block now and releases it once no key
+  // older than the current epoch is in flight.
+  // The entry keeps the epoch of its first cycle while it waits to be taken.
+  logic               dfl_held_q;
+  logic [EPOCH_W-1:0] dfl_epoch_q;
+
+  assign commit_alloc_dfl_valid_o = is_free && cmd_ok && (phase_q == PH_START) && !ord_valid_q;
+  assign commit_alloc_dfl_o = '{
+          pool: POOL_W'(POOL_CUT0 + 32'(cmd.pool)),
+          base: BLOCK_PTR_W'(cmd.addr),
+          order: cmd.order,
+          epoch: dfl_held_q ? dfl_epoch_q : epoch_q
+      };
+  assign dfl_fire = commit_alloc_dfl_valid_o && alloc_commit_dfl_ready_i;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dfl_held_q <= 1'b0;
+    end else begin
+      dfl_held_q <= commit_alloc_dfl_valid_o && !alloc_commit_dfl_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_alloc_dfl_valid_o && !dfl_held_q) dfl_epoch_q <= epoch_q;
+  end
+  assign dfl_rsp_hit = is_free && cmd_ok && alloc_commit_dfl_rsp_valid_i &&
+                       ((phase_q == PH_WAIT) || dfl_fire);
+
+  // FLIP: every earlier write in memory and its completion sent, then the
+  // grant; the root is written in the first granted cycle.
+  assign all_stages_empty = &stage_empty;
+  assign flip_req = is_flip && cmd_ok && (phase_q == PH_START) && all_stages_empty && !ord_valid_q;
+  assign flip_done = flip_gnt && flip_req;
+  assign commit_acl_root_wr_o = '{valid: flip_done, table_id: cmd.table_id, root: cmd.root};
+
+  // Staged writes: bank l for WRITE_NODE level l, CUT_LEVELS + b for rule bank b.
+  always_comb begin
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      if (b < int'(CUT_LEVELS)) begin
+        stage_push[b] = is_node && cmd_ok && (32'(cmd.pool) == b);
+      end else begin
+        stage_push[b] = is_rule && cmd_ok && (32'(cmd.pool) == b - int'(CUT_LEVELS));
+      end
+    end
+  end
+
+  // The in-order completion made by the head this cycle.
+  always_comb begin
+    ord_load  = 1'b0;
+    ord_cpl_d = '{opcode: cmd.opcode, status: ST_OK, tag: cmd.tag, epoch: epoch_q, data: '0};
+    if (regs_commit_cmd_valid_i && !cmd_ok) begin
+      ord_load = !ord_valid_q;
+      ord_cpl_d.status = ST_BAD_COMMAND;
+    end else if (alloc_rsp_hit) begin
+      ord_load = 1'b1;
+      ord_cpl_d.status = (alloc_rsp.status == ALLOC_OK) ? ST_OK : ST_OUT_OF_MEMORY;
+      ord_cpl_d.data = (alloc_rsp.status == ALLOC_OK) ? 32'(alloc_rsp.base) : '0;
+    end else if (dfl_rsp_hit) begin
+      ord_load = 1'b1;
+      ord_cpl_d.status = (alloc_commit_dfl_rsp_i == ALLOC_OK) ? ST_OK : ST_BAD_BLOCK;
+    end else if (is_flip && (phase_q == PH_FLIP_DONE)) begin
+      ord_load = 1'b1;  // the epoch seen here is the flip's new epoch
+    end
+  end
+
+  assign head_retire = ord_load || (|(stage_push & stage_ready));
+  assign commit_regs_cmd_ready_o = head_retire;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PH_START;
+    end else if (head_retire) begin
+      phase_q <= PH_START;
+    end else if (alloc_fire || dfl_fire) begin
+      phase_q <= PH_WAIT;
+    end else if (flip_done) begin
+      phase_q <= PH_FLIP_DONE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Staging queues and bank write ports
+  // ---------------------------------------------------------------------------
+  for (genvar l = 0; l < CUT_LEVELS; l++) begin : g_cut_stage
+    logic [CUT_PTR_W-1:0] req_row;
+    ilx_commit_stage #(
+        .DEPTH (ACL_STAGE_DEPTH),
+        .ROW_W (CUT_PTR_W),
+        .DATA_W(CUT_DATA_W)
+    ) u_stage (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .push_valid_i(stage_push[l]),
+        .push_ready_o(stage_ready[l]),
+        .push_tag_i  (cmd.tag),
+        .push_addr_i (cmd.addr),
+        .push_data_i (cmd.node),
+        .req_valid_o (stage_req_valid[l]),
+        .req_addr_o  (req_row),
+        .req_data_o  (cut_req_data[l]),
+        .ack_i       (stage_ack[l]),
+        .done_valid_o(stage_done_valid[l]),
+        .done_tag_o  (stage_done_tag[l]),
+        .done_take_i (stage_done_take[l]),
+        .empty_o     (stage_empty[l])
+    );
+    assign commit_acl_cut_req_o[l] = '{
+            valid: stage_req_valid[l],
+            addr: req_row,
+            data: cut_req_data[l]
+        };
+    assign stage_ack[l] = acl_commit_cut_ack_i[l];
+  end
+
+  for (genvar b = 0; b < RULES_PER_BUCKET; b++) begin : g_rule_stage
+    logic [RULE_ROW_W-1:0] req_row;
+    ilx_commit_stage #(
+        .DEPTH (ACL_STAGE_DEPTH),
+        .ROW_W (RULE_ROW_W),
+        .DATA_W(RULE_DATA_W)
+    ) u_stage (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .push_valid_i(stage_push[CUT_LEVELS+b]),
+        .push_ready_o(stage_ready[CUT_LEVELS+b]),
+        .push_tag_i  (cmd.tag),
+        .push_addr_i (cmd.addr[RULE_ROW_W-1:0]),
+        .push_data_i (cmd.rule),
+        .req_valid_o (stage_req_valid[CUT_LEVELS+b]),
+        .req_addr_o  (req_row),
+        .req_data_o  (rule_req_data[b]),
+        .ack_i       (stage_ack[CUT_LEVELS+b]),
+        .done_valid_o(stage_done_valid[CUT_LEVELS+b]),
+        .done_tag_o  (stage_done_tag[CUT_LEVELS+b]),
+        .done_take_i (stage_done_take[CUT_LEVELS+b]),
+        .empty_o     (stage_empty[CUT_LEVELS+b])
+    );
+    assign commit_acl_rule_req_o[b] = '{
+            valid: stage_req_valid[CUT_LEVELS+b],
+            addr: req_row,
+            data: rule_req_data[b]
+        };
+    assign stage_ack[CUT_LEVELS+b] = acl_commit_rule_ack_i[b];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completions: the in-order register and one per bank, merged round robin
+  // into the output register.
+  // ---------------------------------------------------------------------------
+  logic     [NUM_CPL_SRC-1:0] cpl_src_valid;
+  logic     [  CPL_SRC_W-1:0] cpl_last_q;
+  logic     [  CPL_SRC_W-1:0] cpl_pick;
+  logic                       cpl_pick_valid;
+  logic                       cpl_load;
+  logic                       cpl_valid_q;
+  ilx_cpl_t                   cpl_q;
+  ilx_cpl_t                   cpl_pick_data;
+
+  assign cpl_src_valid = {stage_done_valid, ord_valid_q};
+  assign cpl_load = !cpl_valid_q || regs_commit_cpl_ready_i;
+
+  // First valid source after the last one served, wrapping around.
+  always_comb begin
+    cpl_pick = '0;
+    cpl_pick_valid = 1'b0;
+    for (int i = NUM_CPL_SRC - 1; i >= 0; i--) begin
+      if (cpl_src_valid[i]) begin
+        cpl_pick = CPL_SRC_W'(i);
+        cpl_pick_valid = 1'b1;
+      end
+    end
+    for (int i = NUM_CPL_SRC - 1; i >= 0; i--) begin
+      if (cpl_src_valid[i] && (i > int'(cpl_last_q))) cpl_pick = CPL_SRC_W'(i);
+    end
+  end
+
+  always_comb begin
+    cpl_pick_data = ord_cpl_q;
+    if (cpl_pick != '0) begin
+      cpl_pick_data.opcode = (32'(cpl_pick) <= CUT_LEVELS) ? OP_ACL_WRITE_NODE : OP_ACL_WRITE_RULE;
+      cpl_pick_data.status = ST_OK;
+      cpl_pick_data.tag = stage_done_tag[cpl_pick-1'b1];
+      cpl_pick_data.epoch = epoch_q;
+      cpl_pick_data.data = '0;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      stage_done_take[b] = cpl_load && cpl_pick_valid && (32'(cpl_pick) == b + 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_valid_q <= 1'b0;
+      cpl_valid_q <= 1'b0;
+      cpl_last_q  <= '0;
+    end else begin
+      if (ord_load) ord_valid_q <= 1'b1;
+      else if (cpl_load && cpl_pick_valid && (cpl_pick == '0)) ord_valid_q <= 1'b0;
+      if (cpl_load) cpl_valid_q <= cpl_pick_valid;
+      if (cpl_load && cpl_pick_valid) cpl_last_q <= cpl_pick;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ord_load) ord_cpl_q <= ord_cpl_d;
+    if (cpl_load && cpl_pick_valid) cpl_q <= cpl_pick_data;
+  end
+
+  assign commit_regs_cpl_valid_o = cpl_valid_q;
+  assign commit_regs_cpl_o = cpl_q;
+
+  // Work pending: a command presented or in progress, staged writes, or
+  // completions not yet delivered.
+  assign acl_busy = regs_commit_cmd_valid_i || (phase_q != PH_START) || ord_valid_q ||
+                    !all_stages_empty || cpl_valid_q;
   assign commit_acl_busy_o = acl_busy;
-  for (genvar p = 0; p < NUM_ACL_POOLS; p++) begin : g_pool
-    assign commit_alloc_req_valid_o[p] = 1'b0;
-    assign commit_alloc_req_o[p] = '0;
-  end
-  for (genvar l = 0; l < CUT_LEVELS; l++) begin : g_cut
-    assign commit_acl_cut_req_o[l] = '0;
-  end
-  for (genvar b = 0; b < RULES_PER_BUCKET; b++) begin : g_rule
-    assign commit_acl_rule_req_o[b] = '0;
-  end
 endmodule

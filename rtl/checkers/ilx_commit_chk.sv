@@ -1,20 +1,45 @@
 // Assertions for ilx_commit: reserved-slot spacing, epoch and visible-write
 // grant (V2), flip ordering, staging queues and write-port handshakes.
 `ifndef SYNTHESIS
+// disable iff samples the asynchronous reset: assertion-only use
+// verilator lint_off SYNCASYNCNET
 module ilx_commit_chk
   import ilx_pkg::*;
-(
-    input logic               clk,
-    input logic               rst_ni,
-    input logic               commit_key_reserved_o,
-    input logic [EPOCH_W-1:0] commit_epoch_o,
-    input logic               key_commit_older_inflight_i,
-    input logic               upd_commit_vis_req_i,
-    input logic               commit_upd_vis_gnt_o,
-    input logic               lpm_commit_vis_done_i,
-    input logic               flip_gnt,
-    input logic               flip_done,
-    input logic               vis_write_done
+#(
+    parameter int unsigned NUM_BANKS = CUT_LEVELS + DEF_RULES_PER_BUCKET
+) (
+    input logic                           clk,
+    input logic                           rst_ni,
+    input logic                           commit_key_reserved_o,
+    input logic           [  EPOCH_W-1:0] commit_epoch_o,
+    input logic                           key_commit_older_inflight_i,
+    input logic                           upd_commit_vis_req_i,
+    input logic                           commit_upd_vis_gnt_o,
+    input logic                           lpm_commit_vis_done_i,
+    input logic                           flip_gnt,
+    input logic                           flip_done,
+    input logic                           vis_write_done,
+    // ACL command side
+    input logic                           regs_commit_cmd_valid_i,
+    input logic                           commit_regs_cmd_ready_o,
+    input ilx_acl_cmd_t                   regs_commit_cmd_i,
+    input logic                           commit_regs_cpl_valid_o,
+    input logic                           regs_commit_cpl_ready_i,
+    input ilx_cpl_t                       commit_regs_cpl_o,
+    input logic                           commit_alloc_dfl_valid_o,
+    input logic                           alloc_commit_dfl_ready_i,
+    input ilx_dfl_entry_t                 commit_alloc_dfl_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input ilx_root_wr_t                   commit_acl_root_wr_o,         // valid only
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                           flip_req,
+    input logic                           all_stages_empty,
+    input logic                           ord_load,
+    input logic                           ord_valid_q,
+    input logic           [NUM_BANKS-1:0] stage_push,
+    input logic           [NUM_BANKS-1:0] stage_ready,
+    input logic           [NUM_BANKS-1:0] stage_req_valid,
+    input logic           [NUM_BANKS-1:0] stage_ack
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -56,9 +81,51 @@ module ilx_commit_chk
   assert property (commit_epoch_o != $past(commit_epoch_o) |-> $past(vis_write_done));
   a_epoch_step :
   assert property (vis_write_done |=> commit_epoch_o == $past(commit_epoch_o) + 1);
-endmodule
 
-bind ilx_commit ilx_commit_chk u_ilx_commit_chk (
+  // Flip ordering (R4): the root is written only with every earlier ACL write
+  // in memory, and nothing behind a flip is taken until its epoch increments.
+  a_flip_after_writes :
+  assert property (commit_acl_root_wr_o.valid |-> all_stages_empty && flip_gnt);
+  a_flip_holds_later :
+  assert property (flip_req || flip_gnt |-> !commit_regs_cmd_ready_o);
+  a_flip_completes_after_epoch :
+  assert property (commit_acl_root_wr_o.valid |=> ord_load && commit_epoch_o == $past(
+      commit_epoch_o
+  ) + 1);
+  // The in-order completion register is never overwritten.
+  a_ord_no_overwrite :
+  assert property (ord_load |-> !ord_valid_q);
+  // Staging queues never overflow; write requests are held until acked.
+  a_stage_no_overflow :
+  assert property (commit_regs_cmd_ready_o |-> (stage_push & ~stage_ready) == '0);
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_req_held :
+    assert property (stage_req_valid[b] && !stage_ack[b] |=> stage_req_valid[b]);
+    a_ack_has_req :
+    assert property (stage_ack[b] |-> stage_req_valid[b]);
+  end
+  // Stream rules at the command input, completion output and free request.
+  m_cmd_hold :
+  assert property (regs_commit_cmd_valid_i && !commit_regs_cmd_ready_o |=>
+                   regs_commit_cmd_valid_i && $stable(
+      regs_commit_cmd_i
+  ));
+  a_cpl_hold :
+  assert property (commit_regs_cpl_valid_o && !regs_commit_cpl_ready_i |=>
+                   commit_regs_cpl_valid_o && $stable(
+      commit_regs_cpl_o
+  ));
+  a_dfl_hold :
+  assert property (commit_alloc_dfl_valid_o && !alloc_commit_dfl_ready_i |=>
+                   commit_alloc_dfl_valid_o && $stable(
+      commit_alloc_dfl_o
+  ));
+endmodule
+// verilator lint_on SYNCASYNCNET
+
+bind ilx_commit ilx_commit_chk #(
+    .NUM_BANKS(NUM_BANKS)
+) u_ilx_commit_chk (
     .clk                        (clk),
     .rst_ni                     (rst_ni),
     .commit_key_reserved_o      (commit_key_reserved_o),
@@ -69,6 +136,24 @@ bind ilx_commit ilx_commit_chk u_ilx_commit_chk (
     .lpm_commit_vis_done_i      (lpm_commit_vis_done_i),
     .flip_gnt                   (flip_gnt),
     .flip_done                  (flip_done),
-    .vis_write_done             (vis_write_done)
+    .vis_write_done             (vis_write_done),
+    .regs_commit_cmd_valid_i    (regs_commit_cmd_valid_i),
+    .commit_regs_cmd_ready_o    (commit_regs_cmd_ready_o),
+    .regs_commit_cmd_i          (regs_commit_cmd_i),
+    .commit_regs_cpl_valid_o    (commit_regs_cpl_valid_o),
+    .regs_commit_cpl_ready_i    (regs_commit_cpl_ready_i),
+    .commit_regs_cpl_o          (commit_regs_cpl_o),
+    .commit_alloc_dfl_valid_o   (commit_alloc_dfl_valid_o),
+    .alloc_commit_dfl_ready_i   (alloc_commit_dfl_ready_i),
+    .commit_alloc_dfl_o         (commit_alloc_dfl_o),
+    .commit_acl_root_wr_o       (commit_acl_root_wr_o),
+    .flip_req                   (flip_req),
+    .all_stages_empty           (all_stages_empty),
+    .ord_load                   (ord_load),
+    .ord_valid_q                (ord_valid_q),
+    .stage_push                 (stage_push),
+    .stage_ready                (stage_ready),
+    .stage_req_valid            (stage_req_valid),
+    .stage_ack                  (stage_ack)
 );
 `endif

@@ -1,27 +1,28 @@
-# ilx_commit unit test (Verilator, assertions on).
-REPO      ?= $(abspath ../../..)
-BUILD_DIR ?= build
+# ilx_commit unit test (Verilator, assertions on, random initial state).
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD_DIR ?= $(REPO_ROOT)/build/commit
 VERILATOR ?= verilator
+JOBS      ?= 2
+SEED      ?= 1
 
-RTL := $(REPO)/rtl/ilx_pkg.sv \
-       $(REPO)/rtl/ilx_commit.sv \
-       $(REPO)/rtl/checkers/ilx_commit_chk.sv
+RTL := $(REPO_ROOT)/rtl/ilx_pkg.sv \
+       $(REPO_ROOT)/rtl/ilx_commit_stage.sv \
+       $(REPO_ROOT)/rtl/ilx_commit.sv \
+       $(REPO_ROOT)/rtl/checkers/ilx_commit_chk.sv
 
 # Testbench waivers: tb signals are left unread, and assertions sample the
 # asynchronous reset synchronously in their disable clause.
-VFLAGS := --binary --timing --assert -j 2 --build-jobs 2 \
+VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
+          -j $(JOBS) --build-jobs $(JOBS) \
           -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-          --top-module tb_commit -Mdir $(BUILD_DIR)/obj
+          --top-module tb_commit --Mdir $(BUILD_DIR) -o Vtb_commit
 
-.PHONY: run build clean
+.PHONY: run clean
+run: $(BUILD_DIR)/Vtb_commit
+	$(BUILD_DIR)/Vtb_commit +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-run: build
-	$(BUILD_DIR)/obj/Vtb_commit
-
-build: $(BUILD_DIR)/obj/Vtb_commit
-
-$(BUILD_DIR)/obj/Vtb_commit: $(RTL) tb_commit.sv
-	mkdir -p $(BUILD_DIR)/obj
+$(BUILD_DIR)/Vtb_commit: $(RTL) tb_commit.sv
+	mkdir -p $(BUILD_DIR)
 	$(VERILATOR) $(VFLAGS) $(RTL) tb_commit.sv
 
 clean:

@@ -5,9 +5,9 @@ module tb_commit;
 
   localparam int unsigned RULES_PER_BUCKET = 8;
   localparam int unsigned ACL_STAGE_DEPTH = 4;
-  localparam int unsigned ACL_TABLES = 64;
-  localparam int unsigned CUT_DEPTH = 4096;
-  localparam int unsigned RULE_ROWS = 1024;
+  localparam int unsigned ACL_TABLES = 16;
+  localparam int unsigned CUT_DEPTH = 512;
+  localparam int unsigned RULE_ROWS = 256;
   localparam int unsigned NUM_BANKS = CUT_LEVELS + RULES_PER_BUCKET;
 
   logic clk;
@@ -52,7 +52,9 @@ module tb_commit;
   ilx_commit #(
       .RULES_PER_BUCKET(RULES_PER_BUCKET),
       .ACL_STAGE_DEPTH (ACL_STAGE_DEPTH),
-      .ACL_TABLES      (ACL_TABLES)
+      .ACL_TABLES      (ACL_TABLES),
+      .CUT_DEPTH       (CUT_DEPTH),
+      .RULE_ROWS       (RULE_ROWS)
   ) u_dut (
       .clk                         (clk),
       .rst_ni                      (rst_n),
@@ -247,6 +249,475 @@ module tb_commit;
     finish_test("grant_waits_older");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // ACL commands against a stub allocator and stub bank write ports. One
+  // process per cycle: inputs change at the falling edge; 1 time unit later
+  // the DUT's combinational outputs show what transfers at the next edge.
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    ilx_acl_cmd_t       cmd;
+    bit                 bad;               // an out-of-range field: BAD_COMMAND expected
+    int                 accept_cycle;
+    int                 done_cycle;        // write acked at its bank / root written
+    int                 cpl_cycle;
+    bit                 presented;
+    logic [EPOCH_W-1:0] accept_epoch;
+    logic [EPOCH_W-1:0] accept_epoch_min;  // epoch when first presented
+    logic [EPOCH_W-1:0] flip_epoch;        // epoch after the flip's increment
+    ilx_status_e        exp_status;        // ALLOC/FREE: what the stub answered
+    logic [31:0]        exp_data;
+  } acl_cmd_rec_t;
+
+  acl_cmd_rec_t cmds[$];
+  int next_cmd;  // next command to present
+  int gap;  // idle cycles before presenting it
+  int cyc;
+  bit acl_on = 0;
+  int acl_errors_seen;
+  int last_ordered;  // index of the last in-order completion
+  int bank_last_cpl[NUM_BANKS];
+  int bank_writes[NUM_BANKS][$];  // accepted write commands per bank, in order
+  int bank_outstanding[NUM_BANKS];
+  int alloc_wait_cmd[NUM_ACL_POOLS];  // command whose answer is due, or -1
+  int alloc_due[NUM_ACL_POOLS];
+  int dfl_wait_cmd;
+  int dfl_due;
+  int ack_percent;
+  int cpl_ready_percent;
+  bit obey_depth;  // host keeps at most ACL_STAGE_DEPTH writes per bank
+  int route_state;  // 0 idle, 1 requesting, 2 granted
+  int route_delay;
+  int route_grants;
+  int flips_done;
+  bit route_always;  // request again right after each write
+
+  function automatic int bank_of(input ilx_acl_cmd_t acl_cmd);
+    return (acl_cmd.opcode == OP_ACL_WRITE_NODE) ? int'(acl_cmd.pool) : int'(CUT_LEVELS) + int'(acl_cmd.pool);
+  endfunction
+
+  function automatic bit is_write(input ilx_acl_cmd_t acl_cmd);
+    return acl_cmd.opcode == OP_ACL_WRITE_NODE || acl_cmd.opcode == OP_ACL_WRITE_RULE;
+  endfunction
+
+  // Expected range check, from the command table of the interface spec.
+  function automatic bit cmd_is_bad(input ilx_acl_cmd_t acl_cmd);
+    case (acl_cmd.opcode)
+      OP_ACL_ALLOC: return acl_cmd.pool > 6 || acl_cmd.order > 6;
+      OP_ACL_FREE:
+      return acl_cmd.pool > 6 || acl_cmd.order > 6 ||
+               int'(acl_cmd.addr) >= ((acl_cmd.pool == 6) ? int'(RULE_ROWS) : int'(CUT_DEPTH));
+      OP_ACL_WRITE_NODE:
+      return int'(acl_cmd.pool) >= int'(CUT_LEVELS) || int'(acl_cmd.addr) >= int'(CUT_DEPTH);
+      OP_ACL_WRITE_RULE:
+      return int'(acl_cmd.pool) >= int'(RULES_PER_BUCKET) || int'(acl_cmd.addr) >= int'(RULE_ROWS);
+      OP_ACL_FLIP: begin
+        if (int'(acl_cmd.table_id) >= int'(ACL_TABLES)) return 1;
+        if (!acl_cmd.root.valid) return 0;
+        case (acl_cmd.root.kind)
+          ACL_KIND_EMPTY: return 0;
+          ACL_KIND_CUT:   return int'(acl_cmd.root.row) >= int'(CUT_DEPTH);
+          ACL_KIND_LEAF:  return int'(acl_cmd.root.row) >= int'(RULE_ROWS);
+          default:        return 1;
+        endcase
+      end
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic ilx_acl_cmd_t random_acl_cmd(input int tag, input int bad_percent,
+                                                  input int flip_percent);
+    ilx_acl_cmd_t acl_cmd;
+    int pick;
+    bit make_bad;
+    acl_cmd = ilx_acl_cmd_t'({
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    });
+    acl_cmd.tag = TAG_W'(tag);
+    make_bad = $urandom_range(99, 0) < bad_percent;
+    pick = $urandom_range(99, 0);
+    if (pick < flip_percent) acl_cmd.opcode = OP_ACL_FLIP;
+    else if (pick < flip_percent + 12) acl_cmd.opcode = OP_ACL_ALLOC;
+    else if (pick < flip_percent + 22) acl_cmd.opcode = OP_ACL_FREE;
+    else if (pick < flip_percent + 60) acl_cmd.opcode = OP_ACL_WRITE_NODE;
+    else acl_cmd.opcode = OP_ACL_WRITE_RULE;
+    acl_cmd.order = 3'($urandom_range(6, 0));
+    case (acl_cmd.opcode)
+      OP_ACL_ALLOC, OP_ACL_FREE: acl_cmd.pool = 3'($urandom_range(6, 0));
+      OP_ACL_WRITE_NODE: acl_cmd.pool = 3'($urandom_range(CUT_LEVELS - 1, 0));
+      default: acl_cmd.pool = 3'($urandom_range(RULES_PER_BUCKET - 1, 0));
+    endcase
+    acl_cmd.addr = CUT_PTR_W'($urandom_range(
+        (acl_cmd.opcode == OP_ACL_WRITE_RULE ||
+                                          (acl_cmd.opcode == OP_ACL_FREE && acl_cmd.pool == 6)) ?
+                                         RULE_ROWS - 1 : CUT_DEPTH - 1,
+        0
+    ));
+    acl_cmd.table_id = ACL_TABLE_W'($urandom_range(ACL_TABLES - 1, 0));
+    acl_cmd.root.kind = ilx_acl_kind_e'($urandom_range(2, 0));
+    acl_cmd.root.row = CUT_PTR_W'($urandom_range(RULE_ROWS - 1, 0));
+    if (make_bad) begin
+      case ($urandom_range(
+          5, 0
+      ))
+        0: acl_cmd.pool = 3'd7;
+        1: acl_cmd.order = 3'd7;
+        2: acl_cmd.addr = CUT_PTR_W'($urandom_range(4095, CUT_DEPTH));
+        3: acl_cmd.table_id = ACL_TABLE_W'($urandom_range(63, ACL_TABLES));
+        4: begin
+          acl_cmd.root.valid = 1'b1;
+          acl_cmd.root.kind  = ilx_acl_kind_e'(2'd3);
+        end
+        default: acl_cmd.opcode = OP_ROUTE_INSERT;  // not an ACL opcode
+      endcase
+    end
+    return acl_cmd;
+  endfunction
+
+  function automatic bit acl_all_done();
+    foreach (cmds[i]) if (cmds[i].cpl_cycle < 0) return 0;
+    return next_cmd >= cmds.size();
+  endfunction
+
+  // One cycle of every stub and monitor.
+  task automatic acl_cycle();
+    ilx_acl_cmd_t head;
+    bit present;
+    int b;
+    cyc++;
+    // --- inputs for this cycle ------------------------------------------------
+    present = 0;
+    if (next_cmd < cmds.size()) begin
+      head = cmds[next_cmd].cmd;
+      if (gap > 0) begin
+        gap--;
+      end else if (!obey_depth || !is_write(
+              head
+          ) || cmds[next_cmd].bad || bank_outstanding[bank_of(
+              head
+          )] < int'(ACL_STAGE_DEPTH)) begin
+        present = 1;
+      end
+    end
+    cmd_valid = present;
+    if (present && !cmds[next_cmd].presented) begin
+      cmds[next_cmd].presented = 1;
+      cmds[next_cmd].accept_epoch_min = epoch;
+    end
+    cmd = present ? cmds[next_cmd].cmd : ilx_acl_cmd_t'({$urandom, $urandom});
+    cpl_ready = $urandom_range(99, 0) < cpl_ready_percent;
+    for (int p = 0; p < int'(NUM_ACL_POOLS); p++) begin
+      alloc_req_ready[p] = $urandom_range(2, 0) != 0;
+      alloc_rsp_valid[p] = (alloc_wait_cmd[p] >= 0) && (alloc_due[p] == cyc);
+      alloc_rsp[p] = '0;
+      if (alloc_rsp_valid[p]) begin
+        alloc_rsp[p].status = (cmds[alloc_wait_cmd[p]].exp_status == ST_OK) ? ALLOC_OK : ALLOC_OOM;
+        alloc_rsp[p].base   = BLOCK_PTR_W'(cmds[alloc_wait_cmd[p]].exp_data);
+        alloc_wait_cmd[p]   = -1;
+      end
+    end
+    dfl_ready = $urandom_range(2, 0) != 0;
+    dfl_rsp_valid = (dfl_wait_cmd >= 0) && (dfl_due == cyc);
+    dfl_rsp = ALLOC_OK;
+    if (dfl_rsp_valid) begin
+      dfl_rsp = (cmds[dfl_wait_cmd].exp_status == ST_OK) ? ALLOC_OK : ALLOC_BAD_BLOCK;
+      dfl_wait_cmd = -1;
+    end
+    for (int l = 0; l < int'(CUT_LEVELS); l++) begin
+      cut_ack[l] = cut_req[l].valid && ($urandom_range(99, 0) < ack_percent);
+    end
+    for (int r = 0; r < int'(RULES_PER_BUCKET); r++) begin
+      rule_ack[r] = rule_req[r].valid && ($urandom_range(99, 0) < ack_percent);
+    end
+    older_inflight = $urandom_range(3, 0) == 0;
+    // route engine: request, wait for the grant, write a few cycles later
+    route_vis_done = 1'b0;
+    case (route_state)
+      0:
+      if (route_always || $urandom_range(19, 0) == 0) begin
+        route_req   = 1'b1;
+        route_state = 1;
+      end
+      1:
+      if (route_gnt) begin
+        route_state = 2;
+        route_delay = $urandom_range(6, 0);
+      end
+      2: begin
+        if (route_delay == 0) begin
+          route_vis_done = 1'b1;
+          route_state = 3;
+        end else begin
+          route_delay--;
+        end
+      end
+      default: begin
+        // the cycle after the write: the new epoch is seen, the request drops
+        route_req   = 1'b0;
+        route_state = 0;
+      end
+    endcase
+    #1;
+    // --- what transfers at the coming edge --------------------------------------
+    check(!(route_gnt && root_wr.valid), "route grant and flip root write together");
+    if (route_vis_done) route_grants++;
+    for (int l = 0; l < int'(NUM_BANKS); l++) begin
+      bit ack;
+      logic [CUT_PTR_W-1:0] addr;
+      int idx;
+      if (l < int'(CUT_LEVELS)) begin
+        ack  = cut_ack[l];
+        addr = cut_req[l].addr;
+      end else begin
+        ack  = rule_ack[l-CUT_LEVELS];
+        addr = CUT_PTR_W'(rule_req[l-CUT_LEVELS].addr);
+      end
+      if (ack) begin
+        check(bank_writes[l].size() > 0, $sformatf("bank %0d wrote with nothing staged", l));
+        if (bank_writes[l].size() > 0) begin
+          idx = bank_writes[l].pop_front();
+          check(addr == cmds[idx].cmd.addr, $sformatf(
+                "bank %0d write to row %0d, expected %0d", l, addr, cmds[idx].cmd.addr));
+          if (l < int'(CUT_LEVELS)) begin
+            check(cut_req[l].data == cmds[idx].cmd.node, $sformatf("bank %0d node data", l));
+          end else begin
+            check(rule_req[l-CUT_LEVELS].data == cmds[idx].cmd.rule, $sformatf(
+                  "bank %0d rule data", l));
+          end
+          cmds[idx].done_cycle = cyc;
+        end
+      end
+    end
+    for (int p = 0; p < int'(NUM_ACL_POOLS); p++) begin
+      if (alloc_req_valid[p] && alloc_req_ready[p]) begin
+        check(
+            present && cmd.opcode == OP_ACL_ALLOC && int'(cmd.pool) == p &&
+              alloc_req[p].op == ALLOC_OP_ALLOC && alloc_req[p].order == cmd.order,
+            $sformatf("allocator request on pool %0d does not match the command", p));
+        alloc_wait_cmd[p] = next_cmd;
+        alloc_due[p] = cyc + $urandom_range(4, 1);
+      end
+    end
+    if (dfl_valid && dfl_ready) begin
+      check(
+          present && cmd.opcode == OP_ACL_FREE &&
+            int'(dfl.pool) == int'(POOL_CUT0) + int'(cmd.pool) &&
+            dfl.base == BLOCK_PTR_W'(cmd.addr) && dfl.order == cmd.order &&
+            dfl.epoch >= cmds[next_cmd].accept_epoch_min && dfl.epoch <= epoch,
+          "deferred free entry does not match the command and epoch");
+      dfl_wait_cmd = next_cmd;
+      dfl_due = cyc + $urandom_range(3, 1);
+    end
+    if (root_wr.valid) begin
+      check(
+          present && cmd.opcode == OP_ACL_FLIP && root_wr.table_id == cmd.table_id &&
+            root_wr.root == cmd.root,
+          "root write does not match the flip at the head");
+      for (int i = 0; i < next_cmd; i++) begin
+        if (is_write(cmds[i].cmd) && !cmds[i].bad) begin
+          check(cmds[i].done_cycle >= 0 && cmds[i].done_cycle < cyc, $sformatf(
+                "flip %0d before write %0d was in memory", next_cmd, i));
+        end
+      end
+      cmds[next_cmd].done_cycle = cyc;
+      cmds[next_cmd].flip_epoch = epoch + 1;
+      flips_done++;
+    end
+    if (present && cmd_ready) begin
+      cmds[next_cmd].accept_cycle = cyc;
+      cmds[next_cmd].accept_epoch = epoch;
+      for (int i = 0; i < next_cmd; i++) begin
+        if (cmds[i].cmd.opcode == OP_ACL_FLIP && !cmds[i].bad) begin
+          check(cmds[i].done_cycle >= 0 && cmds[i].done_cycle < cyc, $sformatf(
+                "command %0d taken before flip %0d took effect", next_cmd, i));
+        end
+      end
+      if (is_write(cmd) && !cmds[next_cmd].bad) begin
+        bank_writes[bank_of(cmd)].push_back(next_cmd);
+        bank_outstanding[bank_of(cmd)]++;
+      end
+      next_cmd++;
+      gap = ($urandom_range(3, 0) == 0) ? $urandom_range(5, 1) : 0;
+    end
+    if (cpl_valid && cpl_ready) begin
+      int idx = int'(cpl.tag);
+      check(idx < cmds.size() && cmds[idx].cpl_cycle < 0, $sformatf(
+            "completion for tag %0d unexpected or repeated", idx));
+      if (idx < cmds.size() && cmds[idx].cpl_cycle < 0) begin
+        acl_cmd_rec_t rec = cmds[idx];
+        cmds[idx].cpl_cycle = cyc;
+        check(rec.accept_cycle >= 0, $sformatf("completion of %0d before it was taken", idx));
+        check(cpl.opcode == rec.cmd.opcode, $sformatf("completion %0d opcode %0d", idx, cpl.opcode
+              ));
+        if (rec.bad) begin
+          check(cpl.status == ST_BAD_COMMAND, $sformatf(
+                "command %0d: status %0d, expected BAD_COMMAND", idx, cpl.status));
+        end else begin
+          case (rec.cmd.opcode)
+            OP_ACL_ALLOC: begin
+              check(cpl.status == rec.exp_status, $sformatf("ALLOC %0d status %0d", idx, cpl.status
+                    ));
+              check(cpl.data == ((rec.exp_status == ST_OK) ? rec.exp_data : 32'd0), $sformatf(
+                    "ALLOC %0d data %0h", idx, cpl.data));
+            end
+            OP_ACL_FREE:
+            check(cpl.status == rec.exp_status, $sformatf("FREE %0d status %0d", idx, cpl.status));
+            OP_ACL_FLIP: begin
+              check(cpl.status == ST_OK, $sformatf("FLIP %0d status %0d", idx, cpl.status));
+              for (int i = 0; i < idx; i++) begin
+                check(!is_write(cmds[i].cmd) || cmds[i].cpl_cycle >= 0, $sformatf(
+                      "FLIP %0d completed before write %0d", idx, i));
+              end
+              check(rec.done_cycle >= 0 && cpl.epoch == rec.flip_epoch, $sformatf(
+                    "FLIP %0d epoch %0d, expected %0d", idx, cpl.epoch, rec.flip_epoch));
+            end
+            default: begin
+              check(cpl.status == ST_OK, $sformatf("write %0d status %0d", idx, cpl.status));
+              check(rec.done_cycle >= 0 && rec.done_cycle < cyc, $sformatf(
+                    "write %0d completed before it was in memory", idx));
+            end
+          endcase
+        end
+        if (rec.cmd.opcode != OP_ACL_FLIP || rec.bad) begin
+          check(cpl.epoch >= rec.accept_epoch_min && cpl.epoch <= epoch, $sformatf(
+                "completion %0d epoch %0d outside [%0d, %0d]",
+                idx,
+                cpl.epoch,
+                rec.accept_epoch_min,
+                epoch
+                ));
+        end
+        if (is_write(rec.cmd) && !rec.bad) begin
+          b = bank_of(rec.cmd);
+          check(idx > bank_last_cpl[b], $sformatf("bank %0d completions out of order", b));
+          bank_last_cpl[b] = idx;
+          bank_outstanding[b]--;
+        end else begin
+          check(idx > last_ordered, $sformatf(
+                "completion %0d after %0d: out of order", idx, last_ordered));
+          last_ordered = idx;
+        end
+      end
+    end
+    // busy while any taken command has not completed
+    begin
+      bit open = 0;
+      foreach (cmds[i]) if (cmds[i].accept_cycle >= 0 && cmds[i].cpl_cycle < 0) open = 1;
+      check(!open || acl_busy, "ACL busy low with a command outstanding");
+    end
+  endtask
+
+  task automatic test_acl_commands(input string name, input int count, input int bad_percent,
+                                   input int flip_percent, input int ack_pct, input int ready_pct,
+                                   input bit obey, input bit route_busy);
+    int limit;
+    slot_ratio = SLOT_RATIO_W'(16);
+    reset_dut();
+    cmds.delete();
+    for (int i = 0; i < count; i++) begin
+      acl_cmd_rec_t rec;
+      rec.cmd = random_acl_cmd(i, bad_percent, flip_percent);
+      rec.bad = cmd_is_bad(rec.cmd);
+      rec.accept_cycle = -1;
+      rec.done_cycle = -1;
+      rec.cpl_cycle = -1;
+      rec.accept_epoch = '0;
+      rec.accept_epoch_min = '0;
+      rec.presented = 0;
+      rec.flip_epoch = '0;
+      rec.exp_status = ($urandom_range(4, 0) == 0) ?
+          ((rec.cmd.opcode == OP_ACL_ALLOC) ? ST_OUT_OF_MEMORY : ST_BAD_BLOCK) : ST_OK;
+      rec.exp_data = 32'($urandom_range((rec.cmd.pool == 6) ? RULE_ROWS - 1 : CUT_DEPTH - 1, 0));
+      cmds.push_back(rec);
+    end
+    next_cmd = 0;
+    gap = 0;
+    cyc = 0;
+    last_ordered = -1;
+    for (int b = 0; b < int'(NUM_BANKS); b++) begin
+      bank_last_cpl[b] = -1;
+      bank_writes[b].delete();
+      bank_outstanding[b] = 0;
+    end
+    for (int p = 0; p < int'(NUM_ACL_POOLS); p++) alloc_wait_cmd[p] = -1;
+    dfl_wait_cmd = -1;
+    ack_percent = ack_pct;
+    cpl_ready_percent = ready_pct;
+    obey_depth = obey;
+    route_state = 0;
+    route_grants = 0;
+    flips_done = 0;
+    route_always = route_busy;
+    route_req = 1'b0;
+    limit = 400 * count + 1000;
+    while (!acl_all_done() && cyc < limit) begin
+      acl_cycle();
+      @(negedge clk);
+    end
+    check(acl_all_done(), $sformatf(
+          "%s: %0d of %0d commands taken, not all completed", name, next_cmd, count));
+    // finish any route write in progress, then all quiet
+    while (route_state != 0) begin
+      route_always = 0;
+      acl_cycle();
+      @(negedge clk);
+    end
+    cmd_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    check(!acl_busy, "ACL busy after every command completed");
+    $display("%s: %0d commands, %0d flips, %0d route writes, %0d cycles, epoch %0d", name, count,
+             flips_done, route_grants, cyc, epoch);
+    check(epoch == EPOCH_W'(flips_done + route_grants), "epoch is not the count of visible writes");
+    route_req = 1'b0;
+    older_inflight = 1'b0;
+    finish_test(name);
+  endtask
+
+  // ACL work pending and no route work: reserved slots still come.
+  task automatic test_acl_reserved();
+    int pulses = 0;
+    slot_ratio = SLOT_RATIO_W'(16);
+    reset_dut();
+    cmd = '0;
+    cmd.opcode = OP_ACL_WRITE_RULE;
+    cmd.pool = 3'd2;
+    cmd.addr = CUT_PTR_W'(5);
+    cmd.tag = 16'd77;
+    cmd_valid = 1'b1;
+    for (int l = 0; l < int'(CUT_LEVELS); l++) cut_ack[l] = 1'b0;
+    for (int b = 0; b < int'(RULES_PER_BUCKET); b++) rule_ack[b] = 1'b0;
+    #1;
+    check(cmd_ready, "write not taken into an empty queue");
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    repeat (160) begin
+      @(negedge clk);
+      if (reserved) pulses++;
+      check(acl_busy, "ACL busy low with a write staged");
+      check(rule_req[2].valid && rule_req[2].addr == 10'd5, "staged write not presented");
+    end
+    check(pulses == 10, $sformatf("%0d reserved cycles in 160 at ratio 16", pulses));
+    rule_ack[2] = 1'b1;
+    @(negedge clk);
+    rule_ack[2] = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!acl_busy, "ACL busy after the write completed");
+    finish_test("acl_reserved_slots");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     init_done = 1'b1;
@@ -274,6 +745,12 @@ module tb_commit;
     test_slot_ratio(256);
     test_route_grant(200, 7);
     test_grant_waits_older();
+    test_acl_reserved();
+    test_acl_commands("acl_in_order", 400, 0, 8, 60, 80, 1'b1, 1'b0);
+    test_acl_commands("acl_bad_fields", 300, 30, 8, 60, 80, 1'b1, 1'b0);
+    test_acl_commands("acl_slow_ports", 300, 5, 8, 10, 30, 1'b1, 1'b0);
+    test_acl_commands("acl_overfull_host", 300, 5, 5, 20, 70, 1'b0, 1'b0);
+    test_acl_commands("acl_flips_vs_route", 200, 0, 40, 80, 90, 1'b1, 1'b1);
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
