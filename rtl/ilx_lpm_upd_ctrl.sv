@@ -110,6 +110,7 @@ module ilx_lpm_upd_ctrl
   logic [PREFIX_W-1:0] prefix_q;  // masked to len
   logic [LEVEL_W-1:0] level_q;  // L
   logic [6:0] int_bit_q;
+  logic [2:0] rem_q;  // remainder length 1..6 at L
   ilx_status_e status_q;
   logic is_flush;
 
@@ -260,9 +261,13 @@ module ilx_lpm_upd_ctrl
 
   always_ff @(posedge clk) begin
     if (state_q == S_CHECK) begin
-      prefix_q  <= cmd_q.prefix & len_mask;
-      level_q   <= cmd_level;
-      int_bit_q <= int_bit_index(cmd_rem, prefix_chunk(cmd_q.prefix, cmd_level));
+      prefix_q <= cmd_q.prefix & len_mask;
+      level_q  <= cmd_level;
+      rem_q    <= cmd_rem;
+    end
+    // needed from the plan on; a cycle after the level (short paths)
+    if (state_q == S_PROBE_REQ) begin
+      int_bit_q <= int_bit_index(rem_q, prefix_chunk(prefix_q, level_q));
     end
   end
 

@@ -206,6 +206,10 @@ module tb_lpm_upd;
   logic [EPOCH_W-1:0] last_vis_epoch;  // epoch after the latest visible write
   logic [EPOCH_W-1:0] first_vis_epoch;  // after the first visible write of a command
   bit cmd_vis_seen;
+  int unsigned dfl_room_at_vis;  // free list entries when the command's first write was made
+  int unsigned cmd_pushes;
+  int unsigned dfl_max = 0;  // fullest the deferred list got
+  int unsigned dfl_room_waits;  // cycles the engine waited for room
 
   // ---------------------------------------------------------------------------
   // Slots. Mode 0: every cycle free; 1: one in slot_ratio (saturating keys);
@@ -702,7 +706,10 @@ module tb_lpm_upd;
       epoch_q <= epoch_q + 1;
       gnt_q   <= 1'b0;
       last_vis_epoch = epoch_q + 1;
-      if (!cmd_vis_seen) first_vis_epoch = epoch_q + 1;
+      if (!cmd_vis_seen) begin
+        first_vis_epoch = epoch_q + 1;
+        dfl_room_at_vis = DFL_DEPTH - dfl_list.size();
+      end
       cmd_vis_seen = 1'b1;
       drain_timer  = $urandom_range(drain_min, drain_max);
       recompute_reach(epoch_q + 1);
@@ -783,6 +790,8 @@ module tb_lpm_upd;
           fail("block queued twice");
       end
       dfl_list.push_back(dfl);
+      if (dfl_list.size() > dfl_max) dfl_max = dfl_list.size();
+      cmd_pushes++;
     end
     if (dfl_list.size() != 0) begin
       ilx_dfl_entry_t h = dfl_list[0];
@@ -830,6 +839,12 @@ module tb_lpm_upd;
       serve_ports();
       serve_alloc();
       serve_dfl();
+      // (the engine's state compared by name: enum constants across the
+      // hierarchy do not compare reliably in this simulator)
+      if (!u_dut.u_ctrl.move_q && 32'(dfl_space) < 32'(u_dut.u_ctrl.plan.super_count) &&
+          u_dut.u_ctrl.state_q.name() == "S_DFL_WAIT") begin
+        dfl_room_waits++;
+      end
       // slot entering now, then the next cycle's free/busy decision
       slot_sr[0] <= (probe_valid && probe_ready) ? SLOT_PROBE :
           (slot_free_q ? SLOT_EMPTY : SLOT_KEY);
@@ -976,6 +991,7 @@ module tb_lpm_upd;
     cmd.default_valid = default_valid;
     cmd_valid = 1'b1;
     cmd_vis_seen = 1'b0;
+    cmd_pushes = 0;
     while (!cmd_ready) @(negedge clk);
     t0 = cyc;
     @(negedge clk);
@@ -992,6 +1008,13 @@ module tb_lpm_upd;
     end
     result = cpl;
     if (cpl.tag != cmd.tag || cpl.opcode != op) fail("completion tag or opcode mismatch");
+    if (cmd_pushes > dfl_room_at_vis) begin
+      fail($sformatf(
+           "%0d blocks pushed, only %0d free list entries at the visible write",
+           cmd_pushes,
+           dfl_room_at_vis
+           ));
+    end
     @(negedge clk);
     cpl_ready   = 1'b0;
     last_cycles = cyc - t0;

@@ -608,10 +608,14 @@ task automatic test_flush();
   logic [31:0] lost0;
   int          a;
   start_test("flush: walk frees what it can read, lost words counted");
-  // clean table
+  // clean table; long drains: the walk must not free before older keys are gone
   for (int i = 0; i < 40; i++) ins(16, 1, rand_len(1), rand_prefix(1), i + 1);
+  drain_min = 200;
+  drain_max = 400;
   flush(16, 1, 1'b1, 99);
   quiet_and_account();
+  drain_min = 0;
+  drain_max = 40;
   // table with an unreadable level-1 node: its subtree stays allocated
   lost0 = lost_words;
   a = path_addr(11, 0, v4(10, 0, 0, 0), 1);
@@ -745,6 +749,19 @@ task automatic test_scratch_corners();
   end_test();
 endtask
 
+// Deferred list nearly full (releases held back): the visible write waits
+// until the list has room for every block the command supersedes.
+task automatic test_dfl_room();
+  start_test("deferred-free room checked before the visible write");
+  dfl_hold = 3000;
+  for (int i = 0; i < 24; i++) ins(28, 1, 64, 64'h2001_0db8_0000_0000 | 64'(i << 20), i + 1);
+  for (int i = 0; i < 24; i++) del(28, 1, 64, 64'h2001_0db8_0000_0000 | 64'(i << 20));
+  dfl_hold = 0;
+  if (dfl_room_waits == 0) fail("the engine never had to wait for deferred-list room");
+  quiet_and_account();
+  end_test();
+endtask
+
 // Reset in the middle of a command: the engine comes back idle.
 task automatic test_reset();
   start_test("reset during a command");
@@ -787,6 +804,7 @@ endtask
 initial begin
   int unsigned seed;
   seed = 1;
+  dfl_room_waits = 0;
   void'($value$plusargs("seed=%d", seed));
   void'($urandom(seed));
   rst_n = 1'b0;
@@ -819,10 +837,13 @@ initial begin
   test_flush();
   test_flush_background();
   test_scratch_corners();
+  test_dfl_room();
   test_reset();
 
   $display("visible writes %0d, allocations %0d (%0d out of memory), scratch writes %0d",
            vis_writes, allocs_ok, allocs_oom, scratch_writes);
+  $display("deferred list: fullest %0d of %0d, %0d cycles waited for room", dfl_max, DFL_DEPTH,
+           dfl_room_waits);
   $display("%0d passed, %0d failed", tests_passed, tests_failed);
   $finish;
 end
