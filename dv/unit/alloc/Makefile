@@ -1,4 +1,6 @@
-# ilx_alloc unit test (Verilator, assertions on, random initial state).
+# ilx_alloc unit test (Verilator, assertions on, random initial state). Waivers:
+# the testbench does integer arithmetic on narrower port fields (WIDTHEXPAND),
+# leaves tb signals unread (UNUSEDSIGNAL).
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(REPO_ROOT)/build/alloc
 VERILATOR ?= verilator
@@ -28,7 +30,7 @@ run: $(BUILD_DIR)/Vtb_alloc
 
 $(BUILD_DIR)/Vtb_alloc: $(SOURCES) alloc_model.svh alloc_tests.svh
 	$(VERILATOR) --binary --timing --assert --x-initial unique --x-assign unique \
-	  -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+	  -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-WIDTHEXPAND \
 	  -j $(JOBS) --build-jobs $(JOBS) --top-module tb_alloc --Mdir $(BUILD_DIR) -o Vtb_alloc \
 	  $(SOURCES)
 

@@ -170,7 +170,6 @@ module tb_alloc;
     end
     pending[entry.pool].delete(entry.base);
     releases++;
-    if ($test$plusargs("trace")) $display("%t release %s %p epoch %0d older %0d keys %p", $time, list, entry, epoch, older_inflight, keys_inflight);
   endfunction
 
   function automatic bit head_releasable(ref ilx_dfl_entry_t fifo[$]);
@@ -471,6 +470,7 @@ module tb_alloc;
     model_reset();
     run_tests();
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $fatal(1, "ilx_alloc unit test failed");
     $finish;
   end
 
@@ -478,7 +478,7 @@ module tb_alloc;
     #(5_000_000);
     $display("watchdog: simulation too long");
     $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
-    $finish;
+    $fatal(1, "ilx_alloc unit test timed out");
   end
 
 endmodule

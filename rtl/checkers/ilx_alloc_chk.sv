@@ -1,0 +1,125 @@
+// Assertions for ilx_alloc: progress of a releasable list head, list room and
+// the ACL check flow (release rule and order: ilx_alloc_dfl_chk).
+`ifndef SYNTHESIS
+module ilx_alloc_chk
+  import ilx_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_ni,
+    input logic                         upd_alloc_dfl_valid_i,
+    input logic                         alloc_upd_dfl_ready_o,
+    input ilx_dfl_entry_t               upd_alloc_dfl_i,
+    input logic           [        5:0] alloc_upd_dfl_space_o,
+    input logic                         commit_alloc_dfl_valid_i,
+    input logic                         alloc_commit_dfl_ready_o,
+    input logic                         alloc_commit_dfl_rsp_valid_o,
+    input logic           [EPOCH_W-1:0] commit_alloc_epoch_i,
+    input logic                         key_alloc_older_inflight_i,
+    input logic                         alloc_busy_o,
+    input logic                         lpm_pop_valid,
+    input logic                         lpm_pop_ready,
+    input logic           [EPOCH_W-1:0] lpm_head_epoch,
+    input logic           [        5:0] lpm_count,
+    input logic                         acl_pop_valid,
+    input logic                         acl_pop_ready,
+    input logic           [EPOCH_W-1:0] acl_head_epoch,
+    input logic           [        4:0] acl_count,
+    input logic                         acl_push_valid,
+    input logic                         acl_push_ready,
+    input logic                         chk_busy_q
+);
+  localparam int unsigned OP_PERIOD = 10;
+  // The head's pool finishes its operation, then serves at most its request
+  // port and a check before the release.
+  localparam int unsigned RELEASE_BOUND = 3 * OP_PERIOD;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_ni);  // sampled use of the async reset, checker only
+  // verilator lint_on SYNCASYNCNET
+
+  logic lpm_pop;
+  logic acl_pop;
+  logic lpm_releasable;
+  logic acl_releasable;
+  assign lpm_pop = lpm_pop_valid & lpm_pop_ready;
+  assign acl_pop = acl_pop_valid & acl_pop_ready;
+  assign lpm_releasable = (lpm_count != '0) &&
+      (commit_alloc_epoch_i != lpm_head_epoch || !key_alloc_older_inflight_i);
+  assign acl_releasable = (acl_count != '0) &&
+      (commit_alloc_epoch_i != acl_head_epoch || !key_alloc_older_inflight_i);
+
+  // Progress: a releasable head leaves within the bound.
+  int unsigned lpm_wait;
+  int unsigned acl_wait;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lpm_wait <= 0;
+      acl_wait <= 0;
+    end else begin
+      lpm_wait <= (lpm_releasable && !lpm_pop) ? lpm_wait + 1 : 0;
+      acl_wait <= (acl_releasable && !acl_pop) ? acl_wait + 1 : 0;
+    end
+  end
+  a_lpm_release_bound :
+  assert property (lpm_wait <= RELEASE_BOUND);
+  a_acl_release_bound :
+  assert property (acl_wait <= RELEASE_BOUND);
+
+  // Room reporting and list flow control.
+  a_dfl_space :
+  assert property (32'(alloc_upd_dfl_space_o) + 32'(lpm_count) == LPM_DFL_DEPTH);
+  a_dfl_ready :
+  assert property (alloc_upd_dfl_ready_o == (32'(lpm_count) < LPM_DFL_DEPTH));
+  a_acl_room :
+  assert property (acl_push_valid |-> acl_push_ready);
+  a_acl_count :
+  assert property (32'(acl_count) <= ACL_DFL_DEPTH);
+  // One ACL check in flight; one response per check.
+  a_chk_one :
+  assert property (commit_alloc_dfl_valid_i && alloc_commit_dfl_ready_o |=> chk_busy_q);
+  a_chk_rsp :
+  assert property (alloc_commit_dfl_rsp_valid_o |-> !chk_busy_q && $past(chk_busy_q));
+  a_busy :
+  assert property (lpm_count != '0 || acl_count != '0 || chk_busy_q |-> alloc_busy_o);
+
+  // Requesters: held until taken; the route engine queues route pools only.
+  m_upd_push_held :
+  assert property (upd_alloc_dfl_valid_i && !alloc_upd_dfl_ready_o |=> upd_alloc_dfl_valid_i &&
+      $stable(
+      upd_alloc_dfl_i
+  ));
+  m_upd_push_pool :
+  assert property (upd_alloc_dfl_valid_i |-> 32'(upd_alloc_dfl_i.pool) < NUM_LPM_POOLS);
+  m_commit_held :
+  assert property (commit_alloc_dfl_valid_i && !alloc_commit_dfl_ready_o |=>
+      commit_alloc_dfl_valid_i);
+endmodule
+
+bind ilx_alloc ilx_alloc_chk u_ilx_alloc_chk (
+    .clk                         (clk),
+    .rst_ni                      (rst_ni),
+    .upd_alloc_dfl_valid_i       (upd_alloc_dfl_valid_i),
+    .alloc_upd_dfl_ready_o       (alloc_upd_dfl_ready_o),
+    .upd_alloc_dfl_i             (upd_alloc_dfl_i),
+    .alloc_upd_dfl_space_o       (alloc_upd_dfl_space_o),
+    .commit_alloc_dfl_valid_i    (commit_alloc_dfl_valid_i),
+    .alloc_commit_dfl_ready_o    (alloc_commit_dfl_ready_o),
+    .alloc_commit_dfl_rsp_valid_o(alloc_commit_dfl_rsp_valid_o),
+    .commit_alloc_epoch_i        (commit_alloc_epoch_i),
+    .key_alloc_older_inflight_i  (key_alloc_older_inflight_i),
+    .alloc_busy_o                (alloc_busy_o),
+    .lpm_pop_valid               (lpm_pop_valid),
+    .lpm_pop_ready               (lpm_pop_ready),
+    .lpm_head_epoch              (lpm_head.epoch),
+    .lpm_count                   (lpm_count),
+    .acl_pop_valid               (acl_pop_valid),
+    .acl_pop_ready               (acl_pop_ready),
+    .acl_head_epoch              (acl_head.epoch),
+    .acl_count                   (acl_count),
+    .acl_push_valid              (acl_push_valid),
+    .acl_push_ready              (acl_push_ready),
+    .chk_busy_q                  (chk_busy_q)
+);
+`endif

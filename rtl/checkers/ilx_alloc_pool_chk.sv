@@ -1,0 +1,306 @@
+// Assertions for ilx_alloc_pool against a shadow of the allocated blocks: no
+// block handed out twice, none lost, exact frees only, bad frees change nothing.
+`ifndef SYNTHESIS
+// The shadow works in integer word addresses; narrower port fields widen into
+// them and index the per-word arrays.
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+module ilx_alloc_pool_chk
+  import ilx_pkg::*;
+  import ilx_alloc_pkg::*;
+#(
+    parameter int unsigned DEPTH         = 1024,
+    parameter int unsigned POOL_ID       = 0,
+    parameter bit          SCRATCH_EN    = 1'b0,
+    parameter int unsigned SCRATCH_BASE  = 0,
+    parameter int unsigned SCRATCH_ORDER = 0
+) (
+    input logic                              clk,
+    input logic                              rst_ni,
+    input logic                              req_valid_i,
+    input logic                              req_ready_o,
+    input ilx_alloc_req_t                    req_i,
+    input logic                              rsp_valid_o,
+    input ilx_alloc_rsp_t                    rsp_o,
+    input logic                              pending_i,
+    input logic                              rel_valid_i,
+    input logic                              rel_ready_o,
+    input logic           [ BLOCK_PTR_W-1:0] rel_base_i,
+    input logic           [     ORDER_W-1:0] rel_order_i,
+    input logic                              rel_done_o,
+    input logic                              chk_valid_i,
+    input logic                              chk_ready_o,
+    input logic           [ BLOCK_PTR_W-1:0] chk_base_i,
+    input logic           [     ORDER_W-1:0] chk_order_i,
+    input logic                              chk_rsp_valid_o,
+    input logic                              chk_rsp_ok_o,
+    input logic                              map_we_o,
+    input logic           [  MAP_DATA_W-1:0] map_wdata_o,
+    input logic           [FREE_WORDS_W-1:0] free_words_o,
+    input logic                              init_done_o,
+    input logic                              ecc_valid,
+    input logic                              ecc_uncorr,
+    input logic           [             5:0] ecc_ram_id,
+    input logic           [  ECC_ADDR_W-1:0] ecc_addr,
+    // internal
+    input logic                              accept,
+    input logic                              ok_q,
+    input logic                              park_q,
+    input ilx_map_word_t                     map_q
+);
+  localparam int unsigned NUM_SB = DEPTH / SB_WORDS;
+  localparam int unsigned SB_W = $clog2(NUM_SB);
+  localparam int unsigned RESERVED = SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0;
+  localparam int unsigned OP_LAT = 9;  // accept to response
+  localparam int unsigned OP_PERIOD = OP_LAT + 1;
+  // A waiting source gets in after the current operation and, round robin,
+  // at most the two other sources' operations.
+  localparam int unsigned ACCEPT_BOUND = 3 * OP_PERIOD;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  // verilator lint_off SYNCASYNCNET
+  default disable iff (!rst_ni);  // sampled use of the async reset, checker only
+  // verilator lint_on SYNCASYNCNET
+
+  // ---------------------------------------------------------------------------
+  // Shadow: start word -> order of each allocated block, per-word occupancy
+  // ---------------------------------------------------------------------------
+  logic                          occ_s                                                   [DEPTH];
+  logic                          start_s                                                 [DEPTH];
+  logic        [    ORDER_W-1:0] order_s                                                 [DEPTH];
+  logic        [     NUM_SB-1:0] dead_s;  // out of service after an uncorrectable read
+  int unsigned                   used_s;
+  logic        [BLOCK_PTR_W-1:0] op_base;  // the port's request
+  logic        [    ORDER_W-1:0] op_order;
+  logic        [BLOCK_PTR_W-1:0] rel_base;  // the release or check in flight
+  logic        [    ORDER_W-1:0] rel_order;
+  logic                          op_uncorr;  // this operation read an uncorrectable word
+  logic                          rel_fire;
+
+  assign rel_fire = rel_valid_i & rel_ready_o;
+
+  // The port's operation kind, held from accept to response.
+  logic req_op_alloc;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) req_op_alloc <= 1'b0;
+    else if (req_valid_i && req_ready_o) req_op_alloc <= req_i.op == ALLOC_OP_ALLOC;
+  end
+
+
+  function automatic bit shadow_exact(int unsigned base, int unsigned order);
+    if (base >= DEPTH || order > MAX_ORDER) return 1'b0;
+    return start_s[base] && order_s[base] == ORDER_W'(order);
+  endfunction
+
+  function automatic bit shadow_free(int unsigned base, int unsigned order);
+    if (base + (1 << order) > DEPTH) return 1'b0;
+    for (int unsigned w = base; w < base + (1 << order); w++) if (occ_s[w]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit shadow_fit(int unsigned order);
+    if (order > MAX_ORDER) return 1'b0;
+    for (int unsigned base = 0; base < DEPTH; base += (1 << order)) begin
+      if (!dead_s[base/SB_WORDS] && shadow_free(base, order)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned w = 0; w < DEPTH; w++) begin
+        occ_s[w]   <= 1'b0;
+        start_s[w] <= 1'b0;
+      end
+      dead_s <= '0;
+      used_s <= 0;
+      if (SCRATCH_EN) begin
+        for (int unsigned w = SCRATCH_BASE; w < SCRATCH_BASE + (1 << SCRATCH_ORDER); w++) begin
+          occ_s[w] <= 1'b1;
+        end
+        start_s[SCRATCH_BASE] <= 1'b1;
+        order_s[SCRATCH_BASE] <= ORDER_W'(SCRATCH_ORDER);
+      end
+      op_base   <= '0;
+      op_order  <= '0;
+      rel_base  <= '0;
+      rel_order <= '0;
+      op_uncorr <= 1'b0;
+    end else begin
+      // the port's request is held over a parked retry; a release or check
+      // runs in between
+      if (req_valid_i && req_ready_o) begin
+        op_base  <= req_i.base;
+        op_order <= req_i.order;
+      end
+      if (rel_fire) begin
+        rel_base  <= rel_base_i;
+        rel_order <= rel_order_i;
+      end
+      if (chk_valid_i && chk_ready_o) begin
+        rel_base  <= chk_base_i;
+        rel_order <= chk_order_i;
+      end
+      if (accept) op_uncorr <= 1'b0;
+      if (ecc_valid && ecc_uncorr) begin
+        dead_s[ecc_addr[SB_W-1:0]] <= 1'b1;
+        op_uncorr <= 1'b1;
+      end
+      if (rsp_valid_o && rsp_o.status == ALLOC_OK) begin
+        if (req_op_alloc) begin
+          for (int unsigned w = 0; w < (1 << op_order); w++) occ_s[rsp_o.base+w] <= 1'b1;
+          start_s[rsp_o.base] <= 1'b1;
+          order_s[rsp_o.base] <= op_order;
+          used_s <= used_s + (1 << op_order);
+        end else begin
+          for (int unsigned w = 0; w < (1 << op_order); w++) occ_s[op_base+w] <= 1'b0;
+          start_s[op_base] <= 1'b0;
+          used_s <= used_s - (1 << op_order);
+        end
+      end
+      if (rel_done_o && ok_q) begin
+        for (int unsigned w = 0; w < (1 << rel_order); w++) occ_s[rel_base+w] <= 1'b0;
+        start_s[rel_base] <= 1'b0;
+        used_s <= used_s - (1 << rel_order);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties (also proved on a small pool by formal/alloc_pool_fv.sv)
+  // ---------------------------------------------------------------------------
+  logic alloc_ok_rsp;
+  logic alloc_oom_rsp;
+  logic free_ok_rsp;
+  logic free_bad_rsp;
+  assign alloc_ok_rsp  = rsp_valid_o & req_op_alloc & (rsp_o.status == ALLOC_OK);
+  assign alloc_oom_rsp = rsp_valid_o & req_op_alloc & (rsp_o.status != ALLOC_OK);
+  assign free_ok_rsp   = rsp_valid_o & ~req_op_alloc & (rsp_o.status == ALLOC_OK);
+  assign free_bad_rsp  = rsp_valid_o & ~req_op_alloc & (rsp_o.status != ALLOC_OK);
+
+  // Never handed out twice: an allocated block is aligned, inside the pool,
+  // in service and overlaps no allocated block.
+  a_alloc_aligned :
+  assert property (alloc_ok_rsp |-> (rsp_o.base & ((1 << op_order) - 1)) == 0 &&
+      op_order <= MAX_ORDER && 32'(rsp_o.base) + (1 << op_order) <= DEPTH);
+  a_alloc_no_overlap :
+  assert property (alloc_ok_rsp |-> shadow_free(
+      rsp_o.base, op_order
+  ) && !dead_s[rsp_o.base/SB_WORDS]);
+  // Never lost: free words plus allocated words is the pool.
+  a_conservation :
+  assert property (32'(free_words_o) + used_s + RESERVED == DEPTH);
+  // Out of memory only when no aligned free block of the order is left (or
+  // the map word read was uncorrectable), and never with deferred blocks of
+  // the pool still queued.
+  a_oom_no_fit :
+  assert property (alloc_oom_rsp |-> !shadow_fit(op_order) || op_uncorr);
+  a_oom_not_pending :
+  assert property (alloc_oom_rsp && op_order <= MAX_ORDER && !op_uncorr |-> !$past(pending_i));
+  // Exact frees: a free is accepted exactly when it names an allocated block.
+  a_free_exact :
+  assert property (free_ok_rsp |-> shadow_exact(op_base, op_order));
+  a_free_refused :
+  assert property (free_bad_rsp |-> !shadow_exact(op_base, op_order) || op_uncorr);
+  a_release_exact :
+  assert property (rel_done_o && ok_q |-> shadow_exact(rel_base, rel_order));
+  a_check_exact :
+  assert property (chk_rsp_valid_o |-> chk_rsp_ok_o == shadow_exact(
+      rel_base, rel_order
+  ) || op_uncorr);
+  // A refused free writes nothing but a scrub of the same word.
+  a_bad_free_no_change :
+  assert property ((free_bad_rsp || (rel_done_o && !ok_q) || chk_rsp_valid_o) && map_we_o
+      |-> map_wdata_o == map_q);
+
+  // Fixed latency, one operation at a time, responses one cycle long.
+  a_rsp_latency :
+  assert property (req_valid_i && req_ready_o |-> ##OP_LAT(rsp_valid_o || park_q));
+  a_rel_latency :
+  assert property (rel_fire |-> ##OP_LAT rel_done_o);
+  a_chk_latency :
+  assert property (chk_valid_i && chk_ready_o |-> ##OP_LAT chk_rsp_valid_o);
+  a_one_source :
+  assert property ($onehot0({req_valid_i && req_ready_o, rel_fire, chk_valid_i && chk_ready_o}));
+  a_rsp_pulse :
+  assert property (rsp_valid_o |=> !rsp_valid_o);
+  a_ready_idle :
+  assert property (req_ready_o || rel_ready_o || chk_ready_o |-> init_done_o);
+  a_ecc_id :
+  assert property (ecc_valid |-> ecc_ram_id == 6'(RAM_ID_MAP0 + POOL_ID) && 32'(ecc_addr) < NUM_SB);
+  a_init_sticky :
+  assert property (init_done_o |=> init_done_o);
+
+  // Progress: a waiting release or check is taken within the bound.
+  int unsigned rel_wait;
+  int unsigned chk_wait;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_wait <= 0;
+      chk_wait <= 0;
+    end else begin
+      rel_wait <= (rel_valid_i && !rel_ready_o && init_done_o) ? rel_wait + 1 : 0;
+      chk_wait <= (chk_valid_i && !chk_ready_o && init_done_o) ? chk_wait + 1 : 0;
+    end
+  end
+  a_rel_accept_bound :
+  assert property (rel_wait <= ACCEPT_BOUND);
+  a_chk_accept_bound :
+  assert property (chk_wait <= ACCEPT_BOUND);
+
+  // Requesters hold a request until it is taken.
+  m_req_held :
+  assert property (req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i));
+  m_rel_held :
+  assert property (rel_valid_i && !rel_ready_o |=> rel_valid_i && $stable(
+      {rel_base_i, rel_order_i}
+  ));
+  m_chk_held :
+  assert property (chk_valid_i && !chk_ready_o |=> chk_valid_i && $stable(
+      {chk_base_i, chk_order_i}
+  ));
+endmodule
+// verilator lint_on WIDTHTRUNC
+// verilator lint_on WIDTHEXPAND
+
+bind ilx_alloc_pool ilx_alloc_pool_chk #(
+    .DEPTH        (DEPTH),
+    .POOL_ID      (POOL_ID),
+    .SCRATCH_EN   (SCRATCH_EN),
+    .SCRATCH_BASE (SCRATCH_BASE),
+    .SCRATCH_ORDER(SCRATCH_ORDER)
+) u_ilx_alloc_pool_chk (
+    .clk            (clk),
+    .rst_ni         (rst_ni),
+    .req_valid_i    (req_valid_i),
+    .req_ready_o    (req_ready_o),
+    .req_i          (req_i),
+    .rsp_valid_o    (rsp_valid_o),
+    .rsp_o          (rsp_o),
+    .pending_i      (pending_i),
+    .rel_valid_i    (rel_valid_i),
+    .rel_ready_o    (rel_ready_o),
+    .rel_base_i     (rel_base_i),
+    .rel_order_i    (rel_order_i),
+    .rel_done_o     (rel_done_o),
+    .chk_valid_i    (chk_valid_i),
+    .chk_ready_o    (chk_ready_o),
+    .chk_base_i     (chk_base_i),
+    .chk_order_i    (chk_order_i),
+    .chk_rsp_valid_o(chk_rsp_valid_o),
+    .chk_rsp_ok_o   (chk_rsp_ok_o),
+    .map_we_o       (map_we_o),
+    .map_wdata_o    (map_wdata_o),
+    .free_words_o   (free_words_o),
+    .init_done_o    (init_done_o),
+    .ecc_valid      (ecc_o.valid),
+    .ecc_uncorr     (ecc_o.uncorr),
+    .ecc_ram_id     (ecc_o.ram_id),
+    .ecc_addr       (ecc_o.addr),
+    .accept         (accept),
+    .ok_q           (ok_q),
+    .park_q         (park_q),
+    .map_q          (map_q)
+);
+`endif
