@@ -318,7 +318,9 @@ module ilx_top
   ilx_commit #(
       .RULES_PER_BUCKET(RULES_PER_BUCKET),
       .ACL_STAGE_DEPTH (ACL_STAGE_DEPTH),
-      .ACL_TABLES      (ACL_TABLES)
+      .ACL_TABLES      (ACL_TABLES),
+      .CUT_DEPTH       (CUT_DEPTH),
+      .RULE_ROWS       (RULE_ROWS)
   ) u_commit (
       .clk                         (clk),
       .rst_ni                      (rst_sync_n),
