@@ -15,6 +15,7 @@ rtl/ilx_alloc.sv
 rtl/ilx_alloc_dfl.sv
 rtl/ilx_alloc_pool.sv
 rtl/ilx_commit.sv
+rtl/ilx_commit_stage.sv
 rtl/ilx_fifo.sv
 rtl/ilx_key.sv
 rtl/ilx_lpm_node_stage.sv
@@ -43,6 +44,9 @@ rtl/ilx_secded_enc.sv
 rtl/ilx_secded_syn.sv
 rtl/ilx_top.sv
 rtl/checkers/ilx_acl_pipe_chk.sv
+rtl/checkers/ilx_alloc_chk.sv
+rtl/checkers/ilx_alloc_dfl_chk.sv
+rtl/checkers/ilx_alloc_pool_chk.sv
 rtl/checkers/ilx_commit_chk.sv
 rtl/checkers/ilx_fifo_chk.sv
 rtl/checkers/ilx_key_chk.sv
