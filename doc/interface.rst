@@ -266,8 +266,11 @@ Registers
 
 APB4, 32-bit, byte addresses. pready is always 1. pslverr on an unmapped
 address, a write to a read-only register, a read of ECC_LOG_POP, a write with
-pstrb other than 0xF, or an illegal CTRL value; such an access changes nothing.
-Unlisted words in 0x000..0xFFF are unmapped.
+pstrb other than 0xF, an address not aligned to a word, or an illegal CTRL
+value; such an access changes nothing. Unlisted words in 0x000..0xFFF are
+unmapped. ``irq_o`` is registered: it follows IRQ_STATUS and IRQ_ENABLE one
+cycle later. IRQ_STATUS[2] and STATUS_COUNT count a completion when it leaves
+on the completion stream.
 
 ======== ================ ======= =================================================
 addr     name             access  content
@@ -282,7 +285,8 @@ addr     name             access  content
 0x018    PARAM_ACL_MEM    RO      [15:0] CUT_DEPTH, [31:16] RULE_ROWS
 0x020    CTRL             RW      [8:0] SLOT_RATIO (16..256), reset 64
 0x024    STATUS           RO      [0] init_done, [1] route busy, [2] ACL busy,
-                                  [3] command FIFO empty
+                                  [3] command path empty (FIFO, framer and
+                                  class queues)
 0x028    EPOCH            RO      current epoch
 0x02C    LOST_WORDS       RO      words left allocated by flushes
 0x030    IRQ_STATUS       RO/W1C  [0] ECC log not empty (live), [1] uncorrectable
