@@ -313,7 +313,7 @@ module ilx_alloc_pool
   logic [          63:0] group_first;
   logic [     GROUP-1:0] sb_hit;
   logic [          63:0] sb_first;
-  logic [           5:0] sb_in_group;
+  logic [   GROUP_W-1:0] sb_in_group;
   logic                  base_valid;
 
   always_comb begin
@@ -330,7 +330,7 @@ module ilx_alloc_pool
       sb_hit[j] = summary_pad[int'(group_q)*GROUP+j] == pick_order_q;
     end
     sb_first = first_onehot64(64'(sb_hit));
-    sb_in_group = encode64(sb_first);
+    sb_in_group = GROUP_W'(encode64(sb_first));
   end
 
   // free or check: base inside the pool and aligned to its order
@@ -357,7 +357,7 @@ module ilx_alloc_pool
         end
       end
       if (stage_q == ST_PICK_SB && op_kind_q == KIND_ALLOC) begin
-        sb_q   <= SB_W'(int'(group_q) * GROUP + int'(sb_in_group));
+        sb_q   <= SB_W'({group_q, sb_in_group});  // group size is a power of two
         read_q <= found_q;
       end
     end
