@@ -114,8 +114,20 @@ package ilx_acl_tb_pkg;
         OP_ACL_ALLOC:
         if (!(c.status inside {ST_OK, ST_OUT_OF_MEMORY}))
           tb_error($sformatf("ACL_ALLOC tag %0h: %s", c.tag, c.status.name()));
-        OP_ACL_FLIP:
-        if (c.status != ST_OK) tb_error($sformatf("ACL_FLIP tag %0h: %s", c.tag, c.status.name()));
+        OP_ACL_FLIP: begin
+          if (c.status != ST_OK) tb_error($sformatf("ACL_FLIP tag %0h: %s", c.tag, c.status.name()));
+          // The model learns the table in the same cycle as the scoreboard learns the epoch.
+          if (c.status == ST_OK && flip_table.exists(c.tag)) begin
+            ilx_rule_t rules[$];
+            rules = flip_rules[c.tag];
+            model.set_table(flip_table[c.tag], int'(c.epoch), rules, flip_default[c.tag],
+                            flip_valid[c.tag]);
+          end
+          flip_table.delete(c.tag);
+          flip_rules.delete(c.tag);
+          flip_default.delete(c.tag);
+          flip_valid.delete(c.tag);
+        end
         default: ;
       endcase
     endfunction
@@ -225,12 +237,23 @@ package ilx_acl_tb_pkg;
       held_rows[pool] -= 1 << order;
     endtask
 
-    task flip(int unsigned table_id, ilx_acl_root_t root, output ilx_cmd c);
+    // Tables of flips in flight, applied to the model by on_cpl.
+    int unsigned flip_table[logic [TAG_W-1:0]];
+    ilx_rule_t flip_rules[logic [TAG_W-1:0]][$];
+    logic [ACTION_W-1:0] flip_default[logic [TAG_W-1:0]];
+    bit flip_valid[logic [TAG_W-1:0]];
+
+    task flip(int unsigned table_id, ilx_acl_root_t root, ref ilx_rule_t rules[$],
+              output ilx_cmd c);
       logic [AXIS_W-1:0] beats[$];
       bit lasts[$];
       beats.push_back(flip_beat(table_id, root));
       lasts.push_back(1);
       send(beats, lasts, c);
+      flip_table[c.tag] = table_id;
+      flip_rules[c.tag] = rules;
+      flip_default[c.tag] = root.default_action;
+      flip_valid[c.tag] = root.valid;
     endtask
 
     // Frees every block in `blocks` (not waiting for completions unless asked).
@@ -360,7 +383,7 @@ package ilx_acl_tb_pkg;
       end
       tb_info($sformatf("ACL table %0d: %0d node and %0d rule writes sent, flipping", table_id,
                         node_writes.size(), rule_writes.size()));
-      flip(table_id, comp.root, flip_cmd);
+      flip(table_id, comp.root, rules, flip_cmd);
       // The old tree is freed right behind the flip: the block defers it past the flip's epoch.
       if (live_blocks.exists(table_id)) old = live_blocks[table_id];
       foreach (old[i]) begin
@@ -374,7 +397,6 @@ package ilx_acl_tb_pkg;
       commit_cycles = tb_cycle - t0;
       if (flip_cmd.status == ST_OK) begin
         ilx_acl_image img;
-        model.set_table(table_id, int'(flip_cmd.epoch), rules, default_action, comp.root.valid);
         img = new(rules_per_bucket);
         foreach (node_writes[i]) img.write_node(node_writes[i].level, node_writes[i].row, node_writes[i].node);
         foreach (rule_writes[i]) img.write_rule(rule_writes[i].bank, rule_writes[i].row, rule_writes[i].rule);

@@ -12,6 +12,29 @@ package acl_commit_churn_pkg;
     int unsigned loaded_len[$];
     bit loaded_af[$];
     longint unsigned t_sum, t_max, t_n;
+    longint unsigned stall_cycles[$];  // key offered, not taken, output ready
+    bit watching;
+
+    task watch_intake();
+      forever begin
+        @(posedge env.vif.clk);
+        if (watching && env.vif.key_valid === 1'b1 && env.vif.key_ready !== 1'b1)
+          stall_cycles.push_back(tb_cycle);
+      end
+    endtask
+
+    // First 64-cycle span with more than one refused key, for the failure report.
+    function string worst_span();
+      for (int i = 0; i + 1 < stall_cycles.size(); i++)
+      if (stall_cycles[i+1] - stall_cycles[i] < 64) begin
+        string s;
+        s = "";
+        for (int j = i; j < stall_cycles.size() && stall_cycles[j] < stall_cycles[i] + 64; j++)
+          s = {s, $sformatf(" %0d", stall_cycles[j])};
+        return s;
+      end
+      return " none";
+    endfunction
 
     function new();
       super.new("acl_commit_churn");
@@ -71,6 +94,10 @@ package acl_commit_churn_pkg;
       env.sink.stall_pct = 0;  // intake is measured with the output ready
       env.keys.start_measure();
       fork
+        watch_intake();
+      join_none
+      watching = 1;
+      fork
         begin
           acl.replace(1, rules, 16'h2222, st, fc);
           done = 1;
@@ -85,6 +112,9 @@ package acl_commit_churn_pkg;
         end
       join
       env.keys.stop_measure();
+      watching = 0;
+      tb_info($sformatf("refused keys during the commit: %0d; first 64-cycle span with two or more at cycles%s",
+                        stall_cycles.size(), worst_span()));
       if (st != ST_OK) tb_error($sformatf("replacement during churn: %s", st.name()));
       tb_metric("acl_commit_cycles", acl.commit_cycles, "info");
       tb_metric("route_cmds_during_commit", t_n, "info");

@@ -201,8 +201,12 @@ package ecc_inject_pkg;
       return -1;
     endfunction
 
+    // Wrapper path of a route bank as the fault package names it (no ".g_macros").
     function string route_ram(int unsigned bank);
-      return env.mem.banks[bank].path;
+      string p;
+      p = env.mem.banks[bank].path;
+      if (ilx_sram_fault_pkg::ends_with(p, ".g_macros")) p = p.substr(0, p.len() - 10);
+      return p;
     endfunction
 
     // Node words on the path of addr in (vrf, af), from the write monitor's shadow copy.
