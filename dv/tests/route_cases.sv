@@ -148,6 +148,9 @@ package route_cases_pkg;
       env.apb.rd(REG_EPOCH, ep);
       if (epoch_t'(ep) != env.host.epoch_lo)
         tb_error($sformatf("EPOCH reads %0d, last completion carried %0d", ep, env.host.epoch_lo));
+      // Only table changes advance the epoch: none for NOT_FOUND and the BAD_ statuses.
+      if (epoch_t'(ep) != env.host.claimed.num())
+        tb_error($sformatf("EPOCH %0d after %0d table changes", ep, env.host.claimed.num()));
     endtask
   endclass
 

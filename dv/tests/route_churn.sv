@@ -95,12 +95,17 @@ package route_churn_pkg;
       env.keys.gen.targets = saved;
       env.keys.gen.random_pct = 10;
       // Function phase: commands queued back to back, random output backpressure.
+      // Commands queued past the command FIFO's depth, with completion backpressure.
       env.sink.stall_pct = 20;
+      env.host.cpl_stall_pct = 30;
+      env.host.cmd_gap_pct = 10;
       for (int i = 0; i < n_pipelined; i++) begin
         q.push_back(churn_cmd());
-        if (q.size() >= 6) env.host.wait_done(q.pop_front());
+        if (q.size() >= 24) env.host.wait_done(q.pop_front());
       end
       foreach (q[i]) env.host.wait_done(q[i]);
+      env.host.cpl_stall_pct = 0;
+      env.host.cmd_gap_pct   = 0;
       settle(300);
       env.check_free_words("after churn");
       // Flush every table: the allocator must be back to its initial state.

@@ -50,6 +50,8 @@ package route_stall_pkg;
         wait_within(env, c, 20_000, ok);
         if (!ok)
           tb_error($sformatf("%s did not complete while the output was stalled", c.describe()));
+        // Results waiting in the FIFO are not in flight: the superseded blocks are free now.
+        env.check_free_words("output stalled after a delete and an insert");
         env.wait_cycles(tb_rand(100, 2000));
         env.sink.stall_pct = 0;  // output ready from here on, for the latency bound
         env.sink.hold = 0;
