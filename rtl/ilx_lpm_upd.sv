@@ -1,5 +1,6 @@
 // Route update engine: check, probe, plan, allocate, copy-on-write build,
 // visible write under the epoch grant, collapse, scratch deletes, flush walk.
+// The flush walk runs in the background; later commands take the ports first.
 module ilx_lpm_upd
   import ilx_pkg::*;
   import ilx_lpm_upd_pkg::*;

@@ -620,7 +620,9 @@ module ilx_lpm_upd_ctrl
   assign vis_node_bank_o = plan.vis_bank;
   assign vis_acked = plan.vis_is_vrf ? vis_vrf_ack_i : vis_node_ack_i;
 
-  // Held from V1 until the epoch has moved past the write.
+  // Held from V1 until the epoch has moved past the write. A scratch delete
+  // completes with the epoch of its first write (the one that removed the
+  // route); the second only moves the array out of scratch.
   assign vis_req_o = (state_q == S_VIS_REQ) || (state_q == S_VIS_WR) ||
       ((state_q == S_VIS_EPOCH) && !epoch_moved);
 

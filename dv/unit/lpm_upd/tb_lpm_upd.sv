@@ -19,6 +19,7 @@ module tb_lpm_upd;
   localparam int unsigned OFF_RES = 36;
   localparam int unsigned SR_LEN = 40;
   localparam int unsigned CMD_TIMEOUT = 400000;
+  localparam longint unsigned SIM_CYCLE_LIMIT = 5000000;  // a full run takes about 0.6M
 
   // Allocator word owners
   localparam byte OWN_FREE = 0;
@@ -835,6 +836,11 @@ module tb_lpm_upd;
       for (int p = 0; p < NUM_LPM_POOLS; p++) alloc_busy_q[p] <= 1'b0;
       gnt_delay = 0;
     end else begin
+      if (cyc == SIM_CYCLE_LIMIT) begin
+        fail("simulation cycle limit reached");
+        $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
+        $finish;
+      end
       serve_probe();
       serve_ports();
       serve_alloc();

@@ -16,6 +16,7 @@ task automatic end_test();
     tests_failed++;
     $display("FAIL %s (%0d errors)", test_name, errors - errors_at_start);
   end
+  $fflush();
 endtask
 
 function automatic logic [63:0] v4(logic [7:0] a, logic [7:0] b, logic [7:0] c, logic [7:0] d);
