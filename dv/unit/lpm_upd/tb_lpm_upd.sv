@@ -929,10 +929,13 @@ module tb_lpm_upd;
     end
   endfunction
 
-  // Every block the DUT holds is reachable, and every reachable block is held.
-  function automatic void check_accounting();
+  // Every block the DUT holds is reachable (or, with pending, still on the
+  // deferred list), and every reachable block is held.
+  function automatic void check_accounting(bit pending);
     int unsigned held[int unsigned];
     int unsigned seen[int unsigned];
+    if (pending)
+      foreach (dfl_list[i]) seen[(int'(dfl_list[i].pool)<<20)|int'(dfl_list[i].base)] = 1;
     for (int p = 0; p < NUM_LPM_POOLS; p++) begin
       for (int w = 0; w < pool_depth(p); w++) begin
         if (owner[p][w] == OWN_DUT && blk_order[p][w] >= 0) held[(p<<20)|w] = blk_order[p][w];

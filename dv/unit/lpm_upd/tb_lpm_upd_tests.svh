@@ -154,16 +154,21 @@ initial begin
   forever begin
     wait (x_busy);
     case (x_op)
-      X_ROUTE:   route_op_body(x_cmd, x_vrf, x_af, x_len, x_prefix, x_nh, x_expect);
-      X_FLUSH:   flush_body(x_vrf, x_af, x_dv, x_nh);
-      X_ACCOUNT: check_accounting();
+      X_ROUTE: route_op_body(x_cmd, x_vrf, x_af, x_len, x_prefix, x_nh, x_expect);
+      X_FLUSH: flush_body(x_vrf, x_af, x_dv, x_nh);
+
       X_WALK_FROM: begin
         walk_keys.delete();
         walk_blocks.delete();
         walk_from(x_vrf, x_af, x_level, x_addr, '0, 1'b0);
       end
-      default:   walk_table(x_vrf, x_af, 1'b0);
+      X_WALK_TABLE: walk_table(x_vrf, x_af, 1'b0);
+      default: ;
     endcase
+    // block accounting at quiet points and after every route command (blocks
+    // on the deferred list count as pending); not while a flush walk frees
+    if (x_op == X_ACCOUNT || (x_op == X_ROUTE && !u_dut.walk_busy))
+      check_accounting(x_op == X_ROUTE);
     x_busy = 1'b0;
   end
 end
@@ -715,8 +720,8 @@ task automatic test_scratch_corners();
   // the word written to scratch goes bad: the move-out cannot copy it
   fill_pool(POOL_RESULT);
   corrupt_scratch_pool = POOL_RESULT;
-  del(25, 0, 24, v4(10, 0, 1, 0));  // 2 -> 1 entry
   scratch_in_use[POOL_RESULT] = 1'b1;
+  del(25, 0, 24, v4(10, 0, 1, 0));  // 2 -> 1 entry
   fill_pool(POOL_RESULT);
   route_op(OP_ROUTE_DELETE, 26, 0, 24, v4(10, 0, 0, 0), 0, ST_OUT_OF_MEMORY);  // scratch retired
   unfill_pool(POOL_RESULT);
@@ -734,8 +739,8 @@ task automatic test_scratch_corners();
   // again, then the flush walk meets the array in scratch
   fill_pool(POOL_RESULT);
   corrupt_scratch_pool = POOL_RESULT;
-  del(27, 0, 24, v4(10, 0, 1, 0));
   scratch_in_use[POOL_RESULT] = 1'b1;
+  del(27, 0, 24, v4(10, 0, 1, 0));
   unfill_pool(POOL_RESULT);
   flush(27, 0, 1'b0, 0);
   wait_quiet();
