@@ -206,10 +206,15 @@ Route commands
   Deletes never fail for memory.
 * ROUTE_FLUSH (vrf, af, default_valid, default_nh): empties the (vrf, af)
   table and sets its default, whatever the old table held, even when it is
-  unreadable. Blocks the flush cannot read stay allocated and are counted in
-  LOST_WORDS.
+  unreadable. Blocks under an unreadable word stay allocated until reset; the
+  flush counts each unreadable word it meets (the VRF entry, or a node word of
+  the old trie) in LOST_WORDS. The flush completes after its visible write; the
+  walk that frees the old trie runs after the completion.
 * Route commands run one at a time, in order; each completes only after its
-  change is visible and the epoch has incremented.
+  change is visible and the epoch has incremented. A delete that finds its
+  bank full is built in the bank's reserved block and moved out later by a
+  second visible write; its completion carries the epoch of the first (the
+  route is gone from that epoch on).
 
 ACL commands
 ~~~~~~~~~~~~
@@ -288,7 +293,7 @@ addr     name             access  content
                                   [3] command path empty (FIFO, framer and
                                   class queues)
 0x028    EPOCH            RO      current epoch
-0x02C    LOST_WORDS       RO      words left allocated by flushes
+0x02C    LOST_WORDS       RO      unreadable words met by flushes
 0x030    IRQ_STATUS       RO/W1C  [0] ECC log not empty (live), [1] uncorrectable
                                   error seen (W1C), [2] command error: a
                                   completion with status >= 3 (W1C)
