@@ -115,6 +115,12 @@ package acl_commit_churn_pkg;
       watching = 0;
       tb_info($sformatf("refused keys during the commit: %0d; first 64-cycle span with two or more at cycles%s",
                         stall_cycles.size(), worst_span()));
+      begin
+        string first;
+        first = "";
+        foreach (stall_cycles[i]) if (i < 40) first = {first, $sformatf(" %0d", stall_cycles[i])};
+        tb_info($sformatf("first refused cycles:%s", first));
+      end
       if (st != ST_OK) tb_error($sformatf("replacement during churn: %s", st.name()));
       tb_metric("acl_commit_cycles", acl.commit_cycles, "info");
       tb_metric("route_cmds_during_commit", t_n, "info");

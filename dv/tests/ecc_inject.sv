@@ -42,6 +42,10 @@ package ecc_inject_pkg;
     int due_cut_level;
     int unsigned due_cut_row;
     int due_bucket;
+    int unsigned lost_total[NUM_LPM_POOLS];  // words per bank left allocated by flushes
+    longint unsigned due_from;  // cycle the bad word was put in place
+    longint unsigned due_until;  // cycle it was repaired or undone (0 while in place)
+    longint unsigned acc_cycle[logic [TAG_W-1:0]];
     longint unsigned n_due_seen;
     longint unsigned n_due_checked;
     int unsigned ram_ids_logged[int unsigned];
@@ -85,15 +89,25 @@ package ecc_inject_pkg;
 
     // Checks a result against the uncorrectable word now in place (interface: Errors on
     // lookup); the scoreboard checks everything not flagged.
-    function void check_due(ilx_key_t k, ilx_result_t r);
+    // Keys accepted within GUARD cycles of a change may or may not see it.
+    localparam int unsigned GUARD = 64;
+
+    function void check_due(ilx_key_t k, longint unsigned acc, ilx_result_t r);
       bit hit_due;
       int b;
       logic [63:0] a;
       string what;
+      due_kind_e kind;
       a = route_addr(k);
       hit_due = 0;
-      if (due == DUE_SKIP) return;
-      case (due)
+      kind = due;
+      if (kind == DUE_SKIP) return;
+      if (kind != DUE_NONE) begin
+        if (acc + GUARD >= due_from && acc <= due_from + GUARD) return;
+        if (due_until != 0 && acc + GUARD >= due_until && acc <= due_until + GUARD) return;
+        if (acc < due_from || (due_until != 0 && acc > due_until)) kind = DUE_NONE;
+      end
+      case (kind)
         DUE_VRF: hit_due = k.vrf == due_vrf && k.af == due_af;
         DUE_NODE:
         hit_due = k.vrf == due_vrf && k.af == due_af &&
@@ -105,7 +119,7 @@ package ecc_inject_pkg;
         end
         default: hit_due = 0;
       endcase
-      if (due == DUE_ACL) begin
+      if (kind == DUE_ACL) begin
         acl_answer_t ans;
         string why;
         bit reads;
@@ -135,7 +149,7 @@ package ecc_inject_pkg;
                            af_name(k.af), a));
         return;
       end
-      case (due)
+      case (kind)
         DUE_VRF: begin
           what = "route_hit 0, next_hop 0";
           if (r.route_hit || r.next_hop != 0) begin
@@ -172,12 +186,34 @@ package ecc_inject_pkg;
       forever begin
         @(posedge env.vif.clk);
         if (env.vif.rst_ni !== 1'b1) continue;
-        if (env.vif.key_valid && env.vif.key_ready) key_of[env.vif.key.tag] = env.vif.key;
+        if (env.vif.key_valid && env.vif.key_ready) begin
+          key_of[env.vif.key.tag] = env.vif.key;
+          acc_cycle[env.vif.key.tag] = tb_cycle;
+        end
         if (env.vif.result_valid && env.vif.result_ready && key_of.exists(env.vif.result.tag)) begin
-          check_due(key_of[env.vif.result.tag], env.vif.result);
+          check_due(key_of[env.vif.result.tag], acc_cycle[env.vif.result.tag], env.vif.result);
           key_of.delete(env.vif.result.tag);
         end
       end
+    endtask
+
+    // A bad word is in place from now on (the fault applies at the next clock edge).
+    function void begin_due(due_kind_e kind);
+      due = kind;
+      due_from = tb_cycle + 1;
+      due_until = 0;
+      n_due_seen = 0;
+      env.sb.lpm_ecc_ok = kind != DUE_ACL;  // flagged results are checked by check_due
+      acl_check.acl_ecc_ok = kind == DUE_ACL;
+    endfunction
+
+    // The bad word is gone (repaired, undone or unreachable); keys in flight drain first.
+    task end_due();
+      due_until = tb_cycle;
+      env.wait_cycles(4 * GUARD);
+      due = DUE_NONE;
+      env.sb.lpm_ecc_ok = 0;  // nothing may be flagged from here on
+      acl_check.acl_ecc_ok = 0;
     endtask
 
     // ---- RAMs and words -------------------------------------------------------------
@@ -420,13 +456,11 @@ package ecc_inject_pkg;
       total_lost = 0;
       foreach (lost[p]) total_lost += lost[p];
       read_counts(c0, u0);
-      env.sb.lpm_ecc_ok = 1;  // flagged results are checked by check_due
-      due = DUE_NODE;
       due_vrf = 0;
       due_af = 0;
       due_level = 2;
       due_path = 64'h0A01_0280_0000_0000;
-      n_due_seen = 0;
+      begin_due(DUE_NODE);
       flip_bits(route_ram(2), addrs[2], '{3, 100});
       for (int i = 0; i < 300; i++)
         acl_keys.directed.push_back(ilx_key_gen::make_key(0, 0, ilx_key_gen::addr_under(
@@ -456,15 +490,14 @@ package ecc_inject_pkg;
       env.apb.rd(REG_LOST_WORDS, lw);
       env.flush(0, 0, 1, 20'h00FF, c);
       if (c.status != ST_OK) tb_error($sformatf("flush of the damaged table: %s", c.status.name()));
+      end_due();
       routes = routes.find() with (!(item.vrf == 0 && item.af == 0));
-      due = DUE_NONE;
-      env.sb.lpm_ecc_ok = 0;  // nothing may be flagged from here on
-      env.wait_cycles(500);
       env.apb.rd(REG_LOST_WORDS, u1);
       tb_metric("ecc_lost_words", u1 - lw, $sformatf("%0d", total_lost));
       if (u1 - lw != total_lost)
         tb_error($sformatf("LOST_WORDS grew by %0d, expected %0d", u1 - lw, total_lost));
-      expect_free_words_lpm(lost, "after the flush repair");
+      foreach (lost[p]) lost_total[p] += lost[p];
+      expect_free_words_lpm(lost_total, "after the flush repair");
       // Reload; lookups normal again.
       add_route(0, 0, 8, 64'h0A00_0000_0000_0000, 20'hA);
       add_route(0, 0, 16, 64'h0A01_0000_0000_0000, 20'hB);
@@ -473,7 +506,8 @@ package ecc_inject_pkg;
       env.apb.wr(REG_IRQ_STATUS, 32'h2);
     endtask
 
-    // Double-bit errors in the IPv6 table: its VRF entry, then a result word.
+    // Double-bit errors in IPv6 tables: a result word of (0, IPv6), then the VRF entry of
+    // (1, IPv6); a flush repairs each.
     task phase_vrf_result();
       int unsigned addrs[$];
       int unsigned vw, rw;
@@ -483,13 +517,11 @@ package ecc_inject_pkg;
       int unsigned total;
       // Result word of the /64.
       rw = result_word(0, 1, 64, 64'h2001_0DB8_0001_0001);
-      env.sb.lpm_ecc_ok = 1;
-      due = DUE_RESULT;
       due_vrf = 0;
       due_af = 1;
       due_len = 64;
       due_path = 64'h2001_0DB8_0001_0001;
-      n_due_seen = 0;
+      begin_due(DUE_RESULT);
       flip_bits(route_ram(MEM_RESULT), rw, '{0, 1});
       for (int i = 0; i < 100; i++)
         acl_keys.directed.push_back(ilx_key_gen::make_key(0, 1, ilx_key_gen::addr_under(
@@ -497,16 +529,23 @@ package ecc_inject_pkg;
       env.wait_cycles(2000);
       if (n_due_seen == 0) tb_error("no key read the bad result word");
       drain_log('{RAM_ID_RESULT}, '{rw}, 1, "double-bit result word");
-      // VRF entry of (1, IPv6): every key of the table is flagged; flush loses its trie.
+      // The flush frees the whole trie: a bad result word hides no block.
+      env.apb.rd(REG_LOST_WORDS, lw0);
+      env.flush(0, 1, 0, 20'h0, c);
+      end_due();
+      routes = routes.find() with (!(item.af == 1 && item.vrf == 0));
+      env.apb.rd(REG_LOST_WORDS, lw1);
+      if (lw1 != lw0) tb_error($sformatf("LOST_WORDS grew by %0d after flushing a table with a bad result word", lw1 - lw0));
+      expect_free_words_lpm(lost_total, "after flushing a table with a bad result word");
+      // VRF entry of (1, IPv6): every key of the table is flagged; the flush loses its trie.
       node_path(1, 1, 64'h2001_0DB8_0000_0000, addrs, vw);
       subtree_words(1, 1, 0, '0, lost);
       lost[0] = 1;  // the root too: the entry that points at it is unreadable
       total = 0;
       foreach (lost[p]) total += lost[p];
-      due = DUE_VRF;
       due_vrf = 1;
       due_af = 1;
-      n_due_seen = 0;
+      begin_due(DUE_VRF);
       flip_bits(route_ram(MEM_VRF), vw, '{5, 30});
       for (int i = 0; i < 100; i++)
         acl_keys.directed.push_back(ilx_key_gen::make_key(1, 1, ilx_key_gen::addr_under(
@@ -515,19 +554,21 @@ package ecc_inject_pkg;
       if (n_due_seen == 0) tb_error("no key read the bad VRF entry");
       c = env.host.insert(1, 1, 40, 64'h2001_0DB8_0100_0000, 20'h44);
       c.allow_ecc = 1;
-      env.host.wait_done(c);
+      acl.wait_cmd(c);
       if (c.status != ST_ECC_ERROR) tb_error($sformatf("insert into a table with a bad VRF entry: %s", c.status.name()));
+      drain_log('{RAM_ID_VRF}, '{vw}, 1, "double-bit VRF entry");
       env.apb.rd(REG_LOST_WORDS, lw0);
       env.flush(1, 1, 0, 20'h0, c);
-      env.flush(0, 1, 0, 20'h0, c);  // the result-word damage: a flush that reads it all
-      routes = routes.find() with (!(item.af == 1 && item.vrf <= 1));
-      due = DUE_NONE;
-      env.sb.lpm_ecc_ok = 0;
-      env.wait_cycles(500);
+      end_due();
+      routes = routes.find() with (!(item.af == 1 && item.vrf == 1));
       env.apb.rd(REG_LOST_WORDS, lw1);
+      tb_metric("ecc_lost_words_vrf_entry", lw1 - lw0, $sformatf("%0d", total));
       if (lw1 - lw0 != total)
         tb_error($sformatf("LOST_WORDS grew by %0d after the VRF-entry flush, expected %0d", lw1 - lw0, total));
-      drain_log('{RAM_ID_VRF, RAM_ID_RESULT}, '{vw, rw}, 1, "double-bit VRF entry", 0);
+      foreach (lost[p]) lost_total[p] += lost[p];
+      expect_free_words_lpm(lost_total, "after the VRF-entry flush");
+      drain_log('{RAM_ID_VRF}, '{vw}, 1, "after the VRF-entry flush", 0);
+      env.apb.wr(REG_IRQ_STATUS, 32'h2);
     endtask
 
     // Double-bit errors in a cut row, then in a rule word; a replacement repairs.
@@ -537,24 +578,22 @@ package ecc_inject_pkg;
       string why;
       ilx_status_e st;
       ilx_cmd fc;
-      int unsigned row, bucket;
       k = acl_keys.rule_gen.key_for_rule(rules[3], 1);
       void'(acl.images[acl_table].walk(acl.roots[acl_table], k, ans, why));
-      acl_check.acl_ecc_ok = 1;
-      due = DUE_ACL;
       due_cut_level = 1;
       while (due_cut_level > 0 && acl.images[acl_table].path_rows[due_cut_level] < 0) due_cut_level--;
       due_cut_row = acl.images[acl_table].path_rows[due_cut_level];
-      n_due_seen = 0;
+      begin_due(DUE_ACL);
       flip_bits(find_one("g_cut", "", due_cut_level), due_cut_row, '{2, 9});
       env.wait_cycles(3000);
       if (n_due_seen == 0) tb_error("no key read the bad cut row");
       drain_log('{RAM_ID_CUT0 + due_cut_level}, '{due_cut_row}, 1, "double-bit cut row");
-      flip_bits(find_one("g_cut", "", due_cut_level), due_cut_row, '{2, 9});
-      env.wait_cycles(100);
+      flip_bits(find_one("g_cut", "", due_cut_level), due_cut_row, '{2, 9});  // undone
+      end_due();
+      drain_log('{RAM_ID_CUT0 + due_cut_level}, '{due_cut_row}, 1, "double-bit cut row", 0);
       due_cut_level = -1;
       due_bucket = acl.images[acl_table].path_bucket;
-      n_due_seen = 0;
+      begin_due(DUE_ACL);
       flip_bits(find_one("u_bucket", "", 1), due_bucket, '{20, 200});
       env.wait_cycles(3000);
       if (n_due_seen == 0) tb_error("no key read the bad rule word");
@@ -562,9 +601,8 @@ package ecc_inject_pkg;
       // A replacement writes a fresh tree; the bad word is no longer read.
       due = DUE_SKIP;
       acl.replace(acl_table, rules, 16'hACE0, st, fc);
-      env.wait_cycles(200);
-      due = DUE_NONE;
-      acl_check.acl_ecc_ok = 0;
+      end_due();
+      drain_log('{RAM_ID_RULE0 + 1}, '{due_bucket}, 1, "after the replacement", 0);
       env.wait_cycles(2000);
       env.apb.wr(REG_IRQ_STATUS, 32'h2);
     endtask
