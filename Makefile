@@ -147,5 +147,11 @@ synth:
 	    { echo "synth report lacks '$$section'"; exit 1; }; \
 	done
 
+# --- mutants: deliberate one-line RTL faults (dv/mutants/mutants.tsv), each on a copy --
+MUTANT_JOBS ?= 3
+.PHONY: mutants
+mutants:
+	@MUTANT_BUILD=$(abspath $(BUILD))/mutants MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_all.sh
+
 clean:
 	rm -rf $(BUILD)

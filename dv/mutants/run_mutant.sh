@@ -1,0 +1,53 @@
+#!/bin/bash
+# Applies one mutant of mutants.tsv to a copy of the repository in $MUTANT_BUILD/<id>/ and
+# runs its test there (unit:<dv/unit dir>, mutants:<dv/mutants dir> or top:<dv test>);
+# prints "<id> KILLED|SURVIVED|BUILD_ERROR|TIMEOUT|BAD_MUTANT".
+# Lines were drawn once with: dv/mutants/candidates.sh | shuf -n 60 --random-source=<(yes 1)
+set -u
+id=$1
+repo=$(cd "$(dirname "$0")/../.." && pwd)
+table=$repo/dv/mutants/mutants.tsv
+out=${MUTANT_BUILD:-$repo/build/mutants}/$id
+limit=${MUTANT_TIMEOUT:-1500}  # wall clock, seconds; a time-out is no kill
+
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "$row" ] || { echo "$id BAD_MUTANT (not in the table)"; exit 2; }
+IFS=$'\t' read -r _ file line _ old new test _ <<< "$row"
+
+rm -rf "$out" && mkdir -p "$out/src"
+git -C "$repo" archive HEAD rtl dv Makefile syn | tar -x -C "$out/src"  # the committed state
+
+# Literal replacement on the one line; the old text must be there exactly once.
+awk -v n="$line" -v old="$old" -v new="$new" '
+  NR == n {
+    i = index($0, old)
+    if (i == 0 || index(substr($0, i + 1), old) != 0) { bad = 1 }
+    else { $0 = substr($0, 1, i - 1) new substr($0, i + length(old)) }
+  }
+  { print }
+  END { exit bad }' "$out/src/$file" > "$out/mutated" ||
+  { echo "$id BAD_MUTANT (old text not found once on $file:$line)"; exit 2; }
+mv "$out/mutated" "$out/src/$file"
+diff <(cd "$repo" && git show "HEAD:$file") "$out/src/$file" > "$out/diff.txt"
+
+case $test in
+  unit:*) cmd=(make -C "$out/src/dv/unit/${test#unit:}" run JOBS=1 BUILD_DIR="$out/build") ;;
+  mutants:*) cmd=(make -C "$out/src/dv/mutants/${test#mutants:}" run JOBS=1 BUILD_DIR="$out/build") ;;
+  top:*) cmd=(make -C "$out/src/dv" run JOBS=1 TESTS="${test#top:}" EXTRA_TESTS= BUILD_DIR="$out/build") ;;
+  *) echo "$id BAD_MUTANT (test '$test')"; exit 2 ;;
+esac
+timeout "$limit" "${cmd[@]}" > "$out/test.log" 2>&1
+rc=$?
+
+# A kill is a failing check: the test ran and reported a failure. A compile error is not.
+if [ $rc = 124 ]; then
+  result=TIMEOUT
+elif grep -qE "Exiting due to [0-9]+ error|^[^ ]*\.(cpp|h):[0-9]+:[0-9]+: error:" "$out/test.log"; then
+  result=BUILD_ERROR
+elif [ $rc != 0 ] && grep -qiE "fail|assert|error|mismatch|watchdog|fatal" "$out/test.log"; then
+  result=KILLED
+else
+  result=SURVIVED
+fi
+echo "$id $result" | tee "$out/result"
+[ $result = KILLED ]
