@@ -1,6 +1,18 @@
 // Route test base: address helpers, blocking route commands with lookups steered at them,
 // table loading with a clustered length mix, and the route-side metrics.
 
+// ACL half of a result when no table has been flipped valid since reset (interface
+// specification, Result): bad_acl_table, action 0, no hit, rule 0.
+class ilx_no_acl_checker extends ilx_acl_checker;
+  virtual function bit acl_ok(ilx_key_t key, ilx_result_t res, epoch_t e);
+    return res.errors.bad_acl_table && !res.errors.acl_ecc && res.acl_action == '0 &&
+        !res.acl_hit && res.acl_rule == '0;
+  endfunction
+  virtual function string expected(ilx_key_t key, epoch_t e);
+    return "bad_acl_table, action 0, no hit, rule 0";
+  endfunction
+endclass
+
 virtual class ilx_route_test extends ilx_test;
   longint unsigned cmd_time_sum;
   longint unsigned cmd_time_max;
@@ -19,8 +31,11 @@ virtual class ilx_route_test extends ilx_test;
     return {a, b, c, d};
   endfunction
 
-  // Saturating keys and random output backpressure unless a test says otherwise.
+  // Saturating keys and random output backpressure unless a test says otherwise. Route
+  // tests flip no ACL table, so every ACL half must read as an invalid table.
   virtual function void configure();
+    ilx_no_acl_checker no_acl = new();
+    env.sb.acl = no_acl;
     env.keys.gap_pct   = 0;
     env.keys.enabled   = 1;
     env.sink.stall_pct = 15;

@@ -66,6 +66,7 @@ endfunction
 
 function automatic void tb_info(string msg);
   $display("INFO  [cycle %0d] %s", tb_cycle, msg);
+  $fflush();  // long runs are followed through their log
 endfunction
 
 // One measured figure per line: "METRIC name value target".
