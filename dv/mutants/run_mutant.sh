@@ -46,6 +46,9 @@ elif grep -qE "Exiting due to [0-9]+ error|^[^ ]*\.(cpp|h):[0-9]+:[0-9]+: error:
   result=BUILD_ERROR
 elif [ $rc != 0 ] && grep -qiE "fail|assert|error|mismatch|watchdog|fatal" "$out/test.log"; then
   result=KILLED
+elif grep -qE "[0-9]+ passed, [1-9][0-9]* failed" "$out/test.log"; then
+  # a failed-test summary counts even where the test's run exits 0 (as `make test` does)
+  result=KILLED
 else
   result=SURVIVED
 fi
