@@ -47,9 +47,11 @@ t+39       pipe results valid (``PIPE_LAT`` = 38 after the slot); merge
 t+40       ``result_valid_o`` (FIFO bypass when empty)
 ========== =====================================================================
 
-The ACL pipe runs in parallel: root flops in t+2, cut level l read in
-t+3+2l and decided in t+4+2l, bucket read t+15, compare t+16, priority t+17,
-then a delay line to t+39.
+The ACL pipe runs in parallel, three cycles per cut level (its path has
+slack against the route pipe): root flops in t+2; cut level l read in
+t+3+3l, corrected in t+4+3l, child row formed in t+5+3l; bucket read t+21,
+corrected t+22, compared t+23, priority select t+24, registered t+25, then a
+delay line to t+39.
 
 A macro captures its address at the end of the cycle that drives it and
 returns data in the next cycle. The cycle in which a bank's address is
