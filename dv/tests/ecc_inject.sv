@@ -612,6 +612,28 @@ package ecc_inject_pkg;
       string ram;
       logic [31:0] c0, u0, c1, u1;
       int unsigned ids[$], words[$];
+      // Command FIFO: a burst of inserts queues behind the route engine; a bit of every
+      // entry is flipped while they wait, and each command still does what it was sent for.
+      ram = find_one("u_cmd_fifo", "", -1);
+      if (ram == "") tb_info("command FIFO is not a macro in this build");
+      else begin
+        ilx_cmd q[$];
+        ids.delete();
+        words.delete();
+        for (int i = 0; i < 24; i++)
+          q.push_back(env.host.insert(2, 0, 24, {8'd30, 8'(i), 8'd0, 40'h0}, NH_W'(20'h300 + i)));
+        env.wait_cycles(40);
+        for (int w = 0; w < 16; w++) begin
+          flip_bits(ram, w, '{48 + w});  // inside the route command body
+          ids.push_back(RAM_ID_CMD_FIFO);
+          words.push_back(w);
+        end
+        foreach (q[i]) acl.wait_cmd(q[i]);
+        for (int i = 0; i < 24; i++)
+          env.keys.gen.push_under(2, 0, 24, {8'd30, 8'(i), 8'd0, 40'h0}, 2);
+        env.wait_cycles(300);
+        drain_log(ids, words, 0, "command FIFO single-bit flips");
+      end
       // Result-pool map, every superblock.
       ram = find_one("u_alloc", "", POOL_RESULT);
       if (ram == "") tb_info("result-pool allocator map is not a macro in this build");
