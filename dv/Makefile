@@ -3,7 +3,8 @@
 REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BUILD_DIR ?= $(REPO)/build/dv
 VERILATOR ?= verilator
-JOBS ?= 2
+# C++ jobs per build; `make -j2 run` builds two configurations side by side.
+JOBS ?= 1
 TEST_TIMEOUT ?= 900
 # RTL and SRAM models may come from another checkout (e.g. an exported commit).
 RTL_ROOT ?= $(REPO)
@@ -32,7 +33,7 @@ TEST_SRCS = $(ROUTE_TEST_SRCS) $(EXTRA_TEST_SRCS)
 # A run is <test> or <test>@<seed> (seed 1 when absent); BUILD_<test> picks its build.
 ROUTE_TESTS := route_smoke route_cases_v4 route_cases_v6 route_stall_delete route_latency \
                route_grow64 route_exhaust route_churn route_churn_r16 route_churn_r256 \
-               route_reset route_churn@2 route_reset@2
+               route_reset route_flush_walk route_thrash route_churn@2 route_reset@2
 TESTS ?= $(ROUTE_TESTS)
 ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
 PERF_TESTS ?= route_perf

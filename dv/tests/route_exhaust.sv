@@ -118,10 +118,12 @@ package route_exhaust_pkg;
           loaded_len.push_back(24);
         end
       end
-      env.keys.gap_pct = 80;
+      // The first batch from the refilled bank: eight deletes queued under saturating
+      // lookups, so several wait on the scratch block while the first moves out.
+      env.keys.gap_pct = 0;
       while (loaded.size() != 0) begin
         ilx_cmd q[$];
-        for (int i = 0; i < 4 && loaded.size() != 0; i++) begin
+        for (int i = 0; i < (env.keys.gap_pct == 0 ? 8 : 4) && loaded.size() != 0; i++) begin
           int unsigned k = tb_rand(0, loaded.size() - 1);
           q.push_back(env.host.delete(0, 0, loaded_len[k], loaded[k]));
           loaded.delete(k);
@@ -132,6 +134,7 @@ package route_exhaust_pkg;
           if (q[i].status != ST_OK)
             tb_error($sformatf("%s: %s", q[i].describe(), q[i].status.name()));
         end
+        env.keys.gap_pct = 80;
       end
       settle(300);
       expect_free_words(fw0, "after deleting every route");

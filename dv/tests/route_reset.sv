@@ -28,7 +28,11 @@ package route_reset_pkg;
         env.keys.gap_pct = round == 2 ? 0 : 10;
         settle(300);
         if (round == 3) env.sink.hold = 1;  // reset with a full result FIFO
-        // Commands in flight when the reset hits.
+        // Commands in flight when the reset hits; in round 2 a flush walk is among them.
+        if (round == 2) begin
+          void'(env.host.flush(0, 0, 1, 20'h0F0F0));
+          void'(env.host.flush(1, 1, 0, 20'h0));
+        end
         for (int i = 0; i < 6; i++) begin
           int unsigned len = pick_len(i[0]);
           void'(env.host.insert(tb_rand(0, 1), i[0], len, pick_prefix(i[0], len), 20'h77));
