@@ -668,6 +668,34 @@ package ecc_inject_pkg;
       end
     endtask
 
+    // Double-bit errors in every map word of the level-5 cut pool; an allocation there
+    // reads one. What the allocator then returns is not specified: the test checks only
+    // that the error is counted and logged as uncorrectable.
+    task phase_map_double();
+      string ram;
+      int unsigned ids[$], words[$];
+      logic [31:0] c0, u0, c1, u1;
+      ilx_status_e st;
+      int unsigned base;
+      ram = find_one("u_alloc", "", POOL_CUT0 + 5);
+      if (ram == "") begin
+        tb_info("level-5 cut-pool map is not a macro in this build");
+        return;
+      end
+      for (int w = 0; w < TB_CUT_DEPTH / SUPERBLOCK; w++) begin
+        flip_bits(ram, w, '{w % 64, 64 + (w % 64)});
+        ids.push_back(RAM_ID_MAP0 + POOL_CUT0 + 5);
+        words.push_back(w);
+      end
+      read_counts(c0, u0);
+      acl.alloc(5, 0, st, base);
+      tb_info($sformatf("ACL_ALLOC over an uncorrectable map word: %s", st.name()));
+      env.wait_cycles(100);
+      read_counts(c1, u1);
+      if (u1 <= u0) tb_error("ECC_UNCORR_COUNT did not move after an allocation read a bad map word");
+      drain_log(ids, words, 1, "double-bit allocator map words");
+    endtask
+
     virtual task run();
       ilx_rule_t rules[$];
       ilx_status_e st;
@@ -702,6 +730,7 @@ package ecc_inject_pkg;
       phase_vrf_result();
       phase_acl(rules);
       phase_maps_fifos();
+      phase_map_double();
       tb_metric("ecc_due_results_checked", n_due_checked, "info");
     endtask
   endclass
