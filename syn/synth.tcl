@@ -19,7 +19,8 @@ foreach param $::env(SYNTH_PARAMS) { lappend param_args -G $param }
 read_slang -D SYNTHESIS --unroll-limit=1000000 --top $top {*}$param_args {*}$::env(RTL_FILES)
 hierarchy -check -top $top
 
-synth -top $top -flatten -noabc
+# -noshare: SAT-based resource sharing ran for over 40 minutes on the full design.
+synth -top $top -flatten -noabc -noshare
 opt -purge
 dfflibmap {*}$lib_args {*}$dont_use_args
 opt
