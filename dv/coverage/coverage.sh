@@ -1,0 +1,77 @@
+#!/bin/bash
+# RTL line and branch coverage: instrumented unit-test and top-level builds, merged with
+# verilator_coverage, counted over rtl/*.sv (not checkers), less the points in exclusions.txt.
+# Arguments: output folder, minimum percentage.
+set -u
+repo=$(cd "$(dirname "$0")/../.." && pwd)
+out=$(realpath -m "${1:-$repo/build/coverage}")
+min=${2:-90}
+vl_cov="--coverage-line --coverage-user"
+rm -rf "$out/dat" && mkdir -p "$out/dat" "$out/unit"
+units=$(ls -d "$repo"/dv/unit/*/ | xargs -n1 basename)
+
+# Unit tests: each Makefile's own run commands, every simulator run sent to its own file.
+# A worker takes the next unit not yet claimed.
+unit_worker() {
+  for u in $units; do
+    mkdir "$out/unit/$u.claim" 2> /dev/null || continue
+    make -s -C "$repo/dv/unit/$u" -n run JOBS=1 BUILD_DIR="$out/unit/$u" \
+      VERILATOR="verilator $vl_cov" |
+      awk -v b="$out/unit/$u" -v d="$out/dat/unit_$u" \
+        'index($0, b) == 1 {$0 = $0 " +verilator+coverage+file+" d "_" ++n ".dat"} {print}' |
+      (cd "$repo/dv/unit/$u" && bash -e) > "$out/unit/$u.log" 2>&1
+    echo "unit $u: rc $? $(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/unit/$u.log" | tail -1)"
+  done
+}
+
+# Top-level suite (small builds): one coverage file per run, named after it.
+run_top() {
+  names=$(make -s -C "$repo/dv" --eval 'cov_runs: ; @echo $(RUNS)' cov_runs | tr ' ' '\n' |
+          sed 's/@.*//' | sort -u)
+  args=()
+  for n in $names; do args+=("ARGS_$n=+verilator+coverage+file+\$(LOG_DIR)/\$*.dat"); done
+  make -s -C "$repo/dv" -j2 run JOBS=1 BUILD_DIR="$out/dv" EXTRA_VFLAGS="$vl_cov" "${args[@]}" \
+    > "$out/dv.log" 2>&1
+  echo "top level: rc $? $(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/dv.log" | tail -1)"
+  cp "$out"/dv/logs/*.dat "$out/dat/" 2>/dev/null
+}
+
+# Three jobs at a time: the top level takes two until it is done.
+rm -rf "$out"/unit/*.claim
+unit_worker &
+{ run_top; unit_worker & unit_worker; wait; }
+wait
+
+dats=$(ls "$out"/dat/*.dat 2>/dev/null)
+[ -n "$dats" ] || { echo "coverage: no coverage data"; exit 1; }
+verilator_coverage --write-info "$out/all.info" $dats || exit 1
+rm -rf "$out/annotate"
+# Annotated sources for review; unit-test includes given by relative path are not found here.
+verilator_coverage --annotate "$out/annotate" --annotate-min 1 $dats > "$out/annotate.log" 2>&1 ||
+  echo "annotate: incomplete, see $out/annotate.log"
+
+# Per-file lines (DA) and branches (BRDA if/else/elsif/case/cond, one per instance) under rtl/,
+# less the excluded lines.
+awk -v rtl="$repo/rtl/" -v min="$min" '
+  FNR == NR { if ($0 !~ /^#/ && NF) excl[$1] = 1; next }
+  /^SF:/ { f = substr($0, 4); keep = index(f, rtl) == 1 && f !~ /\/checkers\//; sub(/.*\//, "", f); next }
+  !keep { next }
+  /^DA:/ { split(substr($0, 4), a, ","); if ((f ":" a[1]) in excl) { ex++; next }
+           lt[f]++; lh[f] += a[2] > 0; files[f] = 1 }
+  /^BRDA:/ { split(substr($0, 6), a, ","); if (a[3] == "block" || (f ":" a[1]) in excl) next
+             bt[f]++; bh[f] += a[4] > 0 && a[4] != "-"; files[f] = 1 }
+  function pct(h, t) { return t ? 100 * h / t : 100 }
+  END {
+    printf "%-32s %14s %14s\n", "file", "lines", "branches"
+    for (f in files) {
+      printf "%-32s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%\n", f, lh[f], lt[f], pct(lh[f], lt[f]),
+             bh[f], bt[f], pct(bh[f], bt[f]) | "sort"
+      LH += lh[f]; LT += lt[f]; BH += bh[f]; BT += bt[f] }
+    close("sort")
+    printf "%-32s %5d/%-5d %5.1f%% %5d/%-5d %5.1f%%\n", "total", LH, LT, pct(LH, LT),
+           BH, BT, pct(BH, BT)
+    printf "excluded line points: %d; minimum %d%%\n", ex, min
+    if (LT == 0 || pct(LH, LT) < min || pct(BH, BT) < min) { print "coverage: FAIL"; exit 1 }
+    print "coverage: PASS" }
+' "$repo/dv/coverage/exclusions.txt" "$out/all.info" | tee "$out/summary.txt"
+exit "${PIPESTATUS[0]}"
