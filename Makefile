@@ -147,6 +147,12 @@ synth:
 	    { echo "synth report lacks '$$section'"; exit 1; }; \
 	done
 
+# --- coverage: RTL lines and branches over the unit tests and the small top-level build --
+COVERAGE_MIN := 90
+.PHONY: coverage
+coverage:
+	@dv/coverage/coverage.sh $(BUILD)/coverage $(COVERAGE_MIN)
+
 # --- mutants: deliberate one-line RTL faults (dv/mutants/mutants.tsv), each on a copy --
 MUTANT_JOBS ?= 3
 .PHONY: mutants
