@@ -47,7 +47,8 @@ BUILDS := small full
 # `small` keeps the ACL memories at full size so that ACL tests share its binary.
 DEFINES_small := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
                  ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
-DEFINES_full :=
+DEFINES_full := ILX_VRF_COUNT=4096 ILX_NODE_DEPTH=16384 ILX_RESULT_DEPTH=98304 \
+                ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
 
 # Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
