@@ -15,7 +15,7 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 IFS=$'\t' read -r _ file line _ old new test _ <<< "$row"
 
 rm -rf "$out" && mkdir -p "$out/src"
-git -C "$repo" archive HEAD rtl dv Makefile syn | tar -x -C "$out/src"  # the committed state
+git -C "$repo" archive HEAD | tar -x -C "$out/src"  # the committed tree
 
 # Literal replacement on the one line; the old text must be there exactly once.
 awk -v n="$line" -v old="$old" -v new="$new" '
