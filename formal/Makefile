@@ -3,28 +3,27 @@ REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BUILD_DIR ?= $(REPO_ROOT)/build/formal
 SBY ?= sby
 
-# file:task; each must end PASS (an undecided proof fails)
-PROOFS := alloc_pool:scratch alloc_pool:noscratch \
-          alloc_dfl:safety4 alloc_dfl:safety32 alloc_dfl:progress4
+# <sby file>.<task>; each must end PASS (an undecided proof fails)
+PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count \
+          alloc_dfl.safety4 alloc_dfl.safety32 alloc_dfl.progress4
 
-proof_file = $(word 1,$(subst :, ,$(1)))
-proof_task = $(word 2,$(subst :, ,$(1)))
-proof_dir = $(BUILD_DIR)/$(call proof_file,$(1))_$(call proof_task,$(1))
+proof_file = $(word 1,$(subst ., ,$(1)))
+proof_task = $(word 2,$(subst ., ,$(1)))
 
 .PHONY: run clean $(PROOFS)
 run: $(PROOFS)
 	@passed=0; failed=0; \
 	for p in $(PROOFS); do \
-	  d=$(BUILD_DIR)/$$(echo $$p | tr : _); \
-	  if [ -f $$d/PASS ]; then passed=$$((passed + 1)); echo "PASS $$p"; \
+	  if [ -f $(BUILD_DIR)/$$p/PASS ]; then passed=$$((passed + 1)); echo "PASS $$p"; \
 	  else failed=$$((failed + 1)); echo "FAIL $$p"; fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed = 0 ]
 
 $(PROOFS):
 	@mkdir -p $(BUILD_DIR)
-	-@$(SBY) -f -d $(call proof_dir,$@) $(call proof_file,$@).sby $(call proof_task,$@) \
-	  > $(call proof_dir,$@).log 2>&1
+	@echo "sby $@"
+	-@$(SBY) -f -d $(BUILD_DIR)/$@ $(call proof_file,$@).sby $(call proof_task,$@) \
+	  > $(BUILD_DIR)/$@.log 2>&1
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -293,6 +293,7 @@ module alloc_pool_fv
   endfunction
 
   always_comb begin
+`ifndef COUNT  // the counting run checks conservation only
     if (rst_ni) begin
       // never handed out twice: aligned, inside the pool, no overlap
       if (rsp_valid && op_alloc && rsp.status == ALLOC_OK) begin
@@ -453,6 +454,7 @@ module alloc_pool_fv
       assert (used_words == (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0));
       assert (!u_pool.parked_q);
     end
+`endif
     if (rst_ni && init_done) begin
 `ifdef COUNT
       // never lost: free words plus allocated words (scratch included) is the
@@ -460,6 +462,7 @@ module alloc_pool_fv
       a_conservation : assert (32'(free_words) + 32'(used_words) == DEPTH);
       a_used_words : assert (used_words == 32'(occ_count));
 `endif
+`ifndef COUNT
       // invariants: map words and summaries agree with the shadow
       for (int w = 0; w < DEPTH; w++) begin
         assert (mem[w/SB_WORDS][w%SB_WORDS] == occ_s[w]);
@@ -471,6 +474,7 @@ module alloc_pool_fv
       for (int s = 0; s < NUM_SB; s++) begin
         assert (u_pool.summary_q[s] == largest_free_order(mem[s][SB_WORDS-1:0]));
       end
+`endif
     end
   end
 

@@ -251,8 +251,6 @@ task automatic test_lists_full();
     acl_defer(POOL_CUT0 + ACL_DFL_DEPTH % NUM_ACL_POOLS, blocks_acl[ACL_DFL_DEPTH], 0, status);
     begin
       wait_cycles(50);
-      if (releases == 0) begin
-      end
       keys_inflight.delete();
       hold_keys = 1'b0;
     end
