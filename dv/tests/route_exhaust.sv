@@ -1,5 +1,6 @@
 // Node bank 3 filled until an insert runs out of memory partway (its blocks come back),
-// then deletes from the full bank (delete-only scratch), then everything freed.
+// then deletes from the full bank (delete-only scratch), then a flush of the rest: every block
+// comes back.
 package route_exhaust_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
@@ -121,7 +122,7 @@ package route_exhaust_pkg;
       // The first batch from the refilled bank: eight deletes queued under saturating
       // lookups, so several wait on the scratch block while the first moves out.
       env.keys.gap_pct = 0;
-      while (loaded.size() != 0) begin
+      while (loaded.size() > 350) begin
         ilx_cmd q[$];
         for (int i = 0; i < (env.keys.gap_pct == 0 ? 8 : 4) && loaded.size() != 0; i++) begin
           int unsigned k = tb_rand(0, loaded.size() - 1);
@@ -136,8 +137,15 @@ package route_exhaust_pkg;
         end
         env.keys.gap_pct = 80;
       end
-      settle(300);
-      expect_free_words(fw0, "after deleting every route");
+      // The rest goes by flush: every block must come back, none counted as lost.
+      begin
+        logic [31:0] lost;
+        flush_expect(0, 0, 0, 0, ST_OK);
+        settle(300);
+        expect_free_words(fw0, "after deleting routes and flushing the rest");
+        env.apb.rd(REG_LOST_WORDS, lost);
+        if (lost != 0) tb_error($sformatf("LOST_WORDS %0d with no ECC error", lost));
+      end
     endtask
   endclass
 

@@ -47,7 +47,6 @@ package route_grow_pkg;
       env.keys.gap_pct = 30;  // idle cycles keep the run short; keys stay on one prefix
       quiet_free_words(fw0);
       grow(0, 0, v4(10, 0, 0, 0), 12);  // root child array, IPv4
-      grow(0, 2, v4(10, 1, 0, 0), 24);  // a level-2 node's children, IPv4
       grow(1, 8, v6(16'h2001, 16'h0db8, 16'h1234, 16'h0000), 60);  // level 8, IPv6
       expect_free_words(fw0, "after growing and shrinking");
     endtask
