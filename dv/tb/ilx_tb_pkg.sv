@@ -9,11 +9,14 @@
 //         virtual task run(); ... endtask
 //       endclass
 //       route_example_test route_example_inst = new();
-//   List the file in dv/Makefile (ROUTE_TEST_SRCS, or EXTRA_TEST_SRCS from outside) and the
-//   test name in TESTS / EXTRA_TESTS. The simulator runs one test per process, selected by
-//   +TEST=<name>; +verilator+seed+<n> seeds every random choice. The top calls configure(),
-//   resets the block, waits for STATUS.init_done, calls run(), drains, and prints
-//   "TEST <name> PASSED" only when no check failed.
+//   Route tests (dv/tests/route_*.sv) are picked up by dv/Makefile; other areas list their
+//   sources and names in a dv/tests/<area>_suite.mk (EXTRA_TB_SRCS, EXTRA_TEST_SRCS,
+//   EXTRA_TESTS, BUILD_<test>). A run is <test> or <test>@<seed>; the simulator runs one
+//   test per process, selected by +TEST=<name>; +verilator+seed+<n> seeds every random
+//   choice (+VERBOSE logs every command, +LIST_RAMS the macro models). The top calls
+//   configure(), resets the block, waits for STATUS.init_done, calls run(), drains, and
+//   prints "TEST <name> PASSED" only when no check failed and the watchdog (max_cycles)
+//   did not fire.
 //
 // Sending a command and awaiting it
 //   env.host.insert/delete/flush(...) queue a route command and return its ilx_cmd record at
@@ -31,10 +34,19 @@
 //   accepted before the result left have arrived, the 32-bit entry epoch is rebuilt from the
 //   result's 8 low bits, and the result must equal the route model's answer (and, when
 //   env.sb.acl is set, the ACL checker's) at one single epoch between entry and exit.
+//   The rebuilt entry epoch must also equal the top's epoch register in the accept cycle.
 //   Route statuses are predicted by the model from the specification; the model learns each
-//   change's epoch from its completion. Any mismatch calls tb_error(); the run fails if
-//   tb_errors is non-zero. Measured figures are printed with tb_metric() as
-//   "METRIC name value target".
+//   change's epoch from its completion. Route tests (ilx_route_test) also require the ACL
+//   half to read as an invalid table.
+//
+// Invariants
+//   env.mem watches every write at the SRAM macro ports: a VRF, node or result word that a
+//   key in flight can reach (walked from the shadow of the tables after each visible write)
+//   may only be rewritten by the visible write, which the epoch increment follows.
+//   env.check_free_words() waits for a quiescent point (STATUS busy bits clear) and compares
+//   FREE_WORDS with env.layout (layout_model by default).
+//   Any mismatch calls tb_error(); the run fails if tb_errors is non-zero. Measured figures
+//   are printed with tb_metric() as "METRIC name value target".
 package ilx_tb_pkg;
   import ilx_pkg::*;
 
