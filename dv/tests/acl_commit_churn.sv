@@ -120,6 +120,14 @@ package acl_commit_churn_pkg;
         first = "";
         foreach (stall_cycles[i]) if (i < 40) first = {first, $sformatf(" %0d", stall_cycles[i])};
         tb_info($sformatf("first refused cycles:%s", first));
+        // Commands in flight around the first refusal, for the failure report.
+        if (stall_cycles.size() != 0)
+          foreach (env.host.accepted[i]) begin
+            ilx_cmd c = env.host.accepted[i];
+            if (c.t_first + 16 >= stall_cycles[0] && c.t_first <= stall_cycles[0] + 8)
+              tb_info($sformatf("  around it: %s first beat %0d, completed %0d (%s)", c.describe(),
+                                c.t_first, c.t_done, c.status.name()));
+          end
       end
       if (st != ST_OK) tb_error($sformatf("replacement during churn: %s", st.name()));
       tb_metric("acl_commit_cycles", acl.commit_cycles, "info");

@@ -517,6 +517,7 @@ package ecc_inject_pkg;
       int unsigned total;
       // Result word of the /64.
       rw = result_word(0, 1, 64, 64'h2001_0DB8_0001_0001);
+      tb_info($sformatf("result word of 2001:db8:1:1::/64 at %0d", rw));
       due_vrf = 0;
       due_af = 1;
       due_len = 64;
@@ -539,6 +540,7 @@ package ecc_inject_pkg;
       expect_free_words_lpm(lost_total, "after flushing a table with a bad result word");
       // VRF entry of (1, IPv6): every key of the table is flagged; the flush loses its trie.
       node_path(1, 1, 64'h2001_0DB8_0000_0000, addrs, vw);
+      tb_info($sformatf("VRF entry {1, IPv6} at %0d", vw));
       subtree_words(1, 1, 0, '0, lost);
       lost[0] = 1;  // the root too: the entry that points at it is unreadable
       total = 0;
@@ -556,7 +558,9 @@ package ecc_inject_pkg;
       c.allow_ecc = 1;
       acl.wait_cmd(c);
       if (c.status != ST_ECC_ERROR) tb_error($sformatf("insert into a table with a bad VRF entry: %s", c.status.name()));
-      drain_log('{RAM_ID_VRF}, '{vw}, 1, "double-bit VRF entry");
+      // Keys that read the result word between its drain and the flush may have left
+      // records too.
+      drain_log('{RAM_ID_VRF, RAM_ID_RESULT}, '{vw, rw}, 1, "double-bit VRF entry");
       env.apb.rd(REG_LOST_WORDS, lw0);
       env.flush(1, 1, 0, 20'h0, c);
       end_due();
@@ -567,7 +571,7 @@ package ecc_inject_pkg;
         tb_error($sformatf("LOST_WORDS grew by %0d after the VRF-entry flush, expected %0d", lw1 - lw0, total));
       foreach (lost[p]) lost_total[p] += lost[p];
       expect_free_words_lpm(lost_total, "after the VRF-entry flush");
-      drain_log('{RAM_ID_VRF}, '{vw}, 1, "after the VRF-entry flush", 0);
+      drain_log('{RAM_ID_VRF, RAM_ID_RESULT}, '{vw, rw}, 1, "after the VRF-entry flush", 0);
       env.apb.wr(REG_IRQ_STATUS, 32'h2);
     endtask
 
