@@ -147,6 +147,12 @@ synth:
 	    { echo "synth report lacks '$$section'"; exit 1; }; \
 	done
 
+# --- formal: SymbiYosys proofs of the allocator and the deferred-free lists --
+FORMAL_JOBS ?= 6
+.PHONY: formal
+formal:
+	@$(MAKE) --no-print-directory -C formal -j$(FORMAL_JOBS) run BUILD_DIR=$(abspath $(BUILD))/formal
+
 # --- coverage: RTL lines and branches over the unit tests and the small top-level build --
 COVERAGE_MIN := 90
 .PHONY: coverage

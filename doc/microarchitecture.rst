@@ -134,6 +134,15 @@ free block of that order whose buddy is used where possible, write map,
 update summary. Free: read map and accept only an exact allocated block, else
 ``ALLOC_BAD_BLOCK`` with nothing changed. Fixed cycles per operation.
 
+Each pool runs one operation at a time: the response comes 9 cycles after
+accept and the next accept one cycle later; its request port, deferred
+releases and ACL checks are served round robin. The best-fit pick runs in two
+registered steps over per-order hit bits of 32-superblock groups. A corrected
+map word is written back clean; an uncorrectable one fails the operation
+(``ALLOC_OOM`` or ``ALLOC_BAD_BLOCK``) and takes its superblock out of service
+until reset. An allocation retries while either deferred list holds blocks of
+its pool.
+
 At init every map is cleared and, in each LPM pool, the delete-only scratch
 block is marked allocated: node banks ``NODE_DEPTH-64`` (order 6), result
 bank ``RESULT_DEPTH-32`` (order 5). Free-word counters exclude scratch. The
