@@ -40,11 +40,10 @@ file                            lines        reason
 Figures
 -------
 
-``make coverage`` run of 19 December 2026 (exclusions applied): the top-level suite (24
-runs, 21 passed; ``acl_commit_churn``, ``ecc_inject`` and ``fit_layout`` failed, their data
-is still counted) and eight unit tests, all passing; the ``lpm_pipe`` unit test was still
-running and is not in these figures. Files without a point (type-only packages) are not
-listed.
+``make coverage`` run of 19 December 2026 (exclusions applied; 29 minutes on three jobs of
+a shared machine): the top-level suite (24 runs, 21 passed; ``acl_commit_churn``,
+``ecc_inject`` and ``fit_layout`` failed, their data is still counted) and all nine unit
+tests, passing. Files without a point (type-only packages) are not listed.
 
 ========================== ============= ======= =============== =======
 file                       lines         %       branches        %
@@ -60,19 +59,19 @@ ilx_commit.sv              136/138       98.6%   259/270         95.9%
 ilx_commit_stage.sv        19/19         100.0%  100/100         100.0%
 ilx_fifo.sv                36/36         100.0%  493/510         96.7%
 ilx_key.sv                 52/52         100.0%  12/12           100.0%
-ilx_lpm_node_stage.sv      107/107       100.0%  1616/1694       95.4%
-ilx_lpm_pipe.sv            7/7           100.0%  4/4             100.0%
-ilx_lpm_result_stage.sv    76/76         100.0%  116/116         100.0%
+ilx_lpm_node_stage.sv      107/107       100.0%  2417/2541       95.1%
+ilx_lpm_pipe.sv            7/7           100.0%  6/6             100.0%
+ilx_lpm_result_stage.sv    76/76         100.0%  174/174         100.0%
 ilx_lpm_upd.sv             32/32         100.0%  82/84           97.6%
 ilx_lpm_upd_ctrl.sv        295/295       100.0%  628/668         94.0%
 ilx_lpm_upd_node_copy.sv   56/56         100.0%  123/126         97.6%
 ilx_lpm_upd_plan.sv        204/204       100.0%  425/426         99.8%
 ilx_lpm_upd_result_copy.sv 74/74         100.0%  160/162         98.8%
 ilx_lpm_upd_walk.sv        83/83         100.0%  189/190         99.5%
-ilx_lpm_vrf_stage.sv       77/77         100.0%  106/106         100.0%
+ilx_lpm_vrf_stage.sv       77/77         100.0%  159/159         100.0%
 ilx_pkg.sv                 6/6           100.0%  0/0             100.0%
 ilx_ram_1r1w.sv            6/6           100.0%  28/28           100.0%
-ilx_ram_sp_ecc.sv          6/6           100.0%  50/50           100.0%
+ilx_ram_sp_ecc.sv          6/6           100.0%  56/56           100.0%
 ilx_regs.sv                8/8           100.0%  0/0             100.0%
 ilx_regs_apb.sv            96/96         100.0%  186/186         100.0%
 ilx_regs_counters.sv       31/31         100.0%  64/64           100.0%
@@ -86,5 +85,5 @@ ilx_secded_cor.sv          3/3           100.0%  0/0             100.0%
 ilx_secded_enc.sv          3/3           100.0%  0/0             100.0%
 ilx_secded_syn.sv          3/3           100.0%  0/0             100.0%
 ilx_top.sv                 14/14         100.0%  0/0             100.0%
-total                      2206/2213     99.7%   14915/15822     94.3%
+total                      2206/2213     99.7%   15835/16788     94.3%
 ========================== ============= ======= =============== =======
