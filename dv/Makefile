@@ -71,7 +71,15 @@ all: run
 
 bin_of = $(BUILD_DIR)/$1/Vilx_tb
 
-$(BUILD_DIR)/%/Vilx_tb: $(RTL_DEPS) $(TB_DEPS) $(TEST_SRCS) $(EXTRA_TB_SRCS) $(MODELS)
+# Each build's defines and flags are kept in a file that changes only when they do, so a
+# changed build definition rebuilds its binary.
+USED_BUILDS = $(sort small $(foreach r,$(RUNS) $(call runs_of,$(PERF_TESTS)),$(call run_build,$r)))
+build_flags = $(DEFINES_$1) $(VFLAGS)
+$(foreach b,$(USED_BUILDS),$(shell mkdir -p $(BUILD_DIR)/$b && \
+  (echo '$(call build_flags,$b)' | cmp -s - $(BUILD_DIR)/$b/flags || \
+   echo '$(call build_flags,$b)' > $(BUILD_DIR)/$b/flags)))
+
+$(BUILD_DIR)/%/Vilx_tb: $(BUILD_DIR)/%/flags $(RTL_DEPS) $(TB_DEPS) $(TEST_SRCS) $(EXTRA_TB_SRCS) $(MODELS)
 	@mkdir -p $(BUILD_DIR)/$*
 	$(VERILATOR) $(VFLAGS) $(addprefix +define+,$(DEFINES_$*)) --Mdir $(BUILD_DIR)/$*/obj \
 	  $(RTL_SRCS) $(CHECKERS) $(MODELS) $(TB_SRCS) $(EXTRA_TB_SRCS) $(TEST_SRCS) $(TB_TOP) \

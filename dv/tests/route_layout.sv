@@ -34,7 +34,7 @@ package route_layout_pkg;
           env.host.wait_done(c);
           if (c.status == ST_OUT_OF_MEMORY) n_oom++;
         end
-        if (i % 10_000 == 0) tb_info($sformatf("  %0d loaded", i));
+        if (i % 10_000 == 0) tb_info($sformatf("  %0d sent, %0d out of memory", i, n_oom));
       end
       foreach (q[i]) begin
         env.host.wait_done(q[i]);
