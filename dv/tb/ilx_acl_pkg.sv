@@ -1028,8 +1028,8 @@ package ilx_acl_pkg;
                cut_bits(key, node.field_b, node.lsb_b, node.nbits_b));
         end
       end
-      best_bank = -1;
-      best_prio = 0;
+      best_bank   = -1;
+      best_prio   = 0;
       path_bucket = bucket;
       for (int bank = 0; bank < rules_per_bucket; bank++) begin
         ilx_rule_t r;

@@ -115,7 +115,8 @@ package ilx_acl_tb_pkg;
         if (!(c.status inside {ST_OK, ST_OUT_OF_MEMORY}))
           tb_error($sformatf("ACL_ALLOC tag %0h: %s", c.tag, c.status.name()));
         OP_ACL_FLIP: begin
-          if (c.status != ST_OK) tb_error($sformatf("ACL_FLIP tag %0h: %s", c.tag, c.status.name()));
+          if (c.status != ST_OK)
+            tb_error($sformatf("ACL_FLIP tag %0h: %s", c.tag, c.status.name()));
           // The model learns the table in the same cycle as the scoreboard learns the epoch.
           if (c.status == ST_OK && flip_table.exists(c.tag)) begin
             ilx_rule_t rules[$];
@@ -150,9 +151,14 @@ package ilx_acl_tb_pkg;
       while (!c.done) begin
         @(posedge env.vif.clk);
         if (tb_cycle - t0 > cmd_timeout) begin
-          tb_error($sformatf("ACL command tag %0h (%s, queued cycle %0d, first beat accepted %0d) has no completion after %0d cycles",
-                             c.tag, c.opcode.name(), c.t_queued, c.accepted ? longint'(c.t_first) : -1,
-                             cmd_timeout));
+          tb_error($sformatf(
+                   "ACL command tag %0h (%s, queued cycle %0d, first beat accepted %0d) has no completion after %0d cycles",
+                   c.tag,
+                   c.opcode.name(),
+                   c.t_queued,
+                   c.accepted ? longint'(c.t_first) : -1,
+                   cmd_timeout
+                   ));
           tb_stop_request = 1;
           wait (0);
         end
@@ -163,7 +169,7 @@ package ilx_acl_tb_pkg;
     task wait_bank(int unsigned bank);
       forever begin
         while (in_flight[bank].size() != 0 && in_flight[bank][0].done)
-          void'(in_flight[bank].pop_front());
+        void'(in_flight[bank].pop_front());
         foreach (in_flight[bank][i])
         if (in_flight[bank][i].done) begin
           in_flight[bank].delete(i);
@@ -217,13 +223,14 @@ package ilx_acl_tb_pkg;
       lasts.push_back(1);
       send(beats, lasts, c);
       wait_cmd(c);
-      st = c.status;
+      st   = c.status;
       base = c.data;
       n_allocs++;
       if (st == ST_OK) begin
         held_rows[pool] += 1 << order;
         if (base % (1 << order) != 0)
-          tb_error($sformatf("ACL_ALLOC pool %0d order %0d: base %0d not aligned", pool, order, base));
+          tb_error($sformatf("ACL_ALLOC pool %0d order %0d: base %0d not aligned", pool, order, base
+                   ));
       end
     endtask
 
@@ -250,10 +257,10 @@ package ilx_acl_tb_pkg;
       beats.push_back(flip_beat(table_id, root));
       lasts.push_back(1);
       send(beats, lasts, c);
-      flip_table[c.tag] = table_id;
-      flip_rules[c.tag] = rules;
+      flip_table[c.tag]   = table_id;
+      flip_rules[c.tag]   = rules;
       flip_default[c.tag] = root.default_action;
-      flip_valid[c.tag] = root.valid;
+      flip_valid[c.tag]   = root.valid;
     endtask
 
     // Frees every block in `blocks` (not waiting for completions unless asked).
@@ -268,8 +275,13 @@ package ilx_acl_tb_pkg;
         foreach (cs[i]) begin
           wait_cmd(cs[i]);
           if (cs[i].status != ST_OK)
-            tb_error($sformatf("ACL_FREE pool %0d base %0d order %0d: %s", blocks[i].pool,
-                               blocks[i].base, blocks[i].order, cs[i].status.name()));
+            tb_error($sformatf(
+                     "ACL_FREE pool %0d base %0d order %0d: %s",
+                     blocks[i].pool,
+                     blocks[i].base,
+                     blocks[i].order,
+                     cs[i].status.name()
+                     ));
         end
     endtask
 
@@ -304,16 +316,17 @@ package ilx_acl_tb_pkg;
 
     // The image about to be written answers like the linear scan (a compiler fault would
     // otherwise show up as a block fault).
-    function void self_check(ilx_acl_compiler comp, ref ilx_rule_t rules[$],
-                             ref acl_node_write_t node_writes[$],
-                             ref acl_rule_write_t rule_writes[$],
-                             input logic [ACTION_W-1:0] default_action);
+    function void self_check(
+        ilx_acl_compiler comp, ref ilx_rule_t rules[$], ref acl_node_write_t node_writes[$],
+        ref acl_rule_write_t rule_writes[$], input logic [ACTION_W-1:0] default_action);
       ilx_acl_image img;
       ilx_acl_rule_gen keys;
-      img = new(rules_per_bucket);
+      img  = new(rules_per_bucket);
       keys = new(rules.size() + 7, rules_per_bucket);
-      foreach (node_writes[i]) img.write_node(node_writes[i].level, node_writes[i].row, node_writes[i].node);
-      foreach (rule_writes[i]) img.write_rule(rule_writes[i].bank, rule_writes[i].row, rule_writes[i].rule);
+      foreach (node_writes[i])
+      img.write_node(node_writes[i].level, node_writes[i].row, node_writes[i].node);
+      foreach (rule_writes[i])
+      img.write_rule(rule_writes[i].bank, rule_writes[i].row, rule_writes[i].rule);
       for (int i = 0; i < 256; i++) begin
         ilx_key_t k;
         acl_answer_t want, got;
@@ -321,8 +334,16 @@ package ilx_acl_tb_pkg;
         k = keys.key_for(rules, 80);
         want = linear_scan(rules, k, default_action);
         if (!img.walk(comp.root, k, got, why) || got != want) begin
-          tb_error($sformatf("ACL compiler: image answers %s, rules say %s %s", answer_str(got),
-                             answer_str(want), why));
+          tb_error($sformatf(
+                   "ACL compiler: image answers %s, rules say %s %s",
+                   answer_str(
+                       got
+                   ),
+                   answer_str(
+                       want
+                   ),
+                   why
+                   ));
           return;
         end
       end
@@ -350,8 +371,13 @@ package ilx_acl_tb_pkg;
         return;
       end
       t0 = tb_cycle;
-      tb_info($sformatf("ACL table %0d: %0d rules compiled to %0d buckets, %0d blocks", table_id,
-                        rules.size(), comp.bucket_rules.size(), comp.blocks.size()));
+      tb_info($sformatf(
+              "ACL table %0d: %0d rules compiled to %0d buckets, %0d blocks",
+              table_id,
+              rules.size(),
+              comp.bucket_rules.size(),
+              comp.blocks.size()
+              ));
       foreach (comp.blocks[i]) begin
         int unsigned base;
         alloc(comp.blocks[i].pool, comp.blocks[i].order, st, base);
@@ -381,8 +407,12 @@ package ilx_acl_tb_pkg;
           end
         end
       end
-      tb_info($sformatf("ACL table %0d: %0d node and %0d rule writes sent, flipping", table_id,
-                        node_writes.size(), rule_writes.size()));
+      tb_info($sformatf(
+              "ACL table %0d: %0d node and %0d rule writes sent, flipping",
+              table_id,
+              node_writes.size(),
+              rule_writes.size()
+              ));
       flip(table_id, comp.root, rules, flip_cmd);
       // The old tree is freed right behind the flip: the block defers it past the flip's epoch.
       if (live_blocks.exists(table_id)) old = live_blocks[table_id];
@@ -398,17 +428,24 @@ package ilx_acl_tb_pkg;
       if (flip_cmd.status == ST_OK) begin
         ilx_acl_image img;
         img = new(rules_per_bucket);
-        foreach (node_writes[i]) img.write_node(node_writes[i].level, node_writes[i].row, node_writes[i].node);
-        foreach (rule_writes[i]) img.write_rule(rule_writes[i].bank, rule_writes[i].row, rule_writes[i].rule);
+        foreach (node_writes[i])
+        img.write_node(node_writes[i].level, node_writes[i].row, node_writes[i].node);
+        foreach (rule_writes[i])
+        img.write_rule(rule_writes[i].bank, rule_writes[i].row, rule_writes[i].rule);
         images[table_id] = img;
-        roots[table_id] = comp.root;
+        roots[table_id]  = comp.root;
       end
       wait_writes();
       foreach (frees[i]) begin
         wait_cmd(frees[i]);
         if (frees[i].status != ST_OK)
-          tb_error($sformatf("ACL_FREE pool %0d base %0d order %0d: %s", old[i].pool,
-                             old[i].base, old[i].order, frees[i].status.name()));
+          tb_error($sformatf(
+                   "ACL_FREE pool %0d base %0d order %0d: %s",
+                   old[i].pool,
+                   old[i].base,
+                   old[i].order,
+                   frees[i].status.name()
+                   ));
       end
     endtask
   endclass
@@ -483,11 +520,12 @@ package ilx_acl_tb_pkg;
       int unsigned t;
       super.fill_acl(k);
       if (tables.size() == 0 || !tb_chance(acl_pct)) return;
-      t = tables[tb_rand(0, tables.size() - 1)];
+      t = tables[tb_rand(0, tables.size()-1)];
       if (table_rules[t].size() == 0) a = rule_gen.key_for_rule('0, 0);
       else
-        a = rule_gen.key_for_rule(table_rules[t][rule_gen.rng.below(table_rules[t].size())],
-                                  tb_chance(hit_pct));
+        a = rule_gen.key_for_rule(
+            table_rules[t][rule_gen.rng.below(table_rules[t].size())], tb_chance(hit_pct)
+        );
       k.acl_table = ACL_TABLE_W'(t);
       k.af = a.af;
       k.dst = a.dst;
@@ -554,7 +592,8 @@ package ilx_acl_tb_pkg;
     // FREE_WORDS of the ACL pools from the rows the host holds.
     function void acl_free_prediction(output int unsigned want[NUM_POOLS]);
       foreach (want[p]) want[p] = init_free_words(p);
-      for (int p = 0; p < NUM_ACL_POOLS; p++) want[POOL_CUT0+p] = init_free_words(POOL_CUT0 + p) - acl.held_rows[p];
+      for (int p = 0; p < NUM_ACL_POOLS; p++)
+      want[POOL_CUT0+p] = init_free_words(POOL_CUT0 + p) - acl.held_rows[p];
     endfunction
   endclass
 

@@ -81,21 +81,72 @@ package ilx_table_pkg;
     longint unsigned vpn_cum[$];  // cumulative VRF weights
 
     static function void hist_v4_vrf0(ref tbl_len_weight_t h[$]);
-      h = '{'{8, 2}, '{9, 2}, '{10, 4}, '{11, 10}, '{12, 25}, '{13, 45}, '{14, 75}, '{15, 100},
-            '{16, 140}, '{17, 100}, '{18, 170}, '{19, 300}, '{20, 430}, '{21, 460}, '{22, 1000},
-            '{23, 950}, '{24, 6187}};
+      h = '{
+          '{8, 2},
+          '{9, 2},
+          '{10, 4},
+          '{11, 10},
+          '{12, 25},
+          '{13, 45},
+          '{14, 75},
+          '{15, 100},
+          '{16, 140},
+          '{17, 100},
+          '{18, 170},
+          '{19, 300},
+          '{20, 430},
+          '{21, 460},
+          '{22, 1000},
+          '{23, 950},
+          '{24, 6187}
+      };
     endfunction
 
     static function void hist_v6_vrf0(ref tbl_len_weight_t h[$]);
-      h = '{'{20, 5}, '{24, 10}, '{28, 30}, '{29, 600}, '{30, 80}, '{31, 50}, '{32, 1800},
-            '{33, 100}, '{34, 100}, '{35, 70}, '{36, 300}, '{37, 50}, '{38, 100}, '{39, 60},
-            '{40, 500}, '{41, 60}, '{42, 120}, '{43, 50}, '{44, 700}, '{45, 100}, '{46, 250},
-            '{47, 250}, '{48, 4555}, '{52, 10}, '{56, 30}, '{64, 20}};
+      h = '{
+          '{20, 5},
+          '{24, 10},
+          '{28, 30},
+          '{29, 600},
+          '{30, 80},
+          '{31, 50},
+          '{32, 1800},
+          '{33, 100},
+          '{34, 100},
+          '{35, 70},
+          '{36, 300},
+          '{37, 50},
+          '{38, 100},
+          '{39, 60},
+          '{40, 500},
+          '{41, 60},
+          '{42, 120},
+          '{43, 50},
+          '{44, 700},
+          '{45, 100},
+          '{46, 250},
+          '{47, 250},
+          '{48, 4555},
+          '{52, 10},
+          '{56, 30},
+          '{64, 20}
+      };
     endfunction
 
     static function void hist_v4_vpn(ref tbl_len_weight_t h[$]);
-      h = '{'{16, 200}, '{20, 300}, '{22, 500}, '{23, 500}, '{24, 4500}, '{26, 300}, '{27, 300},
-            '{28, 200}, '{29, 200}, '{30, 1500}, '{32, 1500}};
+      h = '{
+          '{16, 200},
+          '{20, 300},
+          '{22, 500},
+          '{23, 500},
+          '{24, 4500},
+          '{26, 300},
+          '{27, 300},
+          '{28, 200},
+          '{29, 200},
+          '{30, 1500},
+          '{32, 1500}
+      };
     endfunction
 
     static function void hist_v6_vpn(ref tbl_len_weight_t h[$]);
@@ -104,7 +155,7 @@ package ilx_table_pkg;
 
     function int unsigned pick_len(ref tbl_len_weight_t h[$]);
       int unsigned r, acc;
-      r = rng.below(10_000);
+      r   = rng.below(10_000);
       acc = 0;
       foreach (h[i]) begin
         acc += h[i].weight;
@@ -124,7 +175,7 @@ package ilx_table_pkg;
       int unsigned r;
       logic [63:0] rnd;
       rnd = rng.next64();
-      r = rng.below(100);
+      r   = rng.below(100);
       if (r < 10) return {16'h2001, rnd[47:0]};
       if (r < 35) return {12'h240, rnd[51:0]};
       if (r < 60) return {12'h260, rnd[51:0]};
@@ -137,7 +188,7 @@ package ilx_table_pkg;
       int unsigned r;
       logic [63:0] rnd;
       rnd = rng.next64();
-      r = rng.below(100);
+      r   = rng.below(100);
       if (r < 60) return {8'd10, rnd[55:0]};
       if (r < 85) return {12'hAC1, rnd[51:0]};
       return {16'hC0A8, rnd[47:0]};
@@ -154,7 +205,9 @@ package ilx_table_pkg;
         if (af) b = rir_block_addr();
         else b = {unicast_octet(), 56'(rng.next64())};
         b = tbl_mask(b, cluster_len);
-      end while (used_cluster.exists({af, b}));
+      end while (used_cluster.exists(
+          {af, b}
+      ));
       used_cluster[{af, b}] = 1;
       return b;
     endfunction
@@ -179,8 +232,8 @@ package ilx_table_pkg;
       last_hot = hot;
       last_block = hot.pick(rng, pl.hot_p_den, last_new_block);
       if (last_new_block)
-        hot.base.push_back(tbl_mask(set.base[last_cluster] | (rng.next64() >> pl.cluster_len),
-                                    pl.hot_len));
+        hot.base.push_back(tbl_mask(
+                           set.base[last_cluster] | (rng.next64() >> pl.cluster_len), pl.hot_len));
       return hot.base[last_block] | (rng.next64() >> pl.hot_len);
     endfunction
 
@@ -193,7 +246,8 @@ package ilx_table_pkg;
     function void drop_placement();
       if (last_new_block) void'(last_hot.base.pop_back());
       if (last_new_cluster) begin
-        if (used_cluster.exists({last_af, last_set.base[$]})) used_cluster.delete({last_af, last_set.base[$]});
+        if (used_cluster.exists({last_af, last_set.base[$]}))
+          used_cluster.delete({last_af, last_set.base[$]});
         void'(last_set.base.pop_back());
         void'(last_set.sub.pop_back());
       end
@@ -209,7 +263,7 @@ package ilx_table_pkg;
     function logic [VRF_W-1:0] pick_vpn_vrf();
       longint unsigned r;
       int lo, hi;
-      r = rng.next64() % vpn_cum[$];
+      r  = rng.next64() % vpn_cum[$];
       lo = 0;
       hi = vpn_cum.size() - 1;
       while (lo < hi) begin  // first index with cum > r
@@ -221,9 +275,8 @@ package ilx_table_pkg;
       return VRF_W'(lo + 1);
     endfunction
 
-    function void add_unique(ref tbl_route_t routes[$], input logic [VRF_W-1:0] vrf,
-                             input bit af, input int unsigned len, input logic [63:0] addr,
-                             output bit added);
+    function void add_unique(ref tbl_route_t routes[$], input logic [VRF_W-1:0] vrf, input bit af,
+                             input int unsigned len, input logic [63:0] addr, output bit added);
       tbl_route_t r;
       logic [83:0] key;
       r.vrf = vrf;
@@ -252,12 +305,12 @@ package ilx_table_pkg;
       hist_v6_vrf0(h6);
       hist_v4_vpn(hv4);
       hist_v6_vpn(hv6);
-      v4_pl = '{cluster_len: 16, cluster_p_den: 24, hot_len: 20, hot_p_den: 4};
-      v6_pl = '{cluster_len: 32, cluster_p_den: 8, hot_len: 40, hot_p_den: 2};
+      v4_pl   = '{cluster_len: 16, cluster_p_den: 24, hot_len: 20, hot_p_den: 4};
+      v6_pl   = '{cluster_len: 32, cluster_p_den: 8, hot_len: 40, hot_p_den: 2};
       vpn4_pl = '{cluster_len: 16, cluster_p_den: 16, hot_len: 24, hot_p_den: 3};
       vpn6_pl = '{cluster_len: 48, cluster_p_den: 8, hot_len: 56, hot_p_den: 2};
       for (int v = 1; v <= n_vpn_vrfs; v++)
-        vpn_cum.push_back((vpn_cum.size() ? vpn_cum[$] : 0) + 64'(1_000_000 / v));
+      vpn_cum.push_back((vpn_cum.size() ? vpn_cum[$] : 0) + 64'(1_000_000 / v));
       // VRF 0
       for (int af = 0; af < 2; af++) begin
         int unsigned want;
@@ -336,7 +389,7 @@ package ilx_table_pkg;
         if (!node_prefixes.exists(k)) begin
           node_prefixes[k] = 0;
           node_children[k] = 0;
-          if (l > 0) node_children[node_key(vrf, af, l - 1, prefix)]++;
+          if (l > 0) node_children[node_key(vrf, af, l-1, prefix)]++;
         end
       end
       node_prefixes[node_key(vrf, af, level, prefix)]++;

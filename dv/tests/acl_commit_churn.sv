@@ -30,7 +30,7 @@ package acl_commit_churn_pkg;
         string s;
         s = "";
         for (int j = i; j < stall_cycles.size() && stall_cycles[j] < stall_cycles[i] + 64; j++)
-          s = {s, $sformatf(" %0d", stall_cycles[j])};
+        s = {s, $sformatf(" %0d", stall_cycles[j])};
         return s;
       end
       return " none";
@@ -113,8 +113,11 @@ package acl_commit_churn_pkg;
       join
       env.keys.stop_measure();
       watching = 0;
-      tb_info($sformatf("refused keys during the commit: %0d; first 64-cycle span with two or more at cycles%s",
-                        stall_cycles.size(), worst_span()));
+      tb_info($sformatf(
+              "refused keys during the commit: %0d; first 64-cycle span with two or more at cycles%s",
+              stall_cycles.size(),
+              worst_span()
+              ));
       begin
         string first;
         first = "";
@@ -125,8 +128,13 @@ package acl_commit_churn_pkg;
           foreach (env.host.accepted[i]) begin
             ilx_cmd c = env.host.accepted[i];
             if (c.t_first + 16 >= stall_cycles[0] && c.t_first <= stall_cycles[0] + 8)
-              tb_info($sformatf("  around it: %s first beat %0d, completed %0d (%s)", c.describe(),
-                                c.t_first, c.t_done, c.status.name()));
+              tb_info($sformatf(
+                      "  around it: %s first beat %0d, completed %0d (%s)",
+                      c.describe(),
+                      c.t_first,
+                      c.t_done,
+                      c.status.name()
+                      ));
           end
       end
       if (st != ST_OK) tb_error($sformatf("replacement during churn: %s", st.name()));
@@ -138,7 +146,8 @@ package acl_commit_churn_pkg;
       if (t_n == 0) tb_error("no route command completed during the commit");
       if (t_n != 0 && (t_sum / t_n > 4000 || t_max > 40000))
         tb_error("route command time during the commit above its target");
-      if (env.keys.win_count != 0 && env.keys.win_min < 63) tb_error("key intake below 63/64 during the commit");
+      if (env.keys.win_count != 0 && env.keys.win_min < 63)
+        tb_error("key intake below 63/64 during the commit");
     endtask
   endclass
 

@@ -47,13 +47,19 @@ package acl_exhaust_pkg;
       end
       if (acl.n_allocs - allocs_before < 2)
         tb_error($sformatf("%s: the first allocation failed; not partway", what));
-      tb_info($sformatf("%s: OUT_OF_MEMORY after %0d allocations", what, acl.n_allocs - allocs_before - 1));
+      tb_info($sformatf(
+              "%s: OUT_OF_MEMORY after %0d allocations", what, acl.n_allocs - allocs_before - 1));
       wait_for_quiet();
       env.read_free_words(fw_after);
       for (int p = POOL_CUT0; p < NUM_POOLS; p++)
         if (fw_after[p] != fw_before[p])
-          tb_error($sformatf("%s: FREE_WORDS[%0d] %0d before, %0d after the failed replacement",
-                             what, p, fw_before[p], fw_after[p]));
+          tb_error($sformatf(
+                   "%s: FREE_WORDS[%0d] %0d before, %0d after the failed replacement",
+                   what,
+                   p,
+                   fw_before[p],
+                   fw_after[p]
+                   ));
     endtask
 
     virtual task run();

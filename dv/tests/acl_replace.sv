@@ -91,8 +91,14 @@ package acl_replace_pkg;
         end
         if (round != 1 && env.keys.win_min < min_win) min_win = env.keys.win_min;
         if (acl.commit_cycles > worst_commit) worst_commit = acl.commit_cycles;
-        tb_info($sformatf("round %0d: %0d rules, %0d writes so far, commit %0d cycles, flip epoch %0d",
-                          round, rules.size(), acl.n_writes, acl.commit_cycles, fc.epoch));
+        tb_info($sformatf(
+                "round %0d: %0d rules, %0d writes so far, commit %0d cycles, flip epoch %0d",
+                round,
+                rules.size(),
+                acl.n_writes,
+                acl.commit_cycles,
+                fc.epoch
+                ));
         if (round == 1) begin
           tb_info($sformatf("scribbled %0d rows behind the flip", acl.scribbled.size()));
           if (acl.scribbled.size() == 0 && filler.size() != 0)
@@ -108,8 +114,10 @@ package acl_replace_pkg;
       end
       tb_metric("acl_keys_per_64_min_commit", min_win, ">=63");
       tb_metric("acl_commit_worst_cycles", worst_commit, "info");
-      tb_metric("acl_stage_outstanding_max", acl.max_in_flight, $sformatf("<=%0d", TB_ACL_STAGE_DEPTH));
-      tb_info($sformatf("ACL results checked %0d, hits %0d", acl_check.n_checked, acl_check.n_hits));
+      tb_metric("acl_stage_outstanding_max", acl.max_in_flight, $sformatf(
+                "<=%0d", TB_ACL_STAGE_DEPTH));
+      tb_info($sformatf("ACL results checked %0d, hits %0d", acl_check.n_checked, acl_check.n_hits
+              ));
       if (acl_check.n_hits < 1000) tb_error("too few ACL hits checked");
     endtask
   endclass

@@ -51,8 +51,8 @@ package cmd_hostile_pkg;
       env.read_free_words(fw1);
       if (e1 != e0) tb_error($sformatf("%s: epoch moved from %0d to %0d", what, e0, e1));
       foreach (fw0[p])
-      if (fw0[p] != fw1[p])
-        tb_error($sformatf("%s: FREE_WORDS[%0d] %0d -> %0d", what, p, fw0[p], fw1[p]));
+        if (fw0[p] != fw1[p])
+          tb_error($sformatf("%s: FREE_WORDS[%0d] %0d -> %0d", what, p, fw0[p], fw1[p]));
       if (follow) good_insert();
     endtask
 
@@ -79,7 +79,8 @@ package cmd_hostile_pkg;
       env.keys.gen.vrfs = '{0, 2};
       env.insert(0, 0, 8, 64'h0A00_0000_0000_0000, 20'h100, c);
       env.insert(0, 1, 32, 64'h2001_0DB8_0000_0000, 20'h200, c);
-      ins = ilx_cmd_host::route_beat(OP_ROUTE_INSERT, '0, 0, 0, 16, 64'h0B0B_0000_0000_0000, 20'h77);
+      ins =
+          ilx_cmd_host::route_beat(OP_ROUTE_INSERT, '0, 0, 0, 16, 64'h0B0B_0000_0000_0000, 20'h77);
       root = '0;
       root.valid = 1;
       root.kind = ACL_KIND_EMPTY;
@@ -102,8 +103,8 @@ package cmd_hostile_pkg;
       // Beat count that disagrees with the opcode or with tlast.
       hostile("insert with beats 2, one beat", '{with_hdr(ins, OP_ROUTE_INSERT, 2)}, '{1},
               ST_BAD_COMMAND);
-      hostile("insert with beats 2 and a continuation", '{with_hdr(ins, OP_ROUTE_INSERT, 2),
-              cont_beat()}, '{0, 1}, ST_BAD_COMMAND);
+      hostile("insert with beats 2 and a continuation",
+              '{with_hdr(ins, OP_ROUTE_INSERT, 2), cont_beat()}, '{0, 1}, ST_BAD_COMMAND);
       hostile("insert with beats 0", '{with_hdr(ins, OP_ROUTE_INSERT, 0)}, '{1}, ST_BAD_COMMAND);
       hostile("insert with beats 3", '{with_hdr(ins, OP_ROUTE_INSERT, 3)}, '{1}, ST_BAD_COMMAND);
       hostile("write rule with beats 1", '{with_hdr(rb0, OP_ACL_WRITE_RULE, 1), rb1}, '{0, 1},
@@ -144,27 +145,55 @@ package cmd_hostile_pkg;
       for (int i = 0; i < 3; i++) begin
         int unsigned len;
         len = (i == 0) ? 33 : (i == 1) ? 40 : 127;
-        hostile($sformatf("IPv4 insert /%0d", len), '{ilx_cmd_host::route_beat(
-                OP_ROUTE_INSERT, '0, 0, 0, len, 64'h0A00_0000_0000_0000, 20'h5)}, '{1},
-                ST_BAD_LENGTH);
-        hostile($sformatf("IPv4 delete /%0d", len), '{ilx_cmd_host::route_beat(
-                OP_ROUTE_DELETE, '0, 0, 0, len, 64'h0A00_0000_0000_0000, 20'h0)}, '{1},
-                ST_BAD_LENGTH);
+        hostile($sformatf("IPv4 insert /%0d", len),
+                '{
+                    ilx_cmd_host::route_beat
+                    (
+                        OP_ROUTE_INSERT, '0, 0, 0, len, 64'h0A00_0000_0000_0000, 20'h5
+                    )
+                },
+                '{1}, ST_BAD_LENGTH);
+        hostile($sformatf("IPv4 delete /%0d", len),
+                '{
+                    ilx_cmd_host::route_beat
+                    (
+                        OP_ROUTE_DELETE, '0, 0, 0, len, 64'h0A00_0000_0000_0000, 20'h0
+                    )
+                },
+                '{1}, ST_BAD_LENGTH);
       end
-      hostile("IPv6 insert /65", '{ilx_cmd_host::route_beat(OP_ROUTE_INSERT, '0, 0, 1, 65,
-              64'h2001_0DB8_0000_0000, 20'h5)}, '{1}, ST_BAD_LENGTH);
-      hostile("IPv6 delete /100", '{ilx_cmd_host::route_beat(OP_ROUTE_DELETE, '0, 0, 1, 100,
-              64'h2001_0DB8_0000_0000, 20'h5)}, '{1}, ST_BAD_LENGTH);
+      hostile("IPv6 insert /65",
+              '{
+                  ilx_cmd_host::route_beat
+                  (
+                      OP_ROUTE_INSERT, '0, 0, 1, 65, 64'h2001_0DB8_0000_0000, 20'h5
+                  )
+              },
+              '{1}, ST_BAD_LENGTH);
+      hostile("IPv6 delete /100",
+              '{
+                  ilx_cmd_host::route_beat
+                  (
+                      OP_ROUTE_DELETE, '0, 0, 1, 100, 64'h2001_0DB8_0000_0000, 20'h5
+                  )
+              },
+              '{1}, ST_BAD_LENGTH);
       for (int i = 0; i < 2; i++) begin
         logic [VRF_W-1:0] vrf;
         vrf = (i == 0) ? VRF_W'(TB_VRF_COUNT) : '1;
-        hostile($sformatf("insert into VRF %0d", vrf), '{ilx_cmd_host::route_beat(
-                OP_ROUTE_INSERT, '0, vrf, 0, 8, 64'h0A00_0000_0000_0000, 20'h5)}, '{1},
+        hostile($sformatf("insert into VRF %0d", vrf),
+                '{
+                    ilx_cmd_host::route_beat
+                    (
+                        OP_ROUTE_INSERT, '0, vrf, 0, 8, 64'h0A00_0000_0000_0000, 20'h5
+                    )
+                },
+                '{1}, ST_BAD_VRF);
+        hostile($sformatf("delete from VRF %0d", vrf),
+                '{ilx_cmd_host::route_beat(OP_ROUTE_DELETE, '0, vrf, 1, 0, 64'h0, 20'h0)}, '{1},
                 ST_BAD_VRF);
-        hostile($sformatf("delete from VRF %0d", vrf), '{ilx_cmd_host::route_beat(
-                OP_ROUTE_DELETE, '0, vrf, 1, 0, 64'h0, 20'h0)}, '{1}, ST_BAD_VRF);
-        hostile($sformatf("flush of VRF %0d", vrf), '{ilx_cmd_host::flush_beat('0, vrf, 0, 1,
-                20'h5)}, '{1}, ST_BAD_VRF);
+        hostile($sformatf("flush of VRF %0d", vrf),
+                '{ilx_cmd_host::flush_beat('0, vrf, 0, 1, 20'h5)}, '{1}, ST_BAD_VRF);
       end
       // The hostile insert's route and the flip never happened.
       if (env.model.has_route(0, 0, 16, 64'h0B0B_0000_0000_0000))

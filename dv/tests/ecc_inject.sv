@@ -42,6 +42,7 @@ package ecc_inject_pkg;
     int due_cut_level;
     int unsigned due_cut_row;
     int due_bucket;
+    bit overflow_seen;
     int unsigned lost_total[NUM_LPM_POOLS];  // words per bank left allocated by flushes
     longint unsigned due_from;  // cycle the bad word was put in place
     longint unsigned due_until;  // cycle it was repaired or undone (0 while in place)
@@ -67,7 +68,8 @@ package ecc_inject_pkg;
       ilx_cmd c;
       env.insert(vrf, af, len, prefix, nh, c);
       if (c.status != ST_OK) tb_error($sformatf("%s: %s", c.describe(), c.status.name()));
-      routes.push_back('{vrf: vrf, af: af, len: len, prefix: prefix_mask(prefix, len), nh: nh});
+      routes.push_back('{vrf: vrf, af: af, len: len, prefix: prefix_mask(prefix, len), nh: nh
+                       });
     endtask
 
     static function logic [63:0] route_addr(ilx_key_t k);
@@ -75,14 +77,13 @@ package ecc_inject_pkg;
     endfunction
 
     // Longest route of (vrf, af) covering addr with len <= max_len; -1 for none.
-    function int best_route(logic [VRF_W-1:0] vrf, bit af, logic [63:0] addr,
-                            int unsigned max_len);
+    function int best_route(logic [VRF_W-1:0] vrf, bit af, logic [63:0] addr, int unsigned max_len);
       int best;
       best = -1;
       foreach (routes[i])
-      if (routes[i].vrf == vrf && routes[i].af == af && routes[i].len <= max_len &&
-          prefix_mask(addr, routes[i].len) == routes[i].prefix &&
-          (best < 0 || routes[i].len > routes[best].len))
+      if (routes[i].vrf == vrf && routes[i].af == af && routes[i].len <= max_len && prefix_mask(
+              addr, routes[i].len
+          ) == routes[i].prefix && (best < 0 || routes[i].len > routes[best].len))
         best = i;
       return best;
     endfunction
@@ -126,35 +127,60 @@ package ecc_inject_pkg;
         reads = 0;
         if (k.acl_table == acl_table && acl.images.exists(acl_table)) begin
           void'(acl.images[acl_table].walk(acl.roots[acl_table], k, ans, why));
-          if (due_cut_level >= 0) reads = acl.images[acl_table].path_rows[due_cut_level] == int'(due_cut_row);
+          if (due_cut_level >= 0)
+            reads = acl.images[acl_table].path_rows[due_cut_level] == int'(due_cut_row);
           else reads = acl.images[acl_table].path_bucket == due_bucket;
         end
         if (reads) n_due_seen++;
         if (r.errors.acl_ecc != reads)
-          tb_error($sformatf("tag %0h table %0d: acl_ecc %0d, the key %s the bad word", r.tag,
-                             k.acl_table, r.errors.acl_ecc, reads ? "reads" : "does not read"));
+          tb_error($sformatf(
+                   "tag %0h table %0d: acl_ecc %0d, the key %s the bad word",
+                   r.tag,
+                   k.acl_table,
+                   r.errors.acl_ecc,
+                   reads ? "reads" : "does not read"
+                   ));
         else if (reads) n_due_checked++;
         return;
       end
       if (r.errors.acl_ecc) tb_error($sformatf("tag %0h: acl_ecc with no ACL word bad", r.tag));
       if (!hit_due) begin
         if (r.errors.lpm_ecc)
-          tb_error($sformatf("tag %0h vrf %0d %s %h: lpm_ecc, but the key reads no bad word", r.tag,
-                             k.vrf, af_name(k.af), a));
+          tb_error($sformatf(
+                   "tag %0h vrf %0d %s %h: lpm_ecc, but the key reads no bad word",
+                   r.tag,
+                   k.vrf,
+                   af_name(
+                       k.af
+                   ),
+                   a
+                   ));
         return;
       end
       n_due_seen++;
       if (!r.errors.lpm_ecc) begin
-        tb_error($sformatf("tag %0h vrf %0d %s %h: reads the bad word, lpm_ecc clear", r.tag, k.vrf,
-                           af_name(k.af), a));
+        tb_error($sformatf(
+                 "tag %0h vrf %0d %s %h: reads the bad word, lpm_ecc clear",
+                 r.tag,
+                 k.vrf,
+                 af_name(
+                     k.af
+                 ),
+                 a
+                 ));
         return;
       end
       case (kind)
         DUE_VRF: begin
           what = "route_hit 0, next_hop 0";
           if (r.route_hit || r.next_hop != 0) begin
-            tb_error($sformatf("tag %0h: bad VRF entry, got hit %0d nh %0h; expected %s", r.tag,
-                               r.route_hit, r.next_hop, what));
+            tb_error($sformatf(
+                     "tag %0h: bad VRF entry, got hit %0d nh %0h; expected %s",
+                     r.tag,
+                     r.route_hit,
+                     r.next_hop,
+                     what
+                     ));
             return;
           end
         end
@@ -162,17 +188,31 @@ package ecc_inject_pkg;
           b = best_route(k.vrf, k.af, a, STRIDE * due_level);
           if (b >= 0 ? !(r.route_hit && r.next_hop == routes[b].nh && r.route_len == routes[b].len)
                      : (r.route_hit && r.route_len != 0)) begin
-            tb_error($sformatf("tag %0h %h: bad node at level %0d, got hit %0d nh %0h len %0d; expected %s",
-                               r.tag, a, due_level, r.route_hit, r.next_hop, r.route_len,
-                               b >= 0 ? $sformatf("nh %0h len %0d", routes[b].nh, routes[b].len) :
-                                        "the default"));
+            tb_error($sformatf(
+                     "tag %0h %h: bad node at level %0d, got hit %0d nh %0h len %0d; expected %s",
+                     r.tag,
+                     a,
+                     due_level,
+                     r.route_hit,
+                     r.next_hop,
+                     r.route_len,
+                     b >= 0 ? $sformatf(
+                         "nh %0h len %0d", routes[b].nh, routes[b].len
+                     ) : "the default"
+                     ));
             return;
           end
         end
         DUE_RESULT: begin
           if (r.route_hit || r.next_hop != 0 || r.route_len != due_len) begin
-            tb_error($sformatf("tag %0h: bad result word, got hit %0d nh %0h len %0d; expected hit 0 nh 0 len %0d",
-                               r.tag, r.route_hit, r.next_hop, r.route_len, due_len));
+            tb_error($sformatf(
+                     "tag %0h: bad result word, got hit %0d nh %0h len %0d; expected hit 0 nh 0 len %0d",
+                     r.tag,
+                     r.route_hit,
+                     r.next_hop,
+                     r.route_len,
+                     due_len
+                     ));
             return;
           end
         end
@@ -233,7 +273,8 @@ package ecc_inject_pkg;
     static function int last_index(string p);
       for (int k = p.len() - 1; k >= 0; k--)
       if (p.substr(k, k) == "]")
-        for (int j = k - 1; j >= 0; j--) if (p.substr(j, j) == "[") return p.substr(j + 1, k - 1).atoi();
+        for (int j = k - 1; j >= 0; j--)
+        if (p.substr(j, j) == "[") return p.substr(j + 1, k - 1).atoi();
       return -1;
     endfunction
 
@@ -303,17 +344,22 @@ package ecc_inject_pkg;
           known = 0;
           foreach (ids[k]) if (h0[29:24] == ids[k] && h1[16:0] == addrs[k]) known = 1;
           if (!known)
-            tb_error($sformatf("%s: log record RAM %0d address %0d was not injected", what,
-                               h0[29:24], h1[16:0]));
+            tb_error(
+                $sformatf(
+                "%s: log record RAM %0d address %0d was not injected", what, h0[29:24], h1[16:0]));
           if (h0[30] != want_uncorr && known)
-            tb_error($sformatf("%s: log record RAM %0d uncorrectable %0d", what, h0[29:24], h0[30]));
+            tb_error($sformatf("%s: log record RAM %0d uncorrectable %0d", what, h0[29:24], h0[30]
+                     ));
           if (h0[9:0] == 0) tb_error($sformatf("%s: log record with syndrome 0", what));
         end
         env.apb.wr(REG_ECC_LOG_POP, 0);
       end
       if (n == 0 && need_one) tb_error($sformatf("%s: no ECC log record", what));
       env.apb.rd(REG_ECC_LOG_STATUS, st);
-      if (st[8]) env.apb.wr(REG_ECC_LOG_STATUS, 32'h100);  // overflow: W1C
+      if (st[8]) begin
+        overflow_seen = 1;
+        env.apb.wr(REG_ECC_LOG_STATUS, 32'h100);  // overflow: W1C
+      end
     endtask
 
     task read_counts(output logic [31:0] corr, output logic [31:0] uncorr);
@@ -354,14 +400,14 @@ package ecc_inject_pkg;
       ids.push_back(RAM_ID_RESULT);
       words.push_back(result_word(0, 0, 25, 64'h0A01_0280_0000_0000));
       // ACL: the cut rows and the bucket of one rule's key.
-      k = acl_keys.rule_gen.key_for_rule(rules[rules.size() / 2], 1);
+      k = acl_keys.rule_gen.key_for_rule(rules[rules.size()/2], 1);
       void'(acl.images[acl_table].walk(acl.roots[acl_table], k, ans, why));
       for (int l = 0; l < CUT_LEVELS; l++)
-      if (acl.images[acl_table].path_rows[l] >= 0) begin
-        rams.push_back(find_one("g_cut", "", l));
-        ids.push_back(RAM_ID_CUT0 + l);
-        words.push_back(acl.images[acl_table].path_rows[l]);
-      end
+        if (acl.images[acl_table].path_rows[l] >= 0) begin
+          rams.push_back(find_one("g_cut", "", l));
+          ids.push_back(RAM_ID_CUT0 + l);
+          words.push_back(acl.images[acl_table].path_rows[l]);
+        end
       for (int b = 0; b < TB_RULES_PER_BUCKET && acl.images[acl_table].path_bucket >= 0; b++) begin
         rams.push_back(find_one("u_bucket", "", b));
         ids.push_back(RAM_ID_RULE0 + b);
@@ -395,7 +441,8 @@ package ecc_inject_pkg;
       read_counts(c1, u1);
       tb_metric("ecc_single_flipped_words", rams.size(), "info");
       if (c1 <= c0) tb_error("ECC_CORR_COUNT did not move after single-bit flips");
-      if (u1 != u0) tb_error($sformatf("ECC_UNCORR_COUNT moved (%0d -> %0d) after single-bit flips", u0, u1));
+      if (u1 != u0)
+        tb_error($sformatf("ECC_UNCORR_COUNT moved (%0d -> %0d) after single-bit flips", u0, u1));
       env.apb.rd(REG_IRQ_STATUS, irq);
       if (!irq[0]) tb_error("IRQ_STATUS[0] clear with records in the ECC log");
       if (irq[1]) tb_error("IRQ_STATUS[1] set by correctable errors");
@@ -406,12 +453,20 @@ package ecc_inject_pkg;
       read_counts(c0, u0);
       env.wait_cycles(2000);
       read_counts(c1, u1);
-      if (c1 != c0) tb_error($sformatf("ECC_CORR_COUNT still moving after the flips were undone (%0d -> %0d)", c0, c1));
+      if (c1 != c0)
+        tb_error($sformatf(
+                 "ECC_CORR_COUNT still moving after the flips were undone (%0d -> %0d)", c0, c1));
       foreach (ids[i])
-      if (!ram_ids_logged.exists(ids[i]))
-        tb_error($sformatf("no log record for RAM id %0d (%s word %0d)", ids[i], rams[i], words[i]));
+        if (!ram_ids_logged.exists(ids[i]))
+          tb_error($sformatf("no log record for RAM id %0d (%s word %0d)", ids[i], rams[i], words[i]
+                   ));
       env.apb.rd(REG_IRQ_STATUS, irq);
       if (irq[0]) tb_error("IRQ_STATUS[0] set with the ECC log empty");
+      // Words read on every lookup overflow the 16-record log; the sticky bit clears by W1C.
+      if (!overflow_seen) tb_error("ECC_LOG_STATUS overflow never set under continuous errors");
+      env.apb.rd(REG_ECC_LOG_STATUS, irq);
+      if (irq[8] || irq[4:0] != 0)
+        tb_error($sformatf("ECC_LOG_STATUS %03h with no new events after the W1C", irq));
     endtask
 
     // Lost words per bank for the subtree under (vrf, af, level, path): every array of the
@@ -422,7 +477,11 @@ package ecc_inject_pkg;
       lay = new();
       foreach (routes[i])
       if (routes[i].vrf == vrf && routes[i].af == af && routes[i].len > STRIDE * level &&
-          prefix_mask(routes[i].prefix, STRIDE * level) == prefix_mask(path, STRIDE * level))
+          prefix_mask(
+              routes[i].prefix, STRIDE * level
+          ) == prefix_mask(
+              path, STRIDE * level
+          ))
         lay.add(vrf, af, routes[i].len, routes[i].prefix);
       lay.words(lost);
       for (int b = 0; b <= level; b++) lost[b] = 0;  // the path above: arrays the walk frees
@@ -433,14 +492,24 @@ package ecc_inject_pkg;
       int unsigned words[NUM_LPM_POOLS];
       int unsigned fw[NUM_POOLS];
       lay = new();
-      foreach (env.model.live[t]) foreach (env.model.live[t].nh[k]) lay.add(k[83:72], k[71], int'(k[70:64]), k[63:0]);
+      foreach (env.model.live[t])
+        foreach (env.model.live[t].nh[k]) lay.add(k[83:72], k[71], int'(k[70:64]), k[63:0]);
       lay.words(words);
       wait_for_quiet(400);
       env.read_free_words(fw);
       for (int p = 0; p < NUM_LPM_POOLS; p++)
-      if (fw[p] != init_free_words(p) - words[p] - lost[p])
-        tb_error($sformatf("%s: FREE_WORDS[%0d] = %0d, expected %0d (%0d live words, %0d lost)",
-                           where, p, fw[p], init_free_words(p) - words[p] - lost[p], words[p], lost[p]));
+        if (fw[p] != init_free_words(p) - words[p] - lost[p])
+          tb_error($sformatf(
+                   "%s: FREE_WORDS[%0d] = %0d, expected %0d (%0d live words, %0d lost)",
+                   where,
+                   p,
+                   fw[p],
+                   init_free_words(
+                       p
+                   ) - words[p] - lost[p],
+                   words[p],
+                   lost[p]
+                   ));
     endtask
 
     // Double-bit error in the level-2 node on the 10.0/12 path.
@@ -463,8 +532,9 @@ package ecc_inject_pkg;
       begin_due(DUE_NODE);
       flip_bits(route_ram(2), addrs[2], '{3, 100});
       for (int i = 0; i < 300; i++)
-        acl_keys.directed.push_back(ilx_key_gen::make_key(0, 0, ilx_key_gen::addr_under(
-            64'h0A00_0000_0000_0000, (i % 3 == 0) ? 8 : 12)));
+        acl_keys.directed.push_back(
+            ilx_key_gen::make_key(
+            0, 0, ilx_key_gen::addr_under(64'h0A00_0000_0000_0000, (i % 3 == 0) ? 8 : 12)));
       env.wait_cycles(3000);
       read_counts(c0, u1);
       if (u1 <= u0) tb_error("ECC_UNCORR_COUNT did not move after a double-bit flip");
@@ -479,11 +549,13 @@ package ecc_inject_pkg;
       c = env.host.insert(0, 0, 24, 64'h0A01_0500_0000_0000, 20'h555);
       c.allow_ecc = 1;
       env.host.wait_done(c);
-      if (c.status != ST_ECC_ERROR) tb_error($sformatf("insert under the bad node: %s, expected ECC_ERROR", c.status.name()));
+      if (c.status != ST_ECC_ERROR)
+        tb_error($sformatf("insert under the bad node: %s, expected ECC_ERROR", c.status.name()));
       c = env.host.delete(0, 0, 24, 64'h0A01_0200_0000_0000);
       c.allow_ecc = 1;
       env.host.wait_done(c);
-      if (c.status != ST_ECC_ERROR) tb_error($sformatf("delete under the bad node: %s, expected ECC_ERROR", c.status.name()));
+      if (c.status != ST_ECC_ERROR)
+        tb_error($sformatf("delete under the bad node: %s, expected ECC_ERROR", c.status.name()));
       add_route(1, 0, 24, 64'h0A01_0500_0000_0000, 20'h556);
       drain_log('{RAM_ID_NODE0 + 2}, '{addrs[2]}, 1, "double-bit node word");
       // Repair: flush the table; what lay under the bad word is lost.
@@ -518,15 +590,15 @@ package ecc_inject_pkg;
       // Result word of the /64.
       rw = result_word(0, 1, 64, 64'h2001_0DB8_0001_0001);
       tb_info($sformatf("result word of 2001:db8:1:1::/64 at %0d", rw));
-      due_vrf = 0;
-      due_af = 1;
-      due_len = 64;
+      due_vrf  = 0;
+      due_af   = 1;
+      due_len  = 64;
       due_path = 64'h2001_0DB8_0001_0001;
       begin_due(DUE_RESULT);
       flip_bits(route_ram(MEM_RESULT), rw, '{0, 1});
       for (int i = 0; i < 100; i++)
-        acl_keys.directed.push_back(ilx_key_gen::make_key(0, 1, ilx_key_gen::addr_under(
-            64'h2001_0DB8_0001_0001, 64)));
+        acl_keys.directed.push_back(ilx_key_gen::make_key(
+                                    0, 1, ilx_key_gen::addr_under(64'h2001_0DB8_0001_0001, 64)));
       env.wait_cycles(2000);
       if (n_due_seen == 0) tb_error("no key read the bad result word");
       drain_log('{RAM_ID_RESULT}, '{rw}, 1, "double-bit result word");
@@ -536,28 +608,32 @@ package ecc_inject_pkg;
       end_due();
       routes = routes.find() with (!(item.af == 1 && item.vrf == 0));
       env.apb.rd(REG_LOST_WORDS, lw1);
-      if (lw1 != lw0) tb_error($sformatf("LOST_WORDS grew by %0d after flushing a table with a bad result word", lw1 - lw0));
+      if (lw1 != lw0)
+        tb_error($sformatf(
+                 "LOST_WORDS grew by %0d after flushing a table with a bad result word", lw1 - lw0
+                 ));
       expect_free_words_lpm(lost_total, "after flushing a table with a bad result word");
       // VRF entry of (1, IPv6): every key of the table is flagged; the flush loses its trie.
       node_path(1, 1, 64'h2001_0DB8_0000_0000, addrs, vw);
       tb_info($sformatf("VRF entry {1, IPv6} at %0d", vw));
       subtree_words(1, 1, 0, '0, lost);
       lost[0] = 1;  // the root too: the entry that points at it is unreadable
-      total = 0;
+      total   = 0;
       foreach (lost[p]) total += lost[p];
       due_vrf = 1;
-      due_af = 1;
+      due_af  = 1;
       begin_due(DUE_VRF);
       flip_bits(route_ram(MEM_VRF), vw, '{5, 30});
       for (int i = 0; i < 100; i++)
-        acl_keys.directed.push_back(ilx_key_gen::make_key(1, 1, ilx_key_gen::addr_under(
-            64'h2001_0DB8_0000_0000, 32)));
+        acl_keys.directed.push_back(ilx_key_gen::make_key(
+                                    1, 1, ilx_key_gen::addr_under(64'h2001_0DB8_0000_0000, 32)));
       env.wait_cycles(2000);
       if (n_due_seen == 0) tb_error("no key read the bad VRF entry");
       c = env.host.insert(1, 1, 40, 64'h2001_0DB8_0100_0000, 20'h44);
       c.allow_ecc = 1;
       acl.wait_cmd(c);
-      if (c.status != ST_ECC_ERROR) tb_error($sformatf("insert into a table with a bad VRF entry: %s", c.status.name()));
+      if (c.status != ST_ECC_ERROR)
+        tb_error($sformatf("insert into a table with a bad VRF entry: %s", c.status.name()));
       // Keys that read the result word between its drain and the flush may have left
       // records too.
       drain_log('{RAM_ID_VRF, RAM_ID_RESULT}, '{vw, rw}, 1, "double-bit VRF entry");
@@ -568,7 +644,9 @@ package ecc_inject_pkg;
       env.apb.rd(REG_LOST_WORDS, lw1);
       tb_metric("ecc_lost_words_vrf_entry", lw1 - lw0, $sformatf("%0d", total));
       if (lw1 - lw0 != total)
-        tb_error($sformatf("LOST_WORDS grew by %0d after the VRF-entry flush, expected %0d", lw1 - lw0, total));
+        tb_error($sformatf(
+                 "LOST_WORDS grew by %0d after the VRF-entry flush, expected %0d", lw1 - lw0, total
+                 ));
       foreach (lost[p]) lost_total[p] += lost[p];
       expect_free_words_lpm(lost_total, "after the VRF-entry flush");
       drain_log('{RAM_ID_VRF, RAM_ID_RESULT}, '{vw, rw}, 1, "after the VRF-entry flush", 0);
@@ -585,7 +663,8 @@ package ecc_inject_pkg;
       k = acl_keys.rule_gen.key_for_rule(rules[3], 1);
       void'(acl.images[acl_table].walk(acl.roots[acl_table], k, ans, why));
       due_cut_level = 1;
-      while (due_cut_level > 0 && acl.images[acl_table].path_rows[due_cut_level] < 0) due_cut_level--;
+      while (due_cut_level > 0 && acl.images[acl_table].path_rows[due_cut_level] < 0)
+        due_cut_level--;
       due_cut_row = acl.images[acl_table].path_rows[due_cut_level];
       begin_due(DUE_ACL);
       flip_bits(find_one("g_cut", "", due_cut_level), due_cut_row, '{2, 9});
@@ -625,7 +704,7 @@ package ecc_inject_pkg;
         ids.delete();
         words.delete();
         for (int i = 0; i < 24; i++)
-          q.push_back(env.host.insert(2, 0, 24, {8'd30, 8'(i), 8'd0, 40'h0}, NH_W'(20'h300 + i)));
+        q.push_back(env.host.insert(2, 0, 24, {8'd30, 8'(i), 8'd0, 40'h0}, NH_W'(20'h300 + i)));
         env.wait_cycles(40);
         for (int w = 0; w < 16; w++) begin
           flip_bits(ram, w, '{48 + w});  // inside the route command body
@@ -634,7 +713,7 @@ package ecc_inject_pkg;
         end
         foreach (q[i]) acl.wait_cmd(q[i]);
         for (int i = 0; i < 24; i++)
-          env.keys.gen.push_under(2, 0, 24, {8'd30, 8'(i), 8'd0, 40'h0}, 2);
+        env.keys.gen.push_under(2, 0, 24, {8'd30, 8'(i), 8'd0, 40'h0}, 2);
         env.wait_cycles(300);
         drain_log(ids, words, 0, "command FIFO single-bit flips");
       end
@@ -648,7 +727,7 @@ package ecc_inject_pkg;
           words.push_back(w);
         end
         for (int i = 0; i < 20; i++)
-          add_route(2, 0, 24, {8'd20, 8'(i), 8'(i * 7), 40'h0}, NH_W'(i + 1));
+        add_route(2, 0, 24, {8'd20, 8'(i), 8'(i * 7), 40'h0}, NH_W'(i + 1));
         env.wait_cycles(300);
         drain_log(ids, words, 0, "allocator map single-bit flips");
       end
@@ -696,7 +775,8 @@ package ecc_inject_pkg;
       tb_info($sformatf("ACL_ALLOC over an uncorrectable map word: %s", st.name()));
       env.wait_cycles(100);
       read_counts(c1, u1);
-      if (u1 <= u0) tb_error("ECC_UNCORR_COUNT did not move after an allocation read a bad map word");
+      if (u1 <= u0)
+        tb_error("ECC_UNCORR_COUNT did not move after an allocation read a bad map word");
       drain_log(ids, words, 1, "double-bit allocator map words");
     endtask
 

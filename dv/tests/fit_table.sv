@@ -41,9 +41,13 @@ package fit_table_pkg;
         if (pct[p] > pct[worst]) worst = p;
       end
       foreach (pct[p])
-      if (pct[p] > 85.0)
-        tb_error($sformatf("table fit: bank %0d at %0.1f%% (%0d words + scratch) is above 85%%", p,
-                           pct[p], words[p]));
+        if (pct[p] > 85.0)
+          tb_error($sformatf(
+                   "table fit: bank %0d at %0.1f%% (%0d words + scratch) is above 85%%",
+                   p,
+                   pct[p],
+                   words[p]
+                   ));
     endtask
   endclass
 
@@ -94,8 +98,8 @@ package fit_table_pkg;
       if (!full) begin
         gen.n_v4_vrf0 = 300 * scale;
         gen.n_v6_vrf0 = 75 * scale;
-        gen.n_v4_vpn = 60 * scale;
-        gen.n_v6_vpn = 15 * scale;
+        gen.n_v4_vpn  = 60 * scale;
+        gen.n_v6_vpn  = 15 * scale;
       end
       gen.n_vpn_vrfs = (vrf_limit < 511) ? vrf_limit : 511;
       gen.make(routes);
@@ -104,7 +108,8 @@ package fit_table_pkg;
       tb_info($sformatf("loading %0d routes in batches of %0d", routes.size(), batch));
       foreach (routes[i]) begin
         ilx_cmd c;
-        c = env.host.insert(routes[i].vrf, routes[i].af, routes[i].len, routes[i].prefix, routes[i].nh);
+        c = env.host.insert(routes[i].vrf, routes[i].af, routes[i].len, routes[i].prefix,
+                            routes[i].nh);
         c.allow_oom = 1;  // counted below: the table must load without one
         env.keys.gen.add_target(routes[i].vrf, routes[i].af, routes[i].len, routes[i].prefix);
         q.push_back(c);
@@ -112,7 +117,8 @@ package fit_table_pkg;
           c = q.pop_front();
           env.host.wait_done(c);
           if (c.status == ST_OUT_OF_MEMORY) n_oom++;
-          else if (c.status != ST_OK) tb_error($sformatf("%s: %s while loading", c.describe(), c.status.name()));
+          else if (c.status != ST_OK)
+            tb_error($sformatf("%s: %s while loading", c.describe(), c.status.name()));
         end
         if ((i + 1) % batch == 0 || i + 1 == routes.size()) begin
           foreach (q[j]) begin
@@ -125,7 +131,8 @@ package fit_table_pkg;
       end
       tb_metric({name, "_routes"}, routes.size(), "info");
       tb_metric({name, "_out_of_memory"}, n_oom, "0");
-      if (n_oom != 0) tb_error($sformatf("%0d of %0d inserts ran out of memory", n_oom, routes.size()));
+      if (n_oom != 0)
+        tb_error($sformatf("%0d of %0d inserts ran out of memory", n_oom, routes.size()));
       // Withdraw a third (the model follows every collapse) and flush one VPN table.
       for (int i = 0; i < routes.size(); i += 3) begin
         ilx_cmd c;

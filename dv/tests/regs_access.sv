@@ -13,7 +13,7 @@ package regs_access_pkg;
 
     virtual function void configure();
       super.configure();
-      env.keys.enabled = 0;  // counters are checked from zero
+      env.keys.enabled   = 0;  // counters are checked from zero
       env.sink.stall_pct = 10;
     endfunction
 
@@ -23,7 +23,8 @@ package regs_access_pkg;
       env.apb.read(addr, v, err);
       if (err) tb_error($sformatf("%s (%03h): read returned pslverr", what, addr));
       else if ((v & mask) != (want & mask))
-        tb_error($sformatf("%s (%03h) = %08h, expected %08h (mask %08h)", what, addr, v, want, mask));
+        tb_error($sformatf("%s (%03h) = %08h, expected %08h (mask %08h)", what, addr, v, want, mask
+                 ));
     endtask
 
     task expect_err_read(logic [11:0] addr, string what);
@@ -46,8 +47,10 @@ package regs_access_pkg;
       expect_reg(REG_PARAM_VRF, TB_VRF_COUNT, "PARAM_VRF");
       expect_reg(REG_PARAM_NODE, TB_NODE_DEPTH, "PARAM_NODE");
       expect_reg(REG_PARAM_RESULT, TB_RESULT_DEPTH, "PARAM_RESULT");
-      expect_reg(REG_PARAM_ACL, {8'(TB_OUT_CREDITS), 8'(TB_ACL_TABLES), 8'(TB_ACL_STAGE_DEPTH),
-                                 8'(TB_RULES_PER_BUCKET)}, "PARAM_ACL");
+      expect_reg(
+          REG_PARAM_ACL, {
+          8'(TB_OUT_CREDITS), 8'(TB_ACL_TABLES), 8'(TB_ACL_STAGE_DEPTH), 8'(TB_RULES_PER_BUCKET)},
+          "PARAM_ACL");
       expect_reg(REG_PARAM_ACL_MEM, {16'(TB_RULE_ROWS), 16'(TB_CUT_DEPTH)}, "PARAM_ACL_MEM");
       expect_reg(REG_CTRL, TB_SLOT_RATIO, "CTRL", 32'h1FF);
       expect_reg(REG_STATUS, 32'h9, "STATUS (init done, idle, command FIFO empty)", 32'hF);
@@ -71,26 +74,53 @@ package regs_access_pkg;
     endtask
 
     task check_pslverr();
-      logic [11:0] unmapped[$];
-      logic [11:0] read_only[$];
+      logic [11:0] unmapped  [$];
+      logic [11:0] read_only [$];
       logic [31:0] old_values[$];
-      unmapped = '{12'h01C, 12'h038, 12'h03C, 12'h058, 12'h05C, 12'h070, 12'h07C, 12'h0A4,
-                   12'h0FC, 12'h14C, 12'h200, 12'h800, 12'hFFC};
+      unmapped = '{
+          12'h01C,
+          12'h038,
+          12'h03C,
+          12'h058,
+          12'h05C,
+          12'h070,
+          12'h07C,
+          12'h0A4,
+          12'h0FC,
+          12'h14C,
+          12'h200,
+          12'h800,
+          12'hFFC
+      };
       foreach (unmapped[i]) begin
         expect_err_read(unmapped[i], "an unmapped word");
         expect_err_write(unmapped[i], '1, "an unmapped word");
       end
-      read_only = '{REG_ID, REG_VERSION, REG_PARAM_VRF, REG_PARAM_ACL_MEM, REG_STATUS, REG_EPOCH,
-                    REG_LOST_WORDS, REG_ECC_CORR_COUNT, REG_ECC_LOG_HEAD0, REG_ECC_LOG_HEAD1,
-                    REG_KEY_COUNT, REG_CPL_COUNT, REG_STATUS_COUNT0 + 12'h8, reg_free_words(0),
-                    reg_free_words(18)};
+      read_only = '{
+          REG_ID,
+          REG_VERSION,
+          REG_PARAM_VRF,
+          REG_PARAM_ACL_MEM,
+          REG_STATUS,
+          REG_EPOCH,
+          REG_LOST_WORDS,
+          REG_ECC_CORR_COUNT,
+          REG_ECC_LOG_HEAD0,
+          REG_ECC_LOG_HEAD1,
+          REG_KEY_COUNT,
+          REG_CPL_COUNT,
+          REG_STATUS_COUNT0 + 12'h8,
+          reg_free_words(0),
+          reg_free_words(18)
+      };
       foreach (read_only[i]) begin
         logic [31:0] v;
         env.apb.rd(read_only[i], v);
         old_values.push_back(v);
       end
       foreach (read_only[i]) expect_err_write(read_only[i], 32'h5A5A_5A5A, "a read-only register");
-      foreach (read_only[i]) expect_reg(read_only[i], old_values[i], "read-only register after a write");
+      foreach (read_only[i])
+        expect_reg(read_only[i], old_values[i], "read-only register after a write");
       expect_err_read(REG_ECC_LOG_POP, "ECC_LOG_POP");
       // CTRL: illegal ratios and partial strobes change nothing.
       env.apb.wr(REG_CTRL, 100);
