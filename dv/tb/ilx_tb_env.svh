@@ -172,6 +172,10 @@ class ilx_env;
   endtask
 
   task start();
+    // Drive a falling edge so that asynchronous resets act before the first clock,
+    // whatever value the reset net started from.
+    vif.rst_ni = 1'b1;
+    #(1ps);
     vif.rst_ni = 1'b0;
     vif.key_valid = 1'b0;
     vif.result_ready = 1'b0;
