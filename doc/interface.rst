@@ -119,8 +119,9 @@ Epochs and consistency
 ----------------------
 
 The block keeps a 32-bit epoch (register EPOCH), 0 after reset. Every visible
-change (a route insert or delete that changes the table, a flush, an ACL flip)
-increments it by one; its completion carries the new epoch. A key's entry
+write (a route insert or delete that changes the table, a flush, an ACL flip,
+and the move of a delete out of its bank's reserved block) increments it by
+one; a command's completion carries the epoch after its visible write. A key's entry
 epoch is the epoch in force in the cycle it is accepted. Each result equals the
 answer of the tables at one epoch between its entry epoch and the epoch at the
 time it leaves the block, never a mix of two.
@@ -214,7 +215,9 @@ Route commands
   change is visible and the epoch has incremented. A delete that finds its
   bank full is built in the bank's reserved block and moved out later by a
   second visible write; its completion carries the epoch of the first (the
-  route is gone from that epoch on).
+  route is gone from that epoch on). The second write increments the epoch
+  again without a completion of its own; the tables are the same at both
+  epochs.
 
 ACL commands
 ~~~~~~~~~~~~

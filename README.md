@@ -153,7 +153,8 @@ A line and a reason each. The three failing top-level tests are listed in
   Icarus was not written.
 - **Targets measured on the reduced table only**: intake, latency and route command time come
   from the reduced build, where many keys end their walk early and leave banks free for updates;
-  the full-size load and churn (`make -C dv perf`) was not run.
+  the full-size load and churn (`make -C dv perf`) was started once and stopped at session end
+  after 70,000 of the 150,000 routes (no OUT_OF_MEMORY by then), so it has no figures.
 - **Parameter range at the top level**: top-level tests run the reduced build and a
   4-rules-per-bucket build; VRF_COUNT 4096 and 16K-word node banks are covered only by the
   lookup-pipe unit test's default-size build and by `make -C dv perf`, which was not run.
