@@ -137,9 +137,11 @@ synth:
 	done
 	@{ echo "design: $(SYNTH_TOP) $(SYNTH_PARAMS)"; \
 	   echo "clock: clk 2500 ps, port delays 500 ps"; \
-	   awk '$$NF == "cells" {print "cells: " $$1; exit}' $(SYNTH_DIR)/stat.txt; \
-	   awk '$$NF ~ /^fake/ {n += $$1} END {print "macros: " n + 0}' $(SYNTH_DIR)/stat.txt; \
-	   awk '/Chip area/ {print "area: " $$NF " um^2"; exit}' $(SYNTH_DIR)/stat.txt; \
+	   awk '/=== design hierarchy ===/ {h = 1} h && $$NF == "cells" {print "cells: " $$1; exit}' \
+	     $(SYNTH_DIR)/stat.txt; \
+	   awk '/=== design hierarchy ===/ {h = 1} h && $$NF ~ /^fake/ {n += $$1} \
+	     END {if (h) print "macros: " n + 0}' $(SYNTH_DIR)/stat.txt; \
+	   awk '/Chip area for top module/ {print "area: " $$NF " um^2"; exit}' $(SYNTH_DIR)/stat.txt; \
 	   cat $(SYNTH_DIR)/sta_WC.txt $(SYNTH_DIR)/sta_BC.txt; } > $(SYNTH_DIR)/report.txt
 	@cat $(SYNTH_DIR)/report.txt
 	@for section in "cells:" "macros:" "area:" "setup WC:" "hold WC:" "setup BC:" "hold BC:"; do \

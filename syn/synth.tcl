@@ -1,5 +1,6 @@
 # Yosys synthesis of the full design onto ASAP7 RVT cells at the slow corner;
-# SRAM macros stay blackboxes from their liberty views.
+# SRAM macros stay blackboxes from their liberty views. The hierarchy is kept so
+# that ABC maps each unit alone (the flattened design ran over an hour in ABC).
 yosys -import
 
 set top $::env(SYNTH_TOP)
@@ -16,11 +17,11 @@ foreach lib $::env(MACRO_LIBS) {
 }
 set param_args {}
 foreach param $::env(SYNTH_PARAMS) { lappend param_args -G $param }
-read_slang -D SYNTHESIS --unroll-limit=1000000 --top $top {*}$param_args {*}$::env(RTL_FILES)
+read_slang -D SYNTHESIS --unroll-limit=1000000 --keep-hierarchy --top $top {*}$param_args {*}$::env(RTL_FILES)
 hierarchy -check -top $top
 
 # -noshare: SAT-based resource sharing ran for over 40 minutes on the full design.
-synth -top $top -flatten -noabc -noshare
+synth -top $top -noabc -noshare
 opt -purge
 dfflibmap {*}$lib_args {*}$dont_use_args
 opt
@@ -36,5 +37,5 @@ splitnets
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 opt_clean -purge
 
-tee -o $out_dir/stat.txt stat {*}$lib_args {*}$macro_lib_args
+tee -o $out_dir/stat.txt stat -top $top {*}$lib_args {*}$macro_lib_args
 write_verilog -noattr -noexpr $out_dir/$top.v
