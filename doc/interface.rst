@@ -143,7 +143,7 @@ bits   field    meaning
 
 Beat 1 (ACL_WRITE_RULE only) carries code 0xF (continuation) in tdata[3:0]; no
 opcode uses 0xF. A packet whose beat count, continuation code and tlast
-disagree (tlast early or late), whose code is unknown (0, 9..15 at a packet
+disagree (tlast early or late), whose code is unknown (0, 10..15 at a packet
 start; a packet starting with 0xF is a stray continuation) completes
 BAD_COMMAND with the code and tag of its first beat, and its beats are dropped
 through the one with tlast. Nothing else happens for it.
@@ -163,6 +163,7 @@ code opcode            body fields (tdata bits)
                        bank [149:147]; beat 1: rule[251:0] at [255:4]
 8    ACL_FLIP          root [62:32] (valid [62], kind [61:60], row [59:48],
                        default_action [47:32]), table [68:63]
+9    ROUTE_RECLAIM     no body
 ==== ================= ==========================================================
 
 All other body bits are 0. ACL pools: 0..5 the cut bank of that level, 6 the
@@ -178,7 +179,8 @@ bits    field    meaning
 23:8    tag      of the command
 55:24   epoch    route commands and ACL_FLIP: the epoch after their visible
                  write; otherwise the epoch when the command completed
-87:56   data     ACL_ALLOC: base of the block; otherwise 0
+87:56   data     ACL_ALLOC: base of the block; ROUTE_RECLAIM: words held by
+                 the live tries (node and result banks); otherwise 0
 255:88  --       0
 ======= ======== ============================================================
 
@@ -194,7 +196,8 @@ status name           when
 5      BAD_VRF        vrf >= VRF_COUNT
 6      BAD_COMMAND    framing error, unknown opcode, ACL field out of range
 7      ECC_ERROR      route command that met an uncorrectable word; nothing
-                      changed
+                      changed. ACL_FREE into a superblock whose allocator
+                      map word is unreadable (nothing changes)
 8      BAD_BLOCK      ACL_FREE of anything but an exact allocated block
 ====== ============== =========================================================
 
@@ -207,10 +210,29 @@ Route commands
   Deletes never fail for memory.
 * ROUTE_FLUSH (vrf, af, default_valid, default_nh): empties the (vrf, af)
   table and sets its default, whatever the old table held, even when it is
-  unreadable. Blocks under an unreadable word stay allocated until reset; the
-  flush counts each unreadable word it meets (the VRF entry, or a node word of
-  the old trie) in LOST_WORDS. The flush completes after its visible write; the
-  walk that frees the old trie runs after the completion.
+  unreadable. The flush completes after its visible write; the walk that frees
+  the old trie runs after the completion and frees every block it can read.
+  Blocks under an unreadable word (the whole old trie when the VRF entry was
+  unreadable) stay allocated until a ROUTE_RECLAIM.
+* ROUTE_RECLAIM: rebuilds the allocator maps of the node and result banks
+  from the live tries. It waits for earlier route commands and flush walks and
+  for every superseded route block to be released, clears those maps (keeping
+  the reserved delete blocks), then reads every VRF entry and walks every
+  readable trie, marking each child and result array it reaches allocated.
+  Everything else in those banks becomes free: blocks under unreadable words,
+  and superblocks taken out of use after an unreadable map word. A trie whose
+  VRF entry is unreadable is not walked (its keys get ``lpm_ecc`` until a
+  ROUTE_FLUSH of that table); below an unreadable node word nothing is walked.
+  Lookups run at full rate throughout; later route commands wait for it. It
+  completes OK with ``data`` = words held by the live tries, and its epoch
+  field is the epoch at completion (it makes no visible write). FREE_WORDS of
+  pools 0..11 are exact again after it.
+* Allocator map errors: an allocation that reads an unreadable map word takes
+  that superblock out of use (logged, RAM id 27 + pool) and allocates from
+  another; a free into a superblock out of use changes nothing (for ACL_FREE:
+  ECC_ERROR). Route banks get such superblocks back at the next ROUTE_RECLAIM;
+  ACL pools (12..18) only at reset. While a superblock is out of use,
+  FREE_WORDS of its pool still counts the free words it held.
 * Route commands run one at a time, in order; each completes only after its
   change is visible and the epoch has incremented. A delete that finds its
   bank full is built in the bank's reserved block and moved out later by a
@@ -251,8 +273,16 @@ child_base[9:0]. Fields: 0 src (64 bits), 1 dst (128), 2 sport, 3 dport,
 right-aligned field value; nbits_a + nbits_b <= 6. The child row is
 ``child_base | {bits_a, bits_b}`` in the next level's cut bank. The root
 (ACL_FLIP) of kind cut points at a row of cut bank 0; of kind leaf at a bucket
-in row[9:0]; of kind empty: every key gets the default action. Level-5 nodes
-are leaves or empty. A leaf's bucket is row ``bucket`` of every rule bank.
+in row[9:0]; of kind empty: every key gets the default action. A cut at
+level 5 names its bucket directly: bucket ``child_base | {bits_a, bits_b}``
+(a block of rule rows), so a path cuts up to 36 bits in six levels. A leaf's
+bucket is row ``bucket`` of every rule bank.
+
+ACL_WRITE_NODE completes BAD_COMMAND with nothing written when level > 5, row
+>= CUT_DEPTH, kind is 3, or a cut has a field > 6, nbits_a + nbits_b > 6,
+lsb + nbits past its field's width (for nbits > 0), or child rows
+``child_base | (2^(nbits_a+nbits_b) - 1)`` at or past CUT_DEPTH (RULE_ROWS at
+level 5), or a leaf's bucket >= RULE_ROWS.
 
 Rule word (357 bits, ``ilx_rule_t``): valid [356], af [355], af_care [354],
 src_prefix [353:290], src_len [289:283], dst_prefix [282:155],
@@ -273,7 +303,8 @@ Registers
 ---------
 
 APB4, 32-bit, byte addresses. pready is always 1. pslverr on an unmapped
-address, a write to a read-only register, a read of ECC_LOG_POP, a write with
+address, a write to a read-only register, a read of a write-only
+register (ECC_CE_POP, ECC_UE_POP, ECC_FILTER_CLEAR), a write with
 pstrb other than 0xF, an address not aligned to a word, or an illegal CTRL
 value; such an access changes nothing. Unlisted words in 0x000..0xFFF are
 unmapped. ``irq_o`` is registered: it follows IRQ_STATUS and IRQ_ENABLE one
@@ -296,18 +327,26 @@ addr     name             access  content
                                   [3] command path empty (FIFO, framer and
                                   class queues)
 0x028    EPOCH            RO      current epoch
-0x02C    LOST_WORDS       RO      unreadable words met by flushes
-0x030    IRQ_STATUS       RO/W1C  [0] ECC log not empty (live), [1] uncorrectable
+0x030    IRQ_STATUS       RO/W1C  [0] an ECC log not empty (live), [1] uncorrectable
                                   error seen (W1C), [2] command error: a
                                   completion with status >= 3 (W1C)
 0x034    IRQ_ENABLE       RW      [2:0], reset 0; irq_o = OR of status & enable
 0x040    ECC_CORR_COUNT   RO      corrected errors, saturating
 0x044    ECC_UNCORR_COUNT RO      uncorrectable errors, saturating
-0x048    ECC_LOG_STATUS   RO/W1C  [4:0] records held (0..16), [8] overflow (W1C)
-0x04C    ECC_LOG_HEAD0    RO      [31] valid, [30] uncorrectable, [29:24] RAM id,
-                                  [9:0] syndrome
-0x050    ECC_LOG_HEAD1    RO      [16:0] word address
-0x054    ECC_LOG_POP      WO      any write pops the head record
+0x048    ECC_CE_STATUS    RO/W1C  corrected log: [4:0] records held (0..16),
+                                  [8] overflow (W1C)
+0x04C    ECC_CE_HEAD0     RO      [31] valid, [30] uncorrectable (0), [29:24] RAM
+                                  id, [9:0] syndrome
+0x050    ECC_CE_HEAD1     RO      [16:0] word address
+0x054    ECC_CE_HEAD2     RO      [31] table valid, [12] af, [11:0] vrf
+0x058    ECC_CE_POP       WO      any write pops the head record
+0x05C    ECC_FILTER_CLEAR WO      [0] empty the corrected filter, [1] empty the
+                                  uncorrectable filter
+0x0B0    ECC_UE_STATUS    RO/W1C  uncorrectable log: as ECC_CE_STATUS
+0x0B4    ECC_UE_HEAD0     RO      as ECC_CE_HEAD0 ([30] = 1)
+0x0B8    ECC_UE_HEAD1     RO      as ECC_CE_HEAD1
+0x0BC    ECC_UE_HEAD2     RO      as ECC_CE_HEAD2
+0x0C0    ECC_UE_POP       WO      any write pops the head record
 0x060    KEY_COUNT        RO      keys accepted (wraps)
 0x064    RESULT_COUNT     RO      results delivered (wraps)
 0x068    CMD_COUNT        RO      command packets received, bad ones too (wraps)
@@ -327,9 +366,23 @@ ECC log
 ~~~~~~~
 
 Every read of a SECDED-protected RAM that finds an error is counted
-(ECC_CORR_COUNT, ECC_UNCORR_COUNT: all events of a cycle count) and logged in
-a 16-record FIFO (one record per cycle, sources served round robin; a record
-that cannot be kept sets the overflow bit).
+(ECC_CORR_COUNT, ECC_UNCORR_COUNT: all events of a cycle count). Records go
+to two 16-record FIFOs, one for corrected and one for uncorrectable errors,
+so corrected errors never crowd out an uncorrectable one. Sources are served
+round robin, one record per cycle; each source holds one record waiting, and
+an uncorrectable event replaces a corrected one waiting there.
+
+Each log has a filter of the (RAM id, address) of its last 16 logged records:
+an event that matches one is counted but not logged again, so a word read by
+every key logs once. ECC_FILTER_CLEAR empties a filter (software does so once
+it has repaired the word or wants repeats again). A record that finds its log
+full is dropped and sets that log's overflow bit; it does not enter the
+filter.
+
+Records of the VRF table, node banks and result bank name the route table
+(HEAD2: vrf, af, table valid = 1): the key's for a lookup, the command's for a
+route command's read, the walked table's for a flush walk or ROUTE_RECLAIM.
+Other RAMs give table valid = 0.
 
 ======= =============================== ==========================
 RAM id  RAM                             address

@@ -232,6 +232,7 @@ package ilx_pkg;
     OP_ACL_WRITE_NODE = 4'h6,
     OP_ACL_WRITE_RULE = 4'h7,
     OP_ACL_FLIP       = 4'h8,
+    OP_ROUTE_RECLAIM  = 4'h9,  // rebuild the LPM allocator maps from the live tries
     OP_CONT           = 4'hF   // continuation beat; never an opcode
   } ilx_opcode_e;
 
@@ -442,12 +443,19 @@ package ilx_pkg;
     logic                  ecc_uncorr;
   } ilx_vrf_upd_rsp_t;
 
+  // Route table an update access works for: named in its ECC log record.
+  typedef struct packed {
+    logic [VRF_W-1:0] vrf;
+    logic             af;
+  } ilx_route_ctx_t;
+
   typedef struct packed {
     logic                  valid;
     logic                  write;
     logic                  visible;
     logic [NODE_PTR_W-1:0] addr;
     ilx_node_t             data;
+    ilx_route_ctx_t        ctx;
   } ilx_node_upd_req_t;
 
   typedef struct packed {
@@ -462,6 +470,7 @@ package ilx_pkg;
     logic                    write;
     logic [RESULT_PTR_W-1:0] addr;
     ilx_result_word_t        data;
+    ilx_route_ctx_t          ctx;
   } ilx_result_upd_req_t;  // result words are never a visible write
 
   typedef struct packed {
@@ -506,9 +515,10 @@ package ilx_pkg;
   localparam int unsigned LPM_DFL_DEPTH = 32;
   localparam int unsigned ACL_DFL_DEPTH = 16;
 
-  typedef enum logic {
-    ALLOC_OP_ALLOC = 1'b0,
-    ALLOC_OP_FREE  = 1'b1   // immediate free (abort of a command never visible)
+  typedef enum logic [1:0] {
+    ALLOC_OP_ALLOC = 2'd0,
+    ALLOC_OP_FREE  = 2'd1,  // immediate free (abort of a command never visible)
+    ALLOC_OP_CLAIM = 2'd2   // map rebuild: mark the exact block (base, order) allocated
   } ilx_alloc_op_e;
 
   typedef struct packed {
@@ -520,7 +530,8 @@ package ilx_pkg;
   typedef enum logic [1:0] {
     ALLOC_OK        = 2'd0,
     ALLOC_OOM       = 2'd1,
-    ALLOC_BAD_BLOCK = 2'd2
+    ALLOC_BAD_BLOCK = 2'd2,
+    ALLOC_ECC       = 2'd3   // the superblock's map word was unreadable: it is out of use
   } ilx_alloc_status_e;
 
   typedef struct packed {
@@ -558,6 +569,8 @@ package ilx_pkg;
     logic [5:0]            ram_id;
     logic [ECC_ADDR_W-1:0] addr;
     logic [SYNDROME_W-1:0] syndrome;
+    logic                  ctx_valid;  // route-table RAMs: the key's or command's table
+    ilx_route_ctx_t        ctx;
   } ilx_ecc_evt_t;
 
   // RAM ids in the ECC log
