@@ -1,5 +1,5 @@
 // APB4 registers, command framing and dispatch by class, completion merge,
-// ECC error log, counters and interrupt.
+// ECC error logs, counters and interrupt.
 module ilx_regs
   import ilx_pkg::*;
 #(
@@ -58,7 +58,6 @@ module ilx_regs
     input  logic                              upd_regs_busy_i,
     input  logic                              commit_regs_busy_i,
     input  logic           [FREE_WORDS_W-1:0] alloc_regs_free_words_i [  NUM_POOLS],
-    input  logic           [            31:0] upd_regs_lost_words_i,
     input  logic                              key_regs_accept_i,
     input  logic                              top_regs_result_i,
     input  ilx_ecc_evt_t                      top_regs_ecc_i          [NUM_ECC_SRC]
@@ -77,6 +76,7 @@ module ilx_regs
   localparam int unsigned CPL_SRC_FRAMER = 2;
   localparam int unsigned NUM_LOG_SRC = NUM_ECC_SRC + 2;  // plus the two FIFOs here
   localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned NUM_LOGS = 2;  // corrected, uncorrectable
 
   // Command path
   logic cmd_push_ready;
@@ -117,14 +117,15 @@ module ilx_regs
 
   // ECC log and counters
   ilx_ecc_evt_t log_evt[NUM_LOG_SRC];
-  ilx_ecc_evt_t ecc_head;
-  logic [$clog2(LOG_DEPTH+1)-1:0] ecc_count;
-  logic ecc_overflow;
+  ilx_ecc_evt_t ecc_head[NUM_LOGS];
+  logic [$clog2(LOG_DEPTH+1)-1:0] ecc_count[NUM_LOGS];
+  logic ecc_overflow[NUM_LOGS];
   logic ecc_uncorr_seen;
   logic [31:0] ecc_corr_count;
   logic [31:0] ecc_uncorr_count;
-  logic ecc_pop;
-  logic ecc_clear_overflow;
+  logic ecc_pop[NUM_LOGS];
+  logic ecc_clear_overflow[NUM_LOGS];
+  logic ecc_filter_clear[NUM_LOGS];
   logic [31:0] key_count;
   logic [31:0] result_count;
   logic [31:0] cmd_count;
@@ -279,14 +280,16 @@ module ilx_regs
   assign log_evt[NUM_ECC_SRC+1] = cpl_fifo_ecc;
 
   ilx_regs_ecc_log #(
-      .NUM_SRC  (NUM_LOG_SRC),
-      .LOG_DEPTH(LOG_DEPTH)
+      .NUM_SRC     (NUM_LOG_SRC),
+      .LOG_DEPTH   (LOG_DEPTH),
+      .FILTER_DEPTH(LOG_DEPTH)
   ) u_ecc_log (
       .clk             (clk),
       .rst_ni          (rst_ni),
       .evt_i           (log_evt),
       .pop_i           (ecc_pop),
       .clear_overflow_i(ecc_clear_overflow),
+      .filter_clear_i  (ecc_filter_clear),
       .head_o          (ecc_head),
       .count_o         (ecc_count),
       .overflow_o      (ecc_overflow),
@@ -338,12 +341,12 @@ module ilx_regs
       .slot_ratio_o        (regs_commit_slot_ratio_o),
       .ecc_pop_o           (ecc_pop),
       .ecc_clear_overflow_o(ecc_clear_overflow),
+      .ecc_filter_clear_o  (ecc_filter_clear),
       .init_done_i         (init_done_i),
       .route_busy_i        (upd_regs_busy_i),
       .acl_busy_i          (commit_regs_busy_i),
       .cmd_empty_i         (cmd_empty),
       .epoch_i             (commit_regs_epoch_i),
-      .lost_words_i        (upd_regs_lost_words_i),
       .cmd_error_i         (cmd_error),
       .ecc_head_i          (ecc_head),
       .ecc_count_i         (ecc_count),

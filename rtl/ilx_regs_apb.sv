@@ -30,19 +30,20 @@ module ilx_regs_apb
     output logic irq_o,
     // control
     output logic [SLOT_RATIO_W-1:0] slot_ratio_o,
-    output logic ecc_pop_o,
-    output logic ecc_clear_overflow_o,
+    // ECC logs: index 0 corrected, 1 uncorrectable
+    output logic ecc_pop_o[2],
+    output logic ecc_clear_overflow_o[2],
+    output logic ecc_filter_clear_o[2],
     // status
     input logic init_done_i,
     input logic route_busy_i,
     input logic acl_busy_i,
     input logic cmd_empty_i,
     input logic [EPOCH_W-1:0] epoch_i,
-    input logic [31:0] lost_words_i,
     input logic cmd_error_i,
-    input ilx_ecc_evt_t ecc_head_i,
-    input logic [4:0] ecc_count_i,
-    input logic ecc_overflow_i,
+    input ilx_ecc_evt_t ecc_head_i[2],
+    input logic [4:0] ecc_count_i[2],
+    input logic ecc_overflow_i[2],
     input logic ecc_uncorr_seen_i,
     input logic [31:0] ecc_corr_count_i,
     input logic [31:0] ecc_uncorr_count_i,
@@ -64,15 +65,21 @@ module ilx_regs_apb
   localparam logic [11:0] REG_CTRL = 12'h020;
   localparam logic [11:0] REG_STATUS = 12'h024;
   localparam logic [11:0] REG_EPOCH = 12'h028;
-  localparam logic [11:0] REG_LOST_WORDS = 12'h02C;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h034;
   localparam logic [11:0] REG_ECC_CORR_COUNT = 12'h040;
   localparam logic [11:0] REG_ECC_UNCORR_COUNT = 12'h044;
-  localparam logic [11:0] REG_ECC_LOG_STATUS = 12'h048;
-  localparam logic [11:0] REG_ECC_LOG_HEAD0 = 12'h04C;
-  localparam logic [11:0] REG_ECC_LOG_HEAD1 = 12'h050;
-  localparam logic [11:0] REG_ECC_LOG_POP = 12'h054;
+  localparam logic [11:0] REG_ECC_CE_STATUS = 12'h048;
+  localparam logic [11:0] REG_ECC_CE_HEAD0 = 12'h04C;
+  localparam logic [11:0] REG_ECC_CE_HEAD1 = 12'h050;
+  localparam logic [11:0] REG_ECC_CE_HEAD2 = 12'h054;
+  localparam logic [11:0] REG_ECC_CE_POP = 12'h058;
+  localparam logic [11:0] REG_ECC_FILTER_CLEAR = 12'h05C;
+  localparam logic [11:0] REG_ECC_UE_STATUS = 12'h0B0;
+  localparam logic [11:0] REG_ECC_UE_HEAD0 = 12'h0B4;
+  localparam logic [11:0] REG_ECC_UE_HEAD1 = 12'h0B8;
+  localparam logic [11:0] REG_ECC_UE_HEAD2 = 12'h0BC;
+  localparam logic [11:0] REG_ECC_UE_POP = 12'h0C0;
   localparam logic [11:0] REG_KEY_COUNT = 12'h060;
   localparam logic [11:0] REG_RESULT_COUNT = 12'h064;
   localparam logic [11:0] REG_CMD_COUNT = 12'h068;
@@ -83,15 +90,37 @@ module ilx_regs_apb
   localparam logic [31:0] ID_VALUE = 32'h494C_5850;  // "ILXP"
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam int unsigned IRQ_W = 3;
+  localparam int unsigned LOG_CE = 0;
+  localparam int unsigned LOG_UE = 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     WR_NONE,
     WR_CTRL,
     WR_IRQ_STATUS,
     WR_IRQ_ENABLE,
-    WR_ECC_LOG_STATUS,
-    WR_ECC_LOG_POP
+    WR_ECC_CE_STATUS,
+    WR_ECC_CE_POP,
+    WR_ECC_UE_STATUS,
+    WR_ECC_UE_POP,
+    WR_ECC_FILTER_CLEAR
   } ilx_regs_wr_sel_e;
+
+  // ECC log register views: STATUS, HEAD0, HEAD1, HEAD2 of each log.
+  logic [31:0] ecc_status_view[2];
+  logic [31:0] ecc_head0_view [2];
+  logic [31:0] ecc_head1_view [2];
+  logic [31:0] ecc_head2_view [2];
+
+  for (genvar g = 0; g < 2; g++) begin : g_log_view
+    assign ecc_status_view[g] = {23'd0, ecc_overflow_i[g], 3'd0, ecc_count_i[g]};
+    assign ecc_head0_view[g] = {
+      ecc_head_i[g].valid, ecc_head_i[g].uncorr, ecc_head_i[g].ram_id, 14'd0, ecc_head_i[g].syndrome
+    };
+    assign ecc_head1_view[g] = 32'(ecc_head_i[g].addr);
+    assign ecc_head2_view[g] = {
+      ecc_head_i[g].ctx_valid, 18'd0, ecc_head_i[g].ctx.af, ecc_head_i[g].ctx.vrf
+    };
+  end
 
   logic setup;
   logic access;
@@ -116,7 +145,9 @@ module ilx_regs_apb
 
   assign setup = psel_i & !penable_i;
   assign access = psel_i & penable_i;
-  assign irq_status = {cmd_error_seen_q, uncorr_seen_q, ecc_head_i.valid};
+  assign irq_status = {
+    cmd_error_seen_q, uncorr_seen_q, ecc_head_i[LOG_CE].valid | ecc_head_i[LOG_UE].valid
+  };
   assign wr_ratio = pwdata_i[SLOT_RATIO_W-1:0];
 
   // Read mux and access checks, from the address held through both phases.
@@ -145,7 +176,6 @@ module ilx_regs_apb
       end
       REG_STATUS: rdata = {28'd0, cmd_empty_i, acl_busy_i, route_busy_i, init_done_i};
       REG_EPOCH: rdata = epoch_i;
-      REG_LOST_WORDS: rdata = lost_words_i;
       REG_IRQ_STATUS: begin
         rdata = 32'(irq_status);
         read_only = 1'b0;
@@ -158,18 +188,36 @@ module ilx_regs_apb
       end
       REG_ECC_CORR_COUNT: rdata = ecc_corr_count_i;
       REG_ECC_UNCORR_COUNT: rdata = ecc_uncorr_count_i;
-      REG_ECC_LOG_STATUS: begin
-        rdata = {23'd0, ecc_overflow_i, 3'd0, ecc_count_i};
+      REG_ECC_CE_STATUS: begin
+        rdata = ecc_status_view[LOG_CE];
         read_only = 1'b0;
-        wr_sel = WR_ECC_LOG_STATUS;
+        wr_sel = WR_ECC_CE_STATUS;
       end
-      REG_ECC_LOG_HEAD0:
-      rdata = {ecc_head_i.valid, ecc_head_i.uncorr, ecc_head_i.ram_id, 14'd0, ecc_head_i.syndrome};
-      REG_ECC_LOG_HEAD1: rdata = 32'(ecc_head_i.addr);
-      REG_ECC_LOG_POP: begin
+      REG_ECC_CE_HEAD0: rdata = ecc_head0_view[LOG_CE];
+      REG_ECC_CE_HEAD1: rdata = ecc_head1_view[LOG_CE];
+      REG_ECC_CE_HEAD2: rdata = ecc_head2_view[LOG_CE];
+      REG_ECC_CE_POP: begin
         read_only = 1'b0;
         write_only = 1'b1;
-        wr_sel = WR_ECC_LOG_POP;
+        wr_sel = WR_ECC_CE_POP;
+      end
+      REG_ECC_FILTER_CLEAR: begin
+        read_only = 1'b0;
+        write_only = 1'b1;
+        wr_sel = WR_ECC_FILTER_CLEAR;
+      end
+      REG_ECC_UE_STATUS: begin
+        rdata = ecc_status_view[LOG_UE];
+        read_only = 1'b0;
+        wr_sel = WR_ECC_UE_STATUS;
+      end
+      REG_ECC_UE_HEAD0: rdata = ecc_head0_view[LOG_UE];
+      REG_ECC_UE_HEAD1: rdata = ecc_head1_view[LOG_UE];
+      REG_ECC_UE_HEAD2: rdata = ecc_head2_view[LOG_UE];
+      REG_ECC_UE_POP: begin
+        read_only = 1'b0;
+        write_only = 1'b1;
+        wr_sel = WR_ECC_UE_POP;
       end
       REG_KEY_COUNT: rdata = key_count_i;
       REG_RESULT_COUNT: rdata = result_count_i;
@@ -254,8 +302,12 @@ module ilx_regs_apb
     end
   end
 
-  assign ecc_pop_o = write_ok && (wr_sel_q == WR_ECC_LOG_POP);
-  assign ecc_clear_overflow_o = write_ok && (wr_sel_q == WR_ECC_LOG_STATUS) && pwdata_i[8];
+  assign ecc_pop_o[LOG_CE] = write_ok && (wr_sel_q == WR_ECC_CE_POP);
+  assign ecc_pop_o[LOG_UE] = write_ok && (wr_sel_q == WR_ECC_UE_POP);
+  assign ecc_clear_overflow_o[LOG_CE] = write_ok && (wr_sel_q == WR_ECC_CE_STATUS) && pwdata_i[8];
+  assign ecc_clear_overflow_o[LOG_UE] = write_ok && (wr_sel_q == WR_ECC_UE_STATUS) && pwdata_i[8];
+  assign ecc_filter_clear_o[LOG_CE] = write_ok && (wr_sel_q == WR_ECC_FILTER_CLEAR) && pwdata_i[0];
+  assign ecc_filter_clear_o[LOG_UE] = write_ok && (wr_sel_q == WR_ECC_FILTER_CLEAR) && pwdata_i[1];
   assign slot_ratio_o = slot_ratio_q;
   assign prdata_o = rdata_q;
   assign pready_o = 1'b1;

@@ -1,53 +1,82 @@
-// ECC error log: a holding register per source, a round-robin move of one
-// record per cycle into a 16-record log, saturating event counters.
+// ECC error logs: a holding register per source, a round-robin move of one
+// record per cycle into a corrected or an uncorrectable 16-record log, each
+// behind a filter of its last 16 logged (RAM id, address); event counters.
 module ilx_regs_ecc_log
   import ilx_pkg::*;
 #(
     parameter int unsigned NUM_SRC = NUM_ECC_SRC + 2,
     parameter int unsigned LOG_DEPTH = 16,
+    parameter int unsigned FILTER_DEPTH = 16,
+    localparam int unsigned NUM_LOGS = 2,  // LOG_CE, LOG_UE
     localparam int unsigned CNT_W = $clog2(LOG_DEPTH + 1),
     localparam int unsigned SUM_W = $clog2(NUM_SRC + 1)
 ) (
     input  logic                     clk,
     input  logic                     rst_ni,
-    input  ilx_ecc_evt_t             evt_i           [NUM_SRC],
-    input  logic                     pop_i,
-    input  logic                     clear_overflow_i,
-    output ilx_ecc_evt_t             head_o,                     // valid = log not empty
-    output logic         [CNT_W-1:0] count_o,
-    output logic                     overflow_o,
+    input  ilx_ecc_evt_t             evt_i           [ NUM_SRC],
+    // per log: index 0 corrected, 1 uncorrectable
+    input  logic                     pop_i           [NUM_LOGS],
+    input  logic                     clear_overflow_i[NUM_LOGS],
+    input  logic                     filter_clear_i  [NUM_LOGS],
+    output ilx_ecc_evt_t             head_o          [NUM_LOGS],  // valid = log not empty
+    output logic         [CNT_W-1:0] count_o         [NUM_LOGS],
+    output logic                     overflow_o      [NUM_LOGS],
     output logic         [     31:0] corr_count_o,
     output logic         [     31:0] uncorr_count_o,
-    output logic                     uncorr_seen_o               // pulse: an uncorrectable event
+    output logic                     uncorr_seen_o                // pulse: an uncorrectable event
 );
+  localparam int unsigned LOG_CE = 0;
+  localparam int unsigned LOG_UE = 1;
+  localparam int unsigned FILTER_PTR_W = $clog2(FILTER_DEPTH);
+
+  // The filter key of a record: which word of which RAM.
   typedef struct packed {
-    logic                  uncorr;
     logic [5:0]            ram_id;
     logic [ECC_ADDR_W-1:0] addr;
+  } ecc_key_t;
+
+  typedef struct packed {
+    logic                  uncorr;
+    ecc_key_t              key;
     logic [SYNDROME_W-1:0] syndrome;
+    logic                  ctx_valid;
+    ilx_route_ctx_t        ctx;
   } ecc_rec_t;
   localparam int unsigned REC_W = $bits(ecc_rec_t);
 
-  logic [NUM_SRC-1:0] hold_valid_q;
-  ecc_rec_t hold_rec_q[NUM_SRC];
-  logic [NUM_SRC-1:0] grant;
-  logic [NUM_SRC-1:0] hold_load;
-  logic [NUM_SRC-1:0] hold_drop;
-  ecc_rec_t move_rec;
-  logic move_valid_q;
-  ecc_rec_t move_rec_q;
-  logic log_push_ready;
-  logic log_pop_valid;
-  logic [REC_W-1:0] log_head;
-  logic overflow_q;
-  logic log_drop;
+  // ---------------------------------------------------------------------------
+  // Holding registers. One record waits per source; an uncorrectable event
+  // replaces a corrected one. A record lost here for a different word than the
+  // one kept sets its log's overflow; a repeat of the kept word is not a loss.
+  // ---------------------------------------------------------------------------
+  logic     [NUM_SRC-1:0] hold_valid_q;
+  ecc_rec_t               hold_rec_q     [NUM_SRC];
+  ecc_rec_t               evt_rec        [NUM_SRC];
+  logic     [NUM_SRC-1:0] grant;
+  logic     [NUM_SRC-1:0] hold_load;
+  logic     [NUM_SRC-1:0] hold_lost_ce;
+  logic     [NUM_SRC-1:0] hold_lost_ue;
+  logic                   hold_lost_ce_q;
+  logic                   hold_lost_ue_q;
 
-  // A holding register frees in the cycle its record moves, so it can take
-  // that source's next event in the same cycle.
   always_comb begin
     for (int i = 0; i < NUM_SRC; i++) begin
-      hold_load[i] = evt_i[i].valid & (!hold_valid_q[i] | grant[i]);
-      hold_drop[i] = evt_i[i].valid & hold_valid_q[i] & !grant[i];
+      logic busy;
+      logic replace;
+      logic same_word;
+      evt_rec[i].uncorr = evt_i[i].uncorr;
+      evt_rec[i].key.ram_id = evt_i[i].ram_id;
+      evt_rec[i].key.addr = evt_i[i].addr;
+      evt_rec[i].syndrome = evt_i[i].syndrome;
+      evt_rec[i].ctx_valid = evt_i[i].ctx_valid;
+      evt_rec[i].ctx = evt_i[i].ctx_valid ? evt_i[i].ctx : '0;
+      busy = evt_i[i].valid & hold_valid_q[i] & !grant[i];
+      replace = busy & evt_i[i].uncorr & !hold_rec_q[i].uncorr;
+      same_word = (evt_rec[i].key == hold_rec_q[i].key);
+      hold_load[i] = evt_i[i].valid & (!hold_valid_q[i] | grant[i] | replace);
+      // replace loses the held CE; otherwise a busy register loses the event
+      hold_lost_ce[i] = busy & !same_word & (replace | !evt_i[i].uncorr);
+      hold_lost_ue[i] = busy & !same_word & !replace & evt_i[i].uncorr;
     end
   end
 
@@ -64,15 +93,30 @@ module ilx_regs_ecc_log
       if (!rst_ni) begin
         hold_rec_q[i] <= '0;
       end else if (hold_load[i]) begin
-        hold_rec_q[i].uncorr   <= evt_i[i].uncorr;
-        hold_rec_q[i].ram_id   <= evt_i[i].ram_id;
-        hold_rec_q[i].addr     <= evt_i[i].addr;
-        hold_rec_q[i].syndrome <= evt_i[i].syndrome;
+        hold_rec_q[i] <= evt_rec[i];
       end
     end
   end
 
-  // Records move every cycle whatever the log holds, so no source waits on it.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_lost_ce_q <= 1'b0;
+      hold_lost_ue_q <= 1'b0;
+    end else begin
+      hold_lost_ce_q <= |hold_lost_ce;
+      hold_lost_ue_q <= |hold_lost_ue;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Move: one record per cycle, whatever the logs hold, so no source waits on
+  // them. The arbiter and the wide mux end at a flop; the filter compare runs
+  // on the registered record in the next cycle.
+  // ---------------------------------------------------------------------------
+  ecc_rec_t move_rec;
+  logic     move_valid_q;
+  ecc_rec_t move_rec_q;
+
   ilx_regs_rr_arb #(
       .NUM_REQ(NUM_SRC)
   ) u_arb (
@@ -90,7 +134,6 @@ module ilx_regs_ecc_log
     end
   end
 
-  // Register the selected record: the wide arbiter and mux end at a flop.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       move_valid_q <= 1'b0;
@@ -107,60 +150,119 @@ module ilx_regs_ecc_log
     end
   end
 
-  ilx_regs_queue #(
-      .WIDTH(REC_W),
-      .DEPTH(LOG_DEPTH)
-  ) u_log (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .push_valid_i(move_valid_q),
-      .push_ready_o(log_push_ready),
-      .push_data_i (move_rec_q),
-      .pop_valid_o (log_pop_valid),
-      .pop_ready_i (pop_i),
-      .pop_data_o  (log_head),
-      .count_o     (count_o)
-  );
+  // ---------------------------------------------------------------------------
+  // Logs: filter compare, push or drop, filter update in the same cycle, so
+  // the next record already sees this one in the filter.
+  // ---------------------------------------------------------------------------
+  for (genvar g = 0; g < NUM_LOGS; g++) begin : g_log
+    logic     [FILTER_DEPTH-1:0] filter_valid_q;
+    ecc_key_t                    filter_key_q   [FILTER_DEPTH];
+    logic     [FILTER_PTR_W-1:0] filter_ptr_q;
+    logic     [FILTER_DEPTH-1:0] filter_match;
+    logic                        rec_here;
+    logic                        filter_hit;
+    logic                        push_ready;
+    logic                        push;
+    logic                        drop;
+    logic                        pop_valid;
+    logic     [       REC_W-1:0] head_bits;
+    logic                        hold_lost_q;
+    logic                        overflow_q;
 
-  assign log_drop = move_valid_q & !log_push_ready;
+    assign rec_here = move_valid_q & (move_rec_q.uncorr == (g == LOG_UE));
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overflow_q <= 1'b0;
-    end else if ((|hold_drop) || log_drop) begin
-      overflow_q <= 1'b1;  // a new drop wins over a clear in the same cycle
-    end else if (clear_overflow_i) begin
-      overflow_q <= 1'b0;
+    always_comb begin
+      for (int e = 0; e < FILTER_DEPTH; e++) begin
+        filter_match[e] = filter_valid_q[e] & (filter_key_q[e] == move_rec_q.key);
+      end
     end
+    assign filter_hit = |filter_match;
+    assign push = rec_here & !filter_hit & push_ready;
+    assign drop = rec_here & !filter_hit & !push_ready;
+
+    ilx_regs_queue #(
+        .WIDTH(REC_W),
+        .DEPTH(LOG_DEPTH)
+    ) u_log (
+        .clk         (clk),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push),
+        .push_ready_o(push_ready),
+        .push_data_i (move_rec_q),
+        .pop_valid_o (pop_valid),
+        .pop_ready_i (pop_i[g]),
+        .pop_data_o  (head_bits),
+        .count_o     (count_o[g])
+    );
+
+    // A record logged in the cycle of a clear enters the emptied filter.
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        filter_valid_q <= '0;
+      end else if (push || filter_clear_i[g]) begin
+        filter_valid_q <= (filter_clear_i[g] ? '0 : filter_valid_q) |
+            (push ? (FILTER_DEPTH'(1) << filter_ptr_q) : '0);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        filter_ptr_q <= '0;
+      end else if (push) begin
+        filter_ptr_q <= filter_ptr_q + FILTER_PTR_W'(1);
+      end
+    end
+
+    // Keys need no reset: each is read only under its valid bit.
+    always_ff @(posedge clk) begin
+      if (push) filter_key_q[filter_ptr_q] <= move_rec_q.key;
+    end
+
+    assign hold_lost_q = (g == LOG_UE) ? hold_lost_ue_q : hold_lost_ce_q;
+
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        overflow_q <= 1'b0;
+      end else if (drop || hold_lost_q) begin
+        overflow_q <= 1'b1;  // a new loss wins over a clear in the same cycle
+      end else if (clear_overflow_i[g]) begin
+        overflow_q <= 1'b0;
+      end
+    end
+
+    always_comb begin
+      ecc_rec_t head_rec;
+      head_rec  = ecc_rec_t'(head_bits);
+      head_o[g] = '0;
+      if (pop_valid) begin
+        head_o[g].valid     = 1'b1;
+        head_o[g].uncorr    = head_rec.uncorr;
+        head_o[g].ram_id    = head_rec.key.ram_id;
+        head_o[g].addr      = head_rec.key.addr;
+        head_o[g].syndrome  = head_rec.syndrome;
+        head_o[g].ctx_valid = head_rec.ctx_valid;
+        head_o[g].ctx       = head_rec.ctx;
+      end
+    end
+
+    assign overflow_o[g] = overflow_q;
   end
 
-  always_comb begin
-    ecc_rec_t head_rec;
-    head_rec = ecc_rec_t'(log_head);
-    head_o   = '0;
-    if (log_pop_valid) begin
-      head_o.valid    = 1'b1;
-      head_o.uncorr   = head_rec.uncorr;
-      head_o.ram_id   = head_rec.ram_id;
-      head_o.addr     = head_rec.addr;
-      head_o.syndrome = head_rec.syndrome;
-    end
-  end
-
-  assign overflow_o = overflow_q;
-
+  // ---------------------------------------------------------------------------
   // Counters: register the event bits, count them, then add with saturation.
+  // Every event counts, filtered or dropped.
+  // ---------------------------------------------------------------------------
   logic [NUM_SRC-1:0] corr_evt_q;
   logic [NUM_SRC-1:0] uncorr_evt_q;
-  logic [SUM_W-1:0] corr_sum_q;
-  logic [SUM_W-1:0] uncorr_sum_q;
-  logic [SUM_W-1:0] corr_sum;
-  logic [SUM_W-1:0] uncorr_sum;
-  logic [32:0] corr_next;
-  logic [32:0] uncorr_next;
-  logic [31:0] corr_count_q;
-  logic [31:0] uncorr_count_q;
-  logic uncorr_seen_q;
+  logic [  SUM_W-1:0] corr_sum_q;
+  logic [  SUM_W-1:0] uncorr_sum_q;
+  logic [  SUM_W-1:0] corr_sum;
+  logic [  SUM_W-1:0] uncorr_sum;
+  logic [       32:0] corr_next;
+  logic [       32:0] uncorr_next;
+  logic [       31:0] corr_count_q;
+  logic [       31:0] uncorr_count_q;
+  logic               uncorr_seen_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -80,9 +80,9 @@ module ilx_regs_framer
     known_code  = 1'b1;
     route_class = 1'b0;
     case (hdr.code)
-      OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH: route_class = 1'b1;
+      OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH, OP_ROUTE_RECLAIM: route_class = 1'b1;
       OP_ACL_ALLOC, OP_ACL_FREE, OP_ACL_WRITE_NODE, OP_ACL_WRITE_RULE, OP_ACL_FLIP: ;
-      default: known_code = 1'b0;  // OP_NONE, 9..14 and a stray OP_CONT
+      default: known_code = 1'b0;  // OP_NONE, 10..14 and a stray OP_CONT
     endcase
   end
 
@@ -154,7 +154,9 @@ module ilx_regs_framer
     route_push_cmd_o = '0;
     route_push_cmd_o.opcode = hdr.code;
     route_push_cmd_o.tag = hdr.tag;
-    if (hdr.code == OP_ROUTE_FLUSH) begin
+    if (hdr.code == OP_ROUTE_RECLAIM) begin
+      // no body: every other field stays 0
+    end else if (hdr.code == OP_ROUTE_FLUSH) begin
       route_push_cmd_o.vrf = flush_body.vrf;
       route_push_cmd_o.af = flush_body.af;
       route_push_cmd_o.next_hop = flush_body.default_nh;

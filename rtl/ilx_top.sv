@@ -420,7 +420,6 @@ module ilx_top
       .upd_regs_busy_i         (upd_busy),
       .commit_regs_busy_i      (commit_acl_busy),
       .alloc_regs_free_words_i (alloc_regs_free_words),
-      .upd_regs_lost_words_i   (upd_regs_lost_words),
       .key_regs_accept_i       (key_accept),
       .top_regs_result_i       (result_leave),
       .top_regs_ecc_i          (top_regs_ecc)

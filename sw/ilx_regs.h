@@ -14,20 +14,26 @@
 #define ILX_REG_CTRL              0x020u
 #define ILX_REG_STATUS            0x024u
 #define ILX_REG_EPOCH             0x028u
-#define ILX_REG_LOST_WORDS        0x02Cu
 #define ILX_REG_IRQ_STATUS        0x030u
 #define ILX_REG_IRQ_ENABLE        0x034u
 #define ILX_REG_ECC_CORR_COUNT    0x040u
 #define ILX_REG_ECC_UNCORR_COUNT  0x044u
-#define ILX_REG_ECC_LOG_STATUS    0x048u
-#define ILX_REG_ECC_LOG_HEAD0     0x04Cu
-#define ILX_REG_ECC_LOG_HEAD1     0x050u
-#define ILX_REG_ECC_LOG_POP       0x054u
+#define ILX_REG_ECC_CE_STATUS     0x048u /* corrected-error log */
+#define ILX_REG_ECC_CE_HEAD0      0x04Cu
+#define ILX_REG_ECC_CE_HEAD1      0x050u
+#define ILX_REG_ECC_CE_HEAD2      0x054u
+#define ILX_REG_ECC_CE_POP        0x058u /* write-only */
+#define ILX_REG_ECC_FILTER_CLEAR  0x05Cu /* write-only */
 #define ILX_REG_KEY_COUNT         0x060u
 #define ILX_REG_RESULT_COUNT      0x064u
 #define ILX_REG_CMD_COUNT         0x068u
 #define ILX_REG_CPL_COUNT         0x06Cu
 #define ILX_REG_STATUS_COUNT(s)   (0x080u + 4u * (unsigned)(s)) /* s = ILX_ST_* */
+#define ILX_REG_ECC_UE_STATUS     0x0B0u /* uncorrectable-error log */
+#define ILX_REG_ECC_UE_HEAD0      0x0B4u
+#define ILX_REG_ECC_UE_HEAD1      0x0B8u
+#define ILX_REG_ECC_UE_HEAD2      0x0BCu
+#define ILX_REG_ECC_UE_POP        0x0C0u /* write-only */
 #define ILX_REG_FREE_WORDS(p)     (0x100u + 4u * (unsigned)(p)) /* p = ILX_POOL_* */
 #define ILX_REG_SPACE             0x1000u /* unlisted words are unmapped (pslverr) */
 
@@ -72,13 +78,15 @@
 #define ILX_STATUS_CMD_EMPTY      (1u << 3) /* command FIFO, framer and class queues */
 
 /* IRQ_STATUS (bit 0 live; bits 1 and 2 sticky, write 1 to clear), IRQ_ENABLE */
-#define ILX_IRQ_ECC_LOG           (1u << 0)
+#define ILX_IRQ_ECC_LOG           (1u << 0) /* either ECC log not empty */
 #define ILX_IRQ_ECC_UNCORR        (1u << 1)
 #define ILX_IRQ_CMD_ERROR         (1u << 2) /* a completion with status >= OUT_OF_MEMORY */
 #define ILX_IRQ_MASK              0x00000007u
 #define ILX_IRQ_W1C_MASK          (ILX_IRQ_ECC_UNCORR | ILX_IRQ_CMD_ERROR)
 
-/* ECC_LOG_STATUS, ECC_LOG_HEAD0, ECC_LOG_HEAD1; any write to ECC_LOG_POP pops */
+/* Both ECC logs (CE and UE) have the same layout: STATUS, HEAD0..HEAD2; any
+ * write to its POP pops the head record. A log's filter holds the (RAM id,
+ * address) of its last 16 logged records; a matching event is counted only. */
 #define ILX_ECC_LOG_COUNT_SHIFT      0
 #define ILX_ECC_LOG_COUNT_MASK       0x0000001Fu
 #define ILX_ECC_LOG_OVERFLOW         (1u << 8) /* sticky, write 1 to clear */
@@ -91,6 +99,12 @@
 #define ILX_ECC_HEAD0_SYNDROME_MASK  0x000003FFu
 #define ILX_ECC_HEAD1_ADDR_SHIFT     0
 #define ILX_ECC_HEAD1_ADDR_MASK      0x0001FFFFu
+#define ILX_ECC_HEAD2_TABLE_VALID    (1u << 31) /* VRF, node and result RAMs */
+#define ILX_ECC_HEAD2_AF             (1u << 12)
+#define ILX_ECC_HEAD2_VRF_SHIFT      0
+#define ILX_ECC_HEAD2_VRF_MASK       0x00000FFFu
+#define ILX_ECC_FILTER_CLEAR_CE      (1u << 0)
+#define ILX_ECC_FILTER_CLEAR_UE      (1u << 1)
 
 /* RAM ids in ECC log records */
 #define ILX_RAM_ID_VRF            0u
@@ -121,6 +135,7 @@
 #define ILX_OP_ACL_WRITE_NODE     6u
 #define ILX_OP_ACL_WRITE_RULE     7u /* two beats */
 #define ILX_OP_ACL_FLIP           8u
+#define ILX_OP_ROUTE_RECLAIM      9u /* no body */
 #define ILX_OP_CONT               15u /* code of every later beat */
 
 /* Completion status */
@@ -213,7 +228,7 @@
 #define ILX_CPL_TAG_W             16
 #define ILX_CPL_EPOCH_LSB         24
 #define ILX_CPL_EPOCH_W           32
-#define ILX_CPL_DATA_LSB          56
+#define ILX_CPL_DATA_LSB          56 /* ACL_ALLOC base; ROUTE_RECLAIM live words */
 #define ILX_CPL_DATA_W            32
 
 /* ACL words carried by commands: bit positions (LSB) and widths */

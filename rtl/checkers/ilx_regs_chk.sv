@@ -1,5 +1,6 @@
 // Assertions for ilx_regs: stream handshakes at the command, completion and
-// dispatch ports, completion merge grants, APB response rules, ECC log bounds.
+// dispatch ports, completion merge grants, APB response rules, ECC log bounds
+// and filters.
 `ifndef SYNTHESIS
 module ilx_regs_chk
   import ilx_pkg::*;
@@ -33,8 +34,16 @@ module ilx_regs_chk
     input ilx_cpl_t                    framer_cpl,
     input logic                        cpl_push_valid,
     input logic                        cpl_push_ready,
-    input logic           [       4:0] ecc_count,
-    input logic                        ecc_head_valid
+    input logic           [       4:0] ecc_ce_count,
+    input logic                        ecc_ce_head_valid,
+    input logic                        ecc_ce_head_uncorr,
+    input logic           [       4:0] ecc_ue_count,
+    input logic                        ecc_ue_head_valid,
+    input logic                        ecc_ue_head_uncorr,
+    input logic                        ecc_ce_push,
+    input logic                        ecc_ce_filter_hit,
+    input logic                        ecc_ue_push,
+    input logic                        ecc_ue_filter_hit
 );
   default clocking @(posedge clk);
   endclocking
@@ -61,7 +70,7 @@ module ilx_regs_chk
   assert property (acl_valid && !acl_ready |=> acl_valid && $stable(acl_cmd));
   a_route_opcode :
   assert property (route_valid |-> route_cmd.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE,
-                                                             OP_ROUTE_FLUSH});
+                                                             OP_ROUTE_FLUSH, OP_ROUTE_RECLAIM});
   a_acl_opcode :
   assert property (acl_valid |-> acl_cmd.opcode inside {OP_ACL_ALLOC, OP_ACL_FREE,
                                                          OP_ACL_WRITE_NODE, OP_ACL_WRITE_RULE,
@@ -102,44 +111,67 @@ module ilx_regs_chk
   a_pslverr_access :
   assert property (pslverr_o |-> psel_i && penable_i);
 
-  // ECC log occupancy and its head.
-  a_ecc_count :
-  assert property (ecc_count <= 5'd16);
-  a_ecc_head :
-  assert property (ecc_head_valid == (ecc_count != '0));
+  // ECC logs: occupancy, head, kind of record held; a record is logged in at
+  // most one log per cycle, and never when its filter holds its word.
+  a_ecc_ce_count :
+  assert property (ecc_ce_count <= 5'd16);
+  a_ecc_ue_count :
+  assert property (ecc_ue_count <= 5'd16);
+  a_ecc_ce_head :
+  assert property (ecc_ce_head_valid == (ecc_ce_count != '0));
+  a_ecc_ue_head :
+  assert property (ecc_ue_head_valid == (ecc_ue_count != '0));
+  a_ecc_ce_kind :
+  assert property (ecc_ce_head_valid |-> !ecc_ce_head_uncorr);
+  a_ecc_ue_kind :
+  assert property (ecc_ue_head_valid |-> ecc_ue_head_uncorr);
+  a_ecc_one_log :
+  assert property (!(ecc_ce_push && ecc_ue_push));
+  a_ecc_ce_filtered :
+  assert property (ecc_ce_filter_hit |-> !ecc_ce_push);
+  a_ecc_ue_filtered :
+  assert property (ecc_ue_filter_hit |-> !ecc_ue_push);
 endmodule
 
 bind ilx_regs ilx_regs_chk u_ilx_regs_chk (
-    .clk             (clk),
-    .rst_ni          (rst_ni),
-    .init_done_i     (init_done_i),
-    .psel_i          (psel_i),
-    .penable_i       (penable_i),
-    .pready_o        (pready_o),
-    .pslverr_o       (pslverr_o),
-    .cmd_tready_o    (cmd_tready_o),
-    .cpl_tvalid_o    (cpl_tvalid_o),
-    .cpl_tready_i    (cpl_tready_i),
-    .cpl_tdata_o     (cpl_tdata_o),
-    .cpl_tlast_o     (cpl_tlast_o),
-    .route_valid     (regs_upd_cmd_valid_o),
-    .route_ready     (upd_regs_cmd_ready_i),
-    .route_cmd       (regs_upd_cmd_o),
-    .acl_valid       (regs_commit_cmd_valid_o),
-    .acl_ready       (commit_regs_cmd_ready_i),
-    .acl_cmd         (regs_commit_cmd_o),
-    .route_push_valid(route_push_valid),
-    .route_push_ready(route_push_ready),
-    .route_push_cmd  (route_push_cmd),
-    .acl_push_valid  (acl_push_valid),
-    .acl_push_ready  (acl_push_ready),
-    .acl_push_cmd    (acl_push_cmd),
-    .cpl_src_valid   ({cpl_src_valid[2], cpl_src_valid[1], cpl_src_valid[0]}),
-    .cpl_src_ready   ({cpl_src_ready[2], cpl_src_ready[1], cpl_src_ready[0]}),
-    .framer_cpl      (cpl_src[2]),
-    .cpl_push_valid  (cpl_push_valid),
-    .cpl_push_ready  (cpl_push_ready),
-    .ecc_count       (ecc_count),
-    .ecc_head_valid  (ecc_head.valid)
+    .clk               (clk),
+    .rst_ni            (rst_ni),
+    .init_done_i       (init_done_i),
+    .psel_i            (psel_i),
+    .penable_i         (penable_i),
+    .pready_o          (pready_o),
+    .pslverr_o         (pslverr_o),
+    .cmd_tready_o      (cmd_tready_o),
+    .cpl_tvalid_o      (cpl_tvalid_o),
+    .cpl_tready_i      (cpl_tready_i),
+    .cpl_tdata_o       (cpl_tdata_o),
+    .cpl_tlast_o       (cpl_tlast_o),
+    .route_valid       (regs_upd_cmd_valid_o),
+    .route_ready       (upd_regs_cmd_ready_i),
+    .route_cmd         (regs_upd_cmd_o),
+    .acl_valid         (regs_commit_cmd_valid_o),
+    .acl_ready         (commit_regs_cmd_ready_i),
+    .acl_cmd           (regs_commit_cmd_o),
+    .route_push_valid  (route_push_valid),
+    .route_push_ready  (route_push_ready),
+    .route_push_cmd    (route_push_cmd),
+    .acl_push_valid    (acl_push_valid),
+    .acl_push_ready    (acl_push_ready),
+    .acl_push_cmd      (acl_push_cmd),
+    .cpl_src_valid     ({cpl_src_valid[2], cpl_src_valid[1], cpl_src_valid[0]}),
+    .cpl_src_ready     ({cpl_src_ready[2], cpl_src_ready[1], cpl_src_ready[0]}),
+    .framer_cpl        (cpl_src[2]),
+    .cpl_push_valid    (cpl_push_valid),
+    .cpl_push_ready    (cpl_push_ready),
+    .ecc_ce_count      (ecc_count[0]),
+    .ecc_ce_head_valid (ecc_head[0].valid),
+    .ecc_ce_head_uncorr(ecc_head[0].uncorr),
+    .ecc_ue_count      (ecc_count[1]),
+    .ecc_ue_head_valid (ecc_head[1].valid),
+    .ecc_ue_head_uncorr(ecc_head[1].uncorr),
+    .ecc_ce_push       (u_ecc_log.g_log[0].push),
+    .ecc_ce_filter_hit (u_ecc_log.g_log[0].filter_hit),
+    .ecc_ue_push       (u_ecc_log.g_log[1].push),
+    .ecc_ue_filter_hit (u_ecc_log.g_log[1].filter_hit)
 );
 `endif

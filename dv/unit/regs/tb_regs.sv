@@ -1,5 +1,6 @@
 // ilx_regs unit test: registers and pslverr against the C header, command
-// framing and decode, class dispatch, completion merge, ECC log and counters.
+// framing and decode, class dispatch, completion merge, ECC logs and filters,
+// counters.
 module tb_regs;
   import ilx_pkg::*;
 
@@ -99,7 +100,6 @@ module tb_regs;
   logic upd_busy = 1'b0;
   logic commit_busy = 1'b0;
   logic [FREE_WORDS_W-1:0] free_words[NUM_POOLS];
-  logic [31:0] lost_words = '0;
   logic key_accept = 1'b0;
   logic result_leave = 1'b0;
   ilx_ecc_evt_t ecc_evt[NUM_ECC_SRC];
@@ -146,7 +146,6 @@ module tb_regs;
       .upd_regs_busy_i         (upd_busy),
       .commit_regs_busy_i      (commit_busy),
       .alloc_regs_free_words_i (free_words),
-      .upd_regs_lost_words_i   (lost_words),
       .key_regs_accept_i       (key_accept),
       .top_regs_result_i       (result_leave),
       .top_regs_ecc_i          (ecc_evt)
@@ -203,7 +202,10 @@ module tb_regs;
     cmd.tag = 16'(tag);
     cmd.vrf = 12'($urandom);
     cmd.af = 1'($urandom);
-    if (code == OP_ROUTE_FLUSH) begin
+    if (code == OP_ROUTE_RECLAIM) begin
+      cmd.vrf = '0;  // no body
+      cmd.af  = 1'b0;
+    end else if (code == OP_ROUTE_FLUSH) begin
       cmd.next_hop = 20'($urandom);
       cmd.default_valid = 1'($urandom);
     end else begin
@@ -217,7 +219,9 @@ module tb_regs;
   function automatic logic [255:0] encode_route(input ilx_route_cmd_t cmd);
     /*verilator no_inline_task*/  // pure; kept out of line
     logic [255:0] beat = header_word(cmd.opcode, 1, cmd.tag);
-    if (cmd.opcode == OP_ROUTE_FLUSH) begin
+    if (cmd.opcode == OP_ROUTE_RECLAIM) begin
+      // header only
+    end else if (cmd.opcode == OP_ROUTE_FLUSH) begin
       beat[51:32] = cmd.next_hop;
       beat[52] = cmd.default_valid;
       beat[53] = cmd.af;

@@ -32,9 +32,13 @@ function automatic void send_good_acl(input int code);
   send_packet(encode_acl(cmd));
 endfunction
 
+function automatic bit route_code(input int code);
+  return code inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH, OP_ROUTE_RECLAIM};
+endfunction
+
 function automatic void send_good_random();
-  int code = $urandom_range(1, 8);
-  if (code <= 3) send_good_route(code);
+  int code = $urandom_range(1, 9);
+  if (route_code(code)) send_good_route(code);
   else send_good_acl(code);
 endfunction
 
@@ -92,6 +96,7 @@ task automatic test_header_codes();
   check(hdr_value("OP_ACL_WRITE_NODE") == OP_ACL_WRITE_NODE, "header OP_ACL_WRITE_NODE");
   check(hdr_value("OP_ACL_WRITE_RULE") == OP_ACL_WRITE_RULE, "header OP_ACL_WRITE_RULE");
   check(hdr_value("OP_ACL_FLIP") == OP_ACL_FLIP, "header OP_ACL_FLIP");
+  check(hdr_value("OP_ROUTE_RECLAIM") == OP_ROUTE_RECLAIM, "header OP_ROUTE_RECLAIM");
   check(hdr_value("OP_CONT") == OP_CONT, "header OP_CONT");
   check(hdr_value("ST_OK") == ST_OK, "header ST_OK");
   check(hdr_value("ST_REPLACED") == ST_REPLACED, "header ST_REPLACED");
@@ -128,12 +133,12 @@ endtask
 task automatic test_header_encoders();
   int unsigned mismatches = 0;
   for (int n = 0; n < 200; n++) begin
-    int code = $urandom_range(1, 8);
+    int code = $urandom_range(1, 9);
     logic [255:0] spec_beat0;
     logic [255:0] spec_beat1;
     bit [255:0] hdr_beat0;
     bit [255:0] hdr_beat1;
-    if (code <= 3) begin
+    if (route_code(code)) begin
       ilx_route_cmd_t cmd = rand_route_cmd(code, $urandom_range(0, 65535));
       spec_beat0 = encode_route(cmd);
       spec_beat1 = '0;
@@ -247,7 +252,6 @@ endfunction
 function automatic logic [31:0] input_value(input int addr);
   int pool;
   if (addr == reg_addr("REG_EPOCH")) return epoch;
-  if (addr == reg_addr("REG_LOST_WORDS")) return lost_words;
   pool = (addr - reg_addr("REG_FREE_WORDS0")) / 4;
   return 32'(free_words[pool]);
 endfunction
@@ -278,7 +282,9 @@ task automatic test_unmapped();
   bit err;
   int unsigned read_errors = 0;
   int unsigned unmapped = 0;
-  logic [11:0] unmapped_sample[] = '{12'h01C, 12'h038, 12'h058, 12'h070, 12'h0A4, 12'h14C, 12'hFFC};
+  logic [11:0] unmapped_sample[] = '{
+      12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h070, 12'h0A4, 12'h0C4, 12'h14C, 12'hFFC
+  };
   for (int addr = 0; addr < hdr_value("REG_SPACE"); addr += 4) begin
     if (header_maps(addr)) continue;
     unmapped++;
@@ -303,6 +309,7 @@ task automatic test_unmapped();
 endtask
 
 task automatic test_read_only();
+  string write_only[] = '{"REG_ECC_CE_POP", "REG_ECC_UE_POP", "REG_ECC_FILTER_CLEAR"};
   int offset, reset_value, access, write_mask;
   logic [31:0] old_value;
   logic [31:0] new_value;
@@ -316,8 +323,16 @@ task automatic test_read_only();
     apb_read(12'(offset), new_value, err);
     check(new_value == old_value, $sformatf("write to read-only 0x%03h changed it", offset));
   end
-  apb_read(12'(reg_addr("REG_ECC_LOG_POP")), old_value, err);
-  check(err, "read of ECC_LOG_POP without pslverr");
+  // write-only registers refuse reads
+  foreach (write_only[i]) begin
+    apb_read(12'(reg_addr(write_only[i])), old_value, err);
+    check(err && old_value == 0, {"read of ", write_only[i], " without pslverr"});
+  end
+  // LOST_WORDS is gone: its word is unmapped
+  apb_read(12'h02C, old_value, err);
+  check(err && old_value == 0, "read of 0x02C (no register) without pslverr");
+  apb_write(12'h02C, 32'h0, err);
+  check(err, "write of 0x02C (no register) without pslverr");
 endtask
 
 task automatic test_ctrl();
@@ -372,9 +387,7 @@ task automatic test_status_inputs();
   expect_read("REG_STATUS", empty_bit | init_bit | acl_bit);
   commit_busy = 1'b0;
   epoch = 32'hDEAD_0001;
-  lost_words = 32'h0000_1234;
   expect_read("REG_EPOCH", 32'hDEAD_0001);
-  expect_read("REG_LOST_WORDS", 32'h0000_1234);
   for (int p = 0; p < NUM_POOLS; p++) free_words[p] = FREE_WORDS_W'($urandom);
   for (int p = 0; p < NUM_POOLS; p++) begin
     apb_read(12'(reg_addr("REG_FREE_WORDS0") + 4 * p), value, err);
@@ -406,9 +419,9 @@ task automatic test_ready_before_init();
 endtask
 
 task automatic test_dispatch_all_opcodes();
-  for (int code = 1; code <= 8; code++) begin
+  for (int code = 1; code <= 9; code++) begin
     for (int n = 0; n < 6; n++) begin
-      if (code <= 3) send_good_route(code);
+      if (route_code(code)) send_good_route(code);
       else send_good_acl(code);
     end
   end
@@ -423,10 +436,10 @@ task automatic test_framing();
   ilx_acl_cmd_t rule;
   int bad_beats[] = '{0, 2, 3};
   int bad_cont[] = '{0, 1, 7, 14};
-  int unknown[] = '{0, 9, 10, 11, 12, 13, 14};
+  int unknown[] = '{0, 10, 11, 12, 13, 14};
 
   // wrong beat count: one-beat opcodes with beats 0, 2, 3
-  for (int code = 1; code <= 8; code++) begin
+  for (int code = 1; code <= 9; code++) begin
     if (code == OP_ACL_WRITE_RULE) continue;
     foreach (bad_beats[i]) begin
       tag = new_tag();
@@ -459,7 +472,7 @@ task automatic test_framing();
   send_good_random();
 
   // late tlast: a one-beat command running into a second beat that looks good
-  for (int code = 1; code <= 8; code++) begin
+  for (int code = 1; code <= 9; code++) begin
     if (code == OP_ACL_WRITE_RULE) continue;
     tag = new_tag();
     cpl_expected.push_back(bad_cpl(code, tag));
@@ -539,6 +552,39 @@ task automatic test_framing();
   end
   cmd_gap_pct = 30;
   drain("framing");
+endtask
+
+// ROUTE_RECLAIM: one beat, no body, route class; body bits are ignored.
+task automatic test_reclaim_framing();
+  int tag;
+  logic [255:0] beat;
+  packet_t pkt;
+  for (int n = 0; n < 4; n++) begin
+    ilx_route_cmd_t cmd = '0;
+    cmd.opcode = OP_ROUTE_RECLAIM;
+    cmd.tag = 16'(new_tag());
+    route_expected.push_back(cmd);
+    beat = header_word(OP_ROUTE_RECLAIM, 1, cmd.tag);
+    if (n % 2 == 1) beat[255:32] = {7{$urandom}};
+    send_packet(one_beat(beat, 1'b1));
+    send_good_acl($urandom_range(4, 8));
+  end
+  // two beats declared, or tlast late: BAD_COMMAND, dropped through tlast
+  tag = new_tag();
+  cpl_expected.push_back(bad_cpl(OP_ROUTE_RECLAIM, tag));
+  pkt = one_beat(header_word(OP_ROUTE_RECLAIM, 2, tag), 1'b0);
+  pkt.tdata.push_back(header_word(OP_CONT, 0, 0));
+  pkt.tlast.push_back(1'b1);
+  send_packet(pkt);
+  send_good_route(OP_ROUTE_RECLAIM);
+  tag = new_tag();
+  cpl_expected.push_back(bad_cpl(OP_ROUTE_RECLAIM, tag));
+  pkt = one_beat(header_word(OP_ROUTE_RECLAIM, 1, tag), 1'b0);
+  pkt.tdata.push_back(header_word(OP_ROUTE_RECLAIM, 1, new_tag()));
+  pkt.tlast.push_back(1'b1);
+  send_packet(pkt);
+  send_good_route(OP_ROUTE_INSERT);
+  drain("reclaim framing");
 endtask
 
 // A stalled ACL class does not hold route commands behind it.
@@ -677,14 +723,24 @@ task automatic test_merge();
 endtask
 
 // ---------------------------------------------------------------------------
-// ECC log
+// ECC logs: two logs (corrected, uncorrectable), each behind a filter of the
+// (RAM id, address) of its last 16 logged records
 // ---------------------------------------------------------------------------
+localparam int LOG_CE = 0;
+localparam int LOG_UE = 1;
+localparam int LOG_DEPTH = 16;
+
 typedef struct packed {
   logic                  uncorr;
   logic [5:0]            ram_id;
   logic [ECC_ADDR_W-1:0] addr;
   logic [SYNDROME_W-1:0] syndrome;
+  logic                  ctx_valid;
+  logic                  af;
+  logic [VRF_W-1:0]      vrf;
 } ecc_rec_t;
+
+typedef ecc_rec_t ecc_rec_q_t[$];
 
 longint unsigned corr_sent = 0;
 longint unsigned uncorr_sent = 0;
@@ -696,7 +752,37 @@ function automatic ecc_rec_t rand_rec(input int source, input bit uncorr);
   rec.ram_id = 6'(source);
   rec.addr = 17'($urandom);
   rec.syndrome = 10'($urandom);
+  rec.ctx_valid = 1'($urandom);
+  rec.af = rec.ctx_valid ? 1'($urandom) : 1'b0;
+  rec.vrf = rec.ctx_valid ? 12'($urandom) : '0;
   return rec;
+endfunction
+
+function automatic ecc_rec_t word_rec(input int source, input int addr, input bit uncorr);
+  /*verilator no_inline_task*/  // pure; kept out of line
+  ecc_rec_t rec = rand_rec(source, uncorr);
+  rec.addr = 17'(addr);
+  return rec;
+endfunction
+
+// Puts one event on source i for the coming cycle. A record without table
+// context carries junk there, which the log must not show.
+function automatic void drive_evt(input int i, input ecc_rec_t rec);
+  ecc_evt[i] = '0;
+  ecc_evt[i].valid = 1'b1;
+  ecc_evt[i].uncorr = rec.uncorr;
+  ecc_evt[i].ram_id = rec.ram_id;
+  ecc_evt[i].addr = rec.addr;
+  ecc_evt[i].syndrome = rec.syndrome;
+  ecc_evt[i].ctx_valid = rec.ctx_valid;
+  ecc_evt[i].ctx.af = rec.ctx_valid ? rec.af : 1'($urandom);
+  ecc_evt[i].ctx.vrf = rec.ctx_valid ? rec.vrf : 12'($urandom);
+  if (rec.uncorr) uncorr_sent++;
+  else corr_sent++;
+endfunction
+
+function automatic void idle_evts();
+  for (int i = 0; i < NUM_ECC_SRC; i++) ecc_evt[i] = '0;
 endfunction
 
 // Drives one cycle of events: recs[i] valid for sources in fire. One process
@@ -710,20 +796,12 @@ initial begin
   forever begin
     @(negedge clk);
     if (fire_req) begin
+      idle_evts();
       for (int i = 0; i < NUM_ECC_SRC; i++) begin
-        ecc_evt[i] = '0;
-        if (fire_sel[i]) begin
-          ecc_evt[i].valid = 1'b1;
-          ecc_evt[i].uncorr = fire_recs[i].uncorr;
-          ecc_evt[i].ram_id = fire_recs[i].ram_id;
-          ecc_evt[i].addr = fire_recs[i].addr;
-          ecc_evt[i].syndrome = fire_recs[i].syndrome;
-          if (fire_recs[i].uncorr) uncorr_sent++;
-          else corr_sent++;
-        end
+        if (fire_sel[i]) drive_evt(i, fire_recs[i]);
       end
       @(negedge clk);
-      for (int i = 0; i < NUM_ECC_SRC; i++) ecc_evt[i] = '0;
+      idle_evts();
       fire_req = 1'b0;
       fire_ack = 1'b1;
     end
@@ -738,40 +816,95 @@ task automatic fire_events(input bit fire[NUM_ECC_SRC], input ecc_rec_t recs[NUM
   wait (fire_ack);
 endtask
 
-task automatic read_log(output ecc_rec_t recs[$], output bit overflow);
+task automatic fire_one(input int source, input ecc_rec_t rec);
+  bit fire[NUM_ECC_SRC];
+  ecc_rec_t recs[NUM_ECC_SRC];
+  for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = (i == source);
+  recs[source] = rec;
+  fire_events(fire, recs);
+endtask
+
+function automatic int log_reg(input int kind, input string suffix);
+  return reg_addr({kind == LOG_UE ? "REG_ECC_UE_" : "REG_ECC_CE_", suffix});
+endfunction
+
+function automatic string log_name(input int kind);
+  return (kind == LOG_UE) ? "UE log" : "CE log";
+endfunction
+
+task automatic log_status(input int kind, output int count, output bit overflow);
   logic [31:0] status;
-  logic [31:0] head0;
-  logic [31:0] head1;
   bit err;
-  int count;
-  repeat (40) @(negedge clk);
-  apb_read(12'(reg_addr("REG_ECC_LOG_STATUS")), status, err);
+  apb_read(12'(log_reg(kind, "STATUS")), status, err);
+  check(!err, {log_name(kind), " STATUS read refused"});
   count = status & hdr_value("ECC_LOG_COUNT_MASK");
   overflow = (status & hdr_value("ECC_LOG_OVERFLOW")) != 0;
+endtask
+
+// Lets the holding registers drain, then pops every record of one log.
+task automatic read_log(input int kind, output ecc_rec_t recs[$], output bit overflow);
+  logic [31:0] head0;
+  logic [31:0] head1;
+  logic [31:0] head2;
+  bit err;
+  int count;
+  repeat (80) @(negedge clk);
+  log_status(kind, count, overflow);
   recs.delete();
   for (int n = 0; n < count; n++) begin
     ecc_rec_t rec;
-    apb_read(12'(reg_addr("REG_ECC_LOG_HEAD0")), head0, err);
-    apb_read(12'(reg_addr("REG_ECC_LOG_HEAD1")), head1, err);
-    check((head0 & hdr_value("ECC_HEAD0_VALID")) != 0, "ECC log head not valid with records held");
+    apb_read(12'(log_reg(kind, "HEAD0")), head0, err);
+    apb_read(12'(log_reg(kind, "HEAD1")), head1, err);
+    apb_read(12'(log_reg(kind, "HEAD2")), head2, err);
+    check((head0 & hdr_value("ECC_HEAD0_VALID")) != 0, {
+          log_name(kind), " head not valid with records held"});
     rec.uncorr = (head0 & hdr_value("ECC_HEAD0_UNCORR")) != 0;
     rec.ram_id =
         6'((head0 & hdr_value("ECC_HEAD0_RAM_ID_MASK")) >> hdr_value("ECC_HEAD0_RAM_ID_SHIFT"));
     rec.syndrome = 10'(head0 & hdr_value("ECC_HEAD0_SYNDROME_MASK"));
     rec.addr = 17'(head1 & hdr_value("ECC_HEAD1_ADDR_MASK"));
+    rec.ctx_valid = (head2 & hdr_value("ECC_HEAD2_TABLE_VALID")) != 0;
+    rec.af = (head2 & hdr_value("ECC_HEAD2_AF")) != 0;
+    rec.vrf = 12'((head2 & hdr_value("ECC_HEAD2_VRF_MASK")) >> hdr_value("ECC_HEAD2_VRF_SHIFT"));
+    check((head2 & ~(hdr_value("ECC_HEAD2_TABLE_VALID") | hdr_value("ECC_HEAD2_AF") |
+                     hdr_value("ECC_HEAD2_VRF_MASK"))) == 0, {
+          log_name(kind), " HEAD2 reserved bits set"});
+    check(rec.uncorr == (kind == LOG_UE), {log_name(kind), " holds a record of the other kind"});
     recs.push_back(rec);
-    apb_write(12'(reg_addr("REG_ECC_LOG_POP")), 32'h0, err);
-    check(!err, "ECC_LOG_POP write refused");
+    apb_write(12'(log_reg(kind, "POP")), 32'h0, err);
+    check(!err, {log_name(kind), " POP write refused"});
   end
-  expect_read("REG_ECC_LOG_HEAD0", 0);
-  apb_read(12'(reg_addr("REG_ECC_LOG_STATUS")), status, err);
-  check((status & hdr_value("ECC_LOG_COUNT_MASK")) == 0, "ECC log not empty new_value popping all");
+  begin
+    logic [31:0] value;
+    apb_read(12'(log_reg(kind, "HEAD0")), value, err);
+    check(!err && value == 0, {log_name(kind), " HEAD0 not 0 after popping all"});
+  end
+  log_status(kind, count, err);
+  check(count == 0, {log_name(kind), " not empty after popping all"});
 endtask
 
-task automatic clear_overflow();
+task automatic read_logs(output ecc_rec_t ce[$], output bit ce_overflow, output ecc_rec_t ue[$],
+                         output bit ue_overflow);
+  read_log(LOG_CE, ce, ce_overflow);
+  read_log(LOG_UE, ue, ue_overflow);
+endtask
+
+task automatic clear_overflows();
   bit err;
-  apb_write(12'(reg_addr("REG_ECC_LOG_STATUS")), hdr_value("ECC_LOG_OVERFLOW"), err);
-  check(!err, "ECC_LOG_STATUS W1C refused");
+  apb_write(12'(log_reg(LOG_CE, "STATUS")), hdr_value("ECC_LOG_OVERFLOW"), err);
+  check(!err, "ECC_CE_STATUS W1C refused");
+  apb_write(12'(log_reg(LOG_UE, "STATUS")), hdr_value("ECC_LOG_OVERFLOW"), err);
+  check(!err, "ECC_UE_STATUS W1C refused");
+endtask
+
+task automatic clear_filters(input int mask);
+  bit err;
+  apb_write(12'(reg_addr("REG_ECC_FILTER_CLEAR")), 32'(mask), err);
+  check(!err, "ECC_FILTER_CLEAR write refused");
+endtask
+
+task automatic clear_filters_all();
+  clear_filters(hdr_value("ECC_FILTER_CLEAR_CE") | hdr_value("ECC_FILTER_CLEAR_UE"));
 endtask
 
 function automatic bit rec_in(input ecc_rec_t rec, inout ecc_rec_t pool[$]);
@@ -784,163 +917,377 @@ function automatic bit rec_in(input ecc_rec_t rec, inout ecc_rec_t pool[$]);
   return 1'b0;
 endfunction
 
+// Every logged record was sent (once); removes them from sent.
+function automatic bit all_sent(input ecc_rec_t logged[$], inout ecc_rec_t sent[$]);
+  bit ok = 1'b1;
+  foreach (logged[i]) if (!rec_in(logged[i], sent)) ok = 1'b0;
+  return ok;
+endfunction
+
+function automatic int count_kind(input ecc_rec_t recs[$], input bit uncorr);
+  int n = 0;
+  foreach (recs[i]) if (recs[i].uncorr == uncorr) n++;
+  return n;
+endfunction
+
+function automatic int min16(input int n);
+  return (n > LOG_DEPTH) ? LOG_DEPTH : n;
+endfunction
+
 task automatic expect_counters();
   repeat (10) @(negedge clk);
   expect_read("REG_ECC_CORR_COUNT", 32'(corr_sent));
   expect_read("REG_ECC_UNCORR_COUNT", 32'(uncorr_sent));
 endtask
 
+// One cycle of events on distinct words: each kind logs up to 16 and
+// overflows past that, independently of the other kind.
+task automatic check_burst(input string what, input bit fire[NUM_ECC_SRC],
+                           input ecc_rec_t recs[NUM_ECC_SRC]);
+  ecc_rec_t sent[$];
+  ecc_rec_t ce[$];
+  ecc_rec_t ue[$];
+  bit ce_overflow;
+  bit ue_overflow;
+  int sent_ce;
+  int sent_ue;
+  clear_filters_all();
+  for (int i = 0; i < NUM_ECC_SRC; i++) if (fire[i]) sent.push_back(recs[i]);
+  sent_ce = count_kind(sent, 1'b0);
+  sent_ue = count_kind(sent, 1'b1);
+  fire_events(fire, recs);
+  expect_counters();
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  check(ce.size() == min16(sent_ce) && ce_overflow == (sent_ce > LOG_DEPTH), $sformatf(
+        "%s: %0d CEs sent, %0d logged, overflow %0d", what, sent_ce, ce.size(), ce_overflow));
+  check(ue.size() == min16(sent_ue) && ue_overflow == (sent_ue > LOG_DEPTH), $sformatf(
+        "%s: %0d UEs sent, %0d logged, overflow %0d", what, sent_ue, ue.size(), ue_overflow));
+  check(all_sent(ce, sent) && all_sent(ue, sent), {
+        what, ": a logged record was never sent, or was logged twice"});
+  clear_overflows();
+endtask
+
 task automatic test_ecc_log();
   bit fire[NUM_ECC_SRC];
   ecc_rec_t recs[NUM_ECC_SRC];
-  ecc_rec_t sent[$];
-  ecc_rec_t logged[$];
-  bit overflow;
-  bit all_found;
+  ecc_rec_t ce[$];
+  ecc_rec_t ue[$];
+  bit ce_overflow;
+  bit ue_overflow;
   int picked;
 
-  // Ten sources in one cycle: all logged, counted, no overflow
+  // Ten sources in one cycle, both kinds
   for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = 1'b0;
-  sent.delete();
   for (int n = 0; n < 10; n++) begin
     do picked = $urandom_range(0, NUM_ECC_SRC - 1); while (fire[picked]);
     fire[picked] = 1'b1;
     recs[picked] = rand_rec(picked, 1'($urandom_range(0, 2) == 0));
-    sent.push_back(recs[picked]);
   end
-  fire_events(fire, recs);
-  expect_counters();
   // a refused pop (pstrb not 0xF) leaves the log alone
   begin
     logic [31:0] unused;
     bit err;
-    apb_access(1'b1, 12'(reg_addr("REG_ECC_LOG_POP")), 32'h0, 4'h1, unused, err);
-    check(err, "ECC_LOG_POP with pstrb 1 without pslverr");
-    expect_read("REG_ECC_LOG_STATUS", 10);
+    int count;
+    bit overflow;
+    fire_events(fire, recs);
+    repeat (80) @(negedge clk);
+    apb_access(1'b1, 12'(log_reg(LOG_CE, "POP")), 32'h0, 4'h1, unused, err);
+    check(err, "ECC_CE_POP with pstrb 1 without pslverr");
+    apb_access(1'b1, 12'(log_reg(LOG_UE, "POP")), 32'h0, 4'h7, unused, err);
+    check(err, "ECC_UE_POP with pstrb 7 without pslverr");
+    log_status(LOG_CE, count, overflow);
+    picked = count;
+    log_status(LOG_UE, count, overflow);
+    check(picked + count == 10, $sformatf(
+          "10 events: %0d + %0d records after refused pops", picked, count));
+    read_logs(ce, ce_overflow, ue, ue_overflow);
+    expect_counters();
   end
-  read_log(logged, overflow);
-  check(logged.size() == 10 && !overflow, $sformatf(
-        "10 simultaneous events: %0d logged, overflow %0d", logged.size(), overflow));
-  all_found = 1'b1;
-  foreach (logged[i]) if (!rec_in(logged[i], sent)) all_found = 1'b0;
-  check(all_found && sent.size() == 0, "10 simultaneous events: records differ from events");
 
-  // Every source in one cycle: 16 logged, the rest dropped with overflow
-  sent.delete();
+  // Every source in one cycle, random kinds
   for (int i = 0; i < NUM_ECC_SRC; i++) begin
     fire[i] = 1'b1;
     recs[i] = rand_rec(i, 1'($urandom_range(0, 1)));
-    sent.push_back(recs[i]);
   end
+  check_burst("all-source burst", fire, recs);
+
+  // Both logs overflow independently: 20 UEs with 5 CEs, then the reverse
+  for (int i = 0; i < NUM_ECC_SRC; i++) begin
+    fire[i] = (i < 25);
+    recs[i] = rand_rec(i, i < 20);
+  end
+  check_burst("20 UEs and 5 CEs", fire, recs);
+  for (int i = 0; i < NUM_ECC_SRC; i++) begin
+    fire[i] = (i >= 10 && i < 33);
+    recs[i] = rand_rec(i, i >= 30);
+  end
+  check_burst("20 CEs and 3 UEs", fire, recs);
+  // the overflow bits clear separately
+  for (int i = 0; i < NUM_ECC_SRC; i++) begin
+    fire[i] = 1'b1;
+    recs[i] = rand_rec(i, i < 20 || i >= 40);
+  end
+  clear_filters_all();
   fire_events(fire, recs);
+  repeat (80) @(negedge clk);
+  begin
+    bit err;
+    int count;
+    bit overflow;
+    apb_write(12'(log_reg(LOG_UE, "STATUS")), hdr_value("ECC_LOG_OVERFLOW"), err);
+    log_status(LOG_UE, count, overflow);
+    check(count == 16 && !overflow, "UE overflow W1C: not cleared, or records lost");
+    log_status(LOG_CE, count, overflow);
+    check(count == 16 && overflow, "UE overflow W1C cleared the CE overflow");
+    apb_write(12'(log_reg(LOG_CE, "STATUS")), hdr_value("ECC_LOG_OVERFLOW"), err);
+    log_status(LOG_CE, count, overflow);
+    check(count == 16 && !overflow, "CE overflow W1C: not cleared, or records lost");
+  end
+  read_logs(ce, ce_overflow, ue, ue_overflow);
   expect_counters();
-  read_log(logged, overflow);
-  check(logged.size() == 16 && overflow, $sformatf(
-        "%0d simultaneous events: %0d logged, overflow %0d", NUM_ECC_SRC, logged.size(), overflow));
-  all_found = 1'b1;
-  foreach (logged[i]) if (!rec_in(logged[i], sent)) all_found = 1'b0;
-  check(all_found, "all-source burst: a logged record was never sent, or logged twice");
-  clear_overflow();
-  expect_read("REG_ECC_LOG_STATUS", 0);
 
   // A source that fires on consecutive cycles while ten others wait finds its
   // holding register full. A lone event from source 0 first puts the
   // round-robin pointer at 0, so source 30 is served after 20..29.
-  for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = (i == 0);
-  recs[0] = rand_rec(0, 1'b0);
-  fire_events(fire, recs);
-  expect_counters();
-  read_log(logged, overflow);
-  for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = (i >= 20 && i <= 30);
+  clear_filters_all();
+  fire_one(0, rand_rec(0, 1'b0));
+  read_logs(ce, ce_overflow, ue, ue_overflow);
   @(negedge clk);
   for (int cyc = 0; cyc < 3; cyc++) begin
-    for (int i = 0; i < NUM_ECC_SRC; i++) begin
-      ecc_evt[i] = '0;
-      if (fire[i] && (cyc == 0 || i == 30)) begin
-        ecc_evt[i].valid = 1'b1;
-        ecc_evt[i].ram_id = 6'(i);
-        ecc_evt[i].addr = 17'(cyc);
-        ecc_evt[i].syndrome = 10'(i);
-        corr_sent++;
+    idle_evts();
+    for (int i = 20; i <= 30; i++) begin
+      if (cyc == 0 || i == 30) begin
+        ecc_rec_t rec = word_rec(i, cyc, 1'b0);
+        rec.syndrome = 10'(i);
+        drive_evt(i, rec);
       end
     end
     @(negedge clk);
   end
-  for (int i = 0; i < NUM_ECC_SRC; i++) ecc_evt[i] = '0;
+  idle_evts();
   expect_counters();
-  read_log(logged, overflow);
-  check(overflow && logged.size() == 11, $sformatf(
-        "holding register full: %0d logged, overflow %0d", logged.size(), overflow));
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  check(ce_overflow && ce.size() == 11 && !ue_overflow && ue.size() == 0, $sformatf(
+        "holding register full: %0d logged, overflow %0d", ce.size(), ce_overflow));
   // the first event found the register empty, so it is the one kept
   begin
     bit first_kept = 1'b0;
-    foreach (logged[i]) if (logged[i].ram_id == 6'd30 && logged[i].addr == 17'd0) first_kept = 1'b1;
+    foreach (ce[i]) if (ce[i].ram_id == 6'd30 && ce[i].addr == 17'd0) first_kept = 1'b1;
     check(first_kept, "holding register full: the held record was overwritten");
   end
-  clear_overflow();
+  clear_overflows();
 
-  // One source firing every cycle does not lock others out of the log
+  // ... but a repeat of the waiting word is no loss: no overflow
+  clear_filters_all();
+  fire_one(0, rand_rec(0, 1'b0));
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  @(negedge clk);
+  for (int cyc = 0; cyc < 3; cyc++) begin
+    idle_evts();
+    for (int i = 20; i <= 30; i++) if (cyc == 0 || i == 30) drive_evt(i, word_rec(i, 5, 1'b0));
+    @(negedge clk);
+  end
+  idle_evts();
+  expect_counters();
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  check(!ce_overflow && ce.size() == 11, $sformatf(
+        "repeats of a waiting word: %0d logged, overflow %0d", ce.size(), ce_overflow));
+
+  // One source firing every cycle does not lock others out of either log
   begin
     bit found = 1'b0;
+    ecc_rec_t ue_rec = word_rec(40, 17'h1ABCD, 1'b1);
+    ecc_rec_t ce_rec = word_rec(41, 17'h0BEEF, 1'b0);
+    clear_filters_all();
     @(negedge clk);
     for (int cyc = 0; cyc < 40; cyc++) begin
-      for (int i = 0; i < NUM_ECC_SRC; i++) ecc_evt[i] = '0;
-      ecc_evt[3].valid  = 1'b1;
-      ecc_evt[3].ram_id = 6'd3;
-      ecc_evt[3].addr   = 17'(cyc);
-      corr_sent++;
-      if (cyc == 4) begin
-        ecc_evt[40].valid = 1'b1;
-        ecc_evt[40].uncorr = 1'b1;
-        ecc_evt[40].ram_id = 6'd40;
-        ecc_evt[40].addr = 17'h1ABCD;
-        ecc_evt[40].syndrome = 10'h2A5;
-        uncorr_sent++;
-      end
+      idle_evts();
+      drive_evt(3, word_rec(3, cyc, 1'b0));
+      if (cyc == 4) drive_evt(40, ue_rec);
+      if (cyc == 6) drive_evt(41, ce_rec);
       @(negedge clk);
     end
-    for (int i = 0; i < NUM_ECC_SRC; i++) ecc_evt[i] = '0;
+    idle_evts();
     expect_counters();
-    read_log(logged, overflow);
-    foreach (logged[i]) begin
-      if (logged[i].ram_id == 6'd40 && logged[i].addr == 17'h1ABCD && logged[i].uncorr &&
-          logged[i].syndrome == 10'h2A5)
-        found = 1'b1;
-    end
-    check(found, "a busy source locked another out of the log");
-    check(logged.size() == 16 && overflow, "busy source: log not full with overflow");
-    clear_overflow();
+    read_logs(ce, ce_overflow, ue, ue_overflow);
+    check(ue.size() == 1 && !ue_overflow && ue[0] == ue_rec, "busy source: UE not logged as sent");
+    check(ce.size() == 16 && ce_overflow, "busy source: CE log not full with overflow");
+    foreach (ce[i]) if (ce[i] == ce_rec) found = 1'b1;
+    check(found, "a busy source locked another source's CE out of the log");
+    clear_overflows();
   end
 
   // Random bursts checked against counters and a drop-aware log model
   for (int round = 0; round < 20; round++) begin
-    int unsigned events = 0;
-    sent.delete();
     for (int i = 0; i < NUM_ECC_SRC; i++) begin
-      fire[i] = ($urandom_range(0, 99) < 25);
+      fire[i] = ($urandom_range(0, 99) < 45);
       recs[i] = rand_rec(i, 1'($urandom_range(0, 3) == 0));
-      if (fire[i]) begin
-        sent.push_back(recs[i]);
-        events++;
-      end
     end
-    fire_events(fire, recs);
-    expect_counters();
-    read_log(logged, overflow);
-    check(logged.size() == ((events > 16) ? 16 : events) && overflow == (events > 16), $sformatf(
-          "burst of %0d: %0d logged, overflow %0d", events, logged.size(), overflow));
-    all_found = 1'b1;
-    foreach (logged[i]) if (!rec_in(logged[i], sent)) all_found = 1'b0;
-    check(all_found, "random burst: logged record not among the events");
-    if (overflow) clear_overflow();
+    check_burst($sformatf("random burst %0d", round), fire, recs);
   end
+endtask
+
+// A word read by every key logs once; FILTER_CLEAR lets it log again.
+task automatic test_ecc_filter();
+  ecc_rec_t ce[$];
+  ecc_rec_t ue[$];
+  bit ce_overflow;
+  bit ue_overflow;
+  ecc_rec_t rec_a = word_rec(5, 17'h00123, 1'b0);
+  ecc_rec_t rec_b = word_rec(6, 17'h00123, 1'b0);  // same address, another RAM
+  ecc_rec_t rec_u = word_rec(5, 17'h00123, 1'b1);  // same word, uncorrectable
+
+  clear_filters_all();
+  // 100 cycles of the same CE, with a second RAM at the same address
+  @(negedge clk);
+  for (int cyc = 0; cyc < 100; cyc++) begin
+    idle_evts();
+    drive_evt(5, rec_a);
+    if (cyc % 7 == 3) drive_evt(6, rec_b);
+    @(negedge clk);
+  end
+  idle_evts();
+  expect_counters();
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  check(ce.size() == 2 && !ce_overflow && ue.size() == 0, $sformatf(
+        "repeated CE: %0d records, overflow %0d (expected 2, 0)", ce.size(), ce_overflow));
+  check(ce.size() == 2 && ((ce[0] == rec_a && ce[1] == rec_b) || (ce[0] == rec_b && ce[1] == rec_a)),
+        "repeated CE: records differ from the events");
+
+  // popped from the log, still in the filter
+  repeat (5) fire_one(5, rec_a);
+  read_log(LOG_CE, ce, ce_overflow);
+  check(ce.size() == 0, "repeated CE logged again after a pop, filter not cleared");
+
+  // an uncorrectable error of the same word goes to its own log and filter
+  repeat (5) fire_one(5, rec_u);
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  check(ue.size() == 1 && ue[0] == rec_u && ce.size() == 0, $sformatf(
+        "UE of a filtered CE word: %0d UE, %0d CE records", ue.size(), ce.size()));
+
+  // clearing the UE filter leaves the CE filter alone
+  clear_filters(hdr_value("ECC_FILTER_CLEAR_UE"));
+  fire_one(5, rec_a);
+  fire_one(5, rec_u);
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  check(ce.size() == 0 && ue.size() == 1 && ue[0] == rec_u, $sformatf(
+        "UE filter clear: %0d CE, %0d UE records (expected 0, 1)", ce.size(), ue.size()));
+
+  // clearing the CE filter: the word logs once more
+  clear_filters(hdr_value("ECC_FILTER_CLEAR_CE"));
+  repeat (3) fire_one(5, rec_a);
+  fire_one(5, rec_u);
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  check(ce.size() == 1 && ce[0] == rec_a && ue.size() == 0, $sformatf(
+        "CE filter clear: %0d CE, %0d UE records (expected 1, 0)", ce.size(), ue.size()));
+
+  // The filter keeps the last 16 logged words: 16 new ones push the oldest out
+  clear_filters_all();
+  for (int n = 0; n < 16; n++) fire_one(n, word_rec(n, 100 + n, 1'b0));
+  read_log(LOG_CE, ce, ce_overflow);
+  check(ce.size() == 16 && !ce_overflow, $sformatf("16 words: %0d logged", ce.size()));
+  fire_one(0, word_rec(0, 100, 1'b0));
+  read_log(LOG_CE, ce, ce_overflow);
+  check(ce.size() == 0, "word 0 of 16 logged again while in the filter");
+  fire_one(16, word_rec(16, 116, 1'b0));
+  fire_one(0, word_rec(0, 100, 1'b0));
+  fire_one(2, word_rec(2, 102, 1'b0));
+  read_log(LOG_CE, ce, ce_overflow);
+  check(ce.size() == 2 && ce[0].addr == 17'd116 && ce[1].addr == 17'd100, $sformatf(
+        "17th word: %0d logged (expected words 116 and 100 only)", ce.size()));
+
+  // A record dropped on a full log does not enter the filter
+  clear_filters_all();
+  for (int n = 0; n < 16; n++) fire_one(n, word_rec(n, 200 + n, 1'b1));
+  fire_one(20, word_rec(20, 300, 1'b1));
+  repeat (80) @(negedge clk);
+  begin
+    int count;
+    bit overflow;
+    bit err;
+    log_status(LOG_UE, count, overflow);
+    check(count == 16 && overflow, $sformatf(
+          "full UE log: %0d records, overflow %0d", count, overflow));
+    apb_write(12'(log_reg(LOG_UE, "POP")), 32'h0, err);
+  end
+  fire_one(20, word_rec(20, 300, 1'b1));
+  read_log(LOG_UE, ue, ue_overflow);
+  check(ue.size() == 16 && ue[15].addr == 17'd300 && ue[15].ram_id == 6'd20, {
+        "a word dropped on a full log was filtered later"});
+  clear_overflows();
+  expect_counters();
+  clear_filters_all();
+endtask
+
+// A UE behind a stream of CEs from the same and other sources is logged, and
+// it replaces the CE waiting in its source's holding register.
+task automatic test_ecc_ue_behind_ces();
+  ecc_rec_t ce[$];
+  ecc_rec_t ue[$];
+  bit ce_overflow;
+  bit ue_overflow;
+  ecc_rec_t ue_recs[$];
+  clear_filters_all();
+  @(negedge clk);
+  for (int cyc = 0; cyc < 60; cyc++) begin
+    idle_evts();
+    for (int i = 0; i < NUM_ECC_SRC; i++) drive_evt(i, word_rec(i, 1000 + cyc, 1'b0));
+    if (cyc == 10 || cyc == 31) begin
+      ecc_rec_t rec = word_rec(3, 2000 + cyc, 1'b1);  // over source 3's CE of this cycle
+      corr_sent--;
+      drive_evt(3, rec);
+      ue_recs.push_back(rec);
+    end
+    if (cyc == 45) begin
+      ecc_rec_t rec = word_rec(NUM_ECC_SRC - 1, 3000, 1'b1);
+      corr_sent--;
+      drive_evt(NUM_ECC_SRC - 1, rec);
+      ue_recs.push_back(rec);
+    end
+    @(negedge clk);
+  end
+  idle_evts();
+  expect_counters();
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  check(ce.size() == 16 && ce_overflow, $sformatf(
+        "CE stream: %0d CE records, overflow %0d", ce.size(), ce_overflow));
+  check(ue.size() == 3 && !ue_overflow, $sformatf(
+        "UEs behind a CE stream: %0d logged (expected 3), overflow %0d", ue.size(), ue_overflow));
+  check(all_sent(ue, ue_recs) && ue_recs.size() == 0, "UEs behind a CE stream: records differ");
+  clear_overflows();
+endtask
+
+// Records carry the route table of VRF, node and result RAMs only.
+task automatic test_ecc_context();
+  ecc_rec_t sent[$];
+  ecc_rec_t ce[$];
+  ecc_rec_t ue[$];
+  bit ce_overflow;
+  bit ue_overflow;
+  clear_filters_all();
+  for (int n = 0; n < 12; n++) begin
+    int source = $urandom_range(0, NUM_ECC_SRC - 1);
+    ecc_rec_t rec = word_rec(source, 500 + n, n % 3 == 0);
+    rec.ctx_valid = (n % 2 == 0);
+    rec.af = rec.ctx_valid ? 1'(n >> 1) : 1'b0;
+    rec.vrf = rec.ctx_valid ? 12'(12'hF00 + 37 * n) : '0;
+    fire_one(source, rec);
+    sent.push_back(rec);
+  end
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  check(ce.size() + ue.size() == 12, $sformatf("context: %0d records of 12", ce.size() + ue.size()));
+  check(all_sent(ce, sent) && all_sent(ue, sent) && sent.size() == 0,
+        "context: HEAD2 differs from the event's table, or junk shown without table valid");
+  expect_counters();
 endtask
 
 task automatic test_ecc_saturation();
   bit fire[NUM_ECC_SRC];
   ecc_rec_t recs[NUM_ECC_SRC];
-  ecc_rec_t logged[$];
-  bit overflow;
+  ecc_rec_t ce[$];
+  ecc_rec_t ue[$];
+  bit ce_overflow;
+  bit ue_overflow;
   // Start the counters near the top; the state is put there by the test.
   @(negedge clk);
   dut.u_ecc_log.corr_count_q   = 32'hFFFF_FFF0;
@@ -953,18 +1300,19 @@ task automatic test_ecc_saturation();
   repeat (10) @(negedge clk);
   expect_read("REG_ECC_CORR_COUNT", 32'hFFFF_FFFF);
   expect_read("REG_ECC_UNCORR_COUNT", 32'hFFFF_FFFF);
-  read_log(logged, overflow);
-  clear_overflow();
+  read_logs(ce, ce_overflow, ue, ue_overflow);
+  clear_overflows();
+  clear_filters_all();
 endtask
 
 // ---------------------------------------------------------------------------
 // Interrupts
 // ---------------------------------------------------------------------------
 task automatic test_irq();
-  bit fire[NUM_ECC_SRC];
-  ecc_rec_t recs[NUM_ECC_SRC];
-  ecc_rec_t logged[$];
-  bit overflow;
+  ecc_rec_t ce[$];
+  ecc_rec_t ue[$];
+  bit ce_overflow;
+  bit ue_overflow;
   bit err;
   int unsigned log_bit = hdr_value("IRQ_ECC_LOG");
   int unsigned uncorr_bit = hdr_value("IRQ_ECC_UNCORR");
@@ -975,11 +1323,10 @@ task automatic test_irq();
   // clear whatever earlier tests left
   apb_write(12'(reg_addr("REG_IRQ_STATUS")), 32'hFFFF_FFFF, err);
   expect_read("REG_IRQ_STATUS", 0);
+  clear_filters_all();
 
   // a corrected event: log bit only
-  for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = (i == 7);
-  recs[7] = rand_rec(7, 1'b0);
-  fire_events(fire, recs);
+  fire_one(7, rand_rec(7, 1'b0));
   repeat (10) @(negedge clk);
   expect_read("REG_IRQ_STATUS", log_bit);
   check(!irq, "irq with every enable off");
@@ -988,18 +1335,19 @@ task automatic test_irq();
   check(irq, "irq low with the log bit set and enabled");
   apb_write(12'(reg_addr("REG_IRQ_STATUS")), log_bit, err);
   expect_read("REG_IRQ_STATUS", log_bit);  // live, not clearable
-  read_log(logged, overflow);
+  read_logs(ce, ce_overflow, ue, ue_overflow);
   repeat (3) @(negedge clk);
   expect_read("REG_IRQ_STATUS", 0);
-  check(!irq, "irq high new_value the log emptied");
+  check(!irq, "irq high after the log emptied");
 
-  // an uncorrectable event: sticky bit until written 1
-  fire[7]  = 1'b0;
-  fire[30] = 1'b1;
-  recs[30] = rand_rec(30, 1'b1);
-  fire_events(fire, recs);
+  // an uncorrectable event: sticky bit until written 1; the log bit follows
+  // the UE log alone
+  fire_one(30, rand_rec(30, 1'b1));
   repeat (10) @(negedge clk);
-  read_log(logged, overflow);
+  expect_read("REG_IRQ_STATUS", uncorr_bit | log_bit);
+  check(irq, "irq low with only the UE log holding a record");
+  apb_write(12'(reg_addr("REG_IRQ_ENABLE")), 0, err);
+  read_logs(ce, ce_overflow, ue, ue_overflow);
   expect_read("REG_IRQ_STATUS", uncorr_bit);
   check(!irq, "irq from a disabled cause");
   apb_write(12'(reg_addr("REG_IRQ_ENABLE")), uncorr_bit, err);
@@ -1013,7 +1361,7 @@ task automatic test_irq();
   apb_write(12'(reg_addr("REG_IRQ_STATUS")), uncorr_bit, err);
   expect_read("REG_IRQ_STATUS", 0);
   repeat (3) @(negedge clk);
-  check(!irq, "irq high new_value W1C");
+  check(!irq, "irq high after W1C");
 
   // command errors: statuses below OUT_OF_MEMORY do not count
   apb_write(12'(reg_addr("REG_IRQ_ENABLE")), cmd_bit, err);
@@ -1030,7 +1378,7 @@ task automatic test_irq();
     commit_cpl_queue.push_back(cpl);
     repeat (40) @(negedge clk);
     expect_read("REG_IRQ_STATUS", cmd_bit);
-    check(irq, $sformatf("irq low new_value a status %0d completion", s));
+    check(irq, $sformatf("irq low after a status %0d completion", s));
     apb_write(12'(reg_addr("REG_IRQ_STATUS")), cmd_bit, err);
     expect_read("REG_IRQ_STATUS", 0);
   end
@@ -1139,13 +1487,17 @@ int test_running = -1;
 `REGS_TEST(11, class_bypass)
 `REGS_TEST(12, merge)
 `REGS_TEST(13, ecc_log)
-`REGS_TEST(14, ecc_saturation)
-`REGS_TEST(15, irq)
-`REGS_TEST(16, counters)
-`REGS_TEST(17, reset_under_traffic)
+`REGS_TEST(14, ecc_filter)
+`REGS_TEST(15, ecc_ue_behind_ces)
+`REGS_TEST(16, ecc_context)
+`REGS_TEST(17, ecc_saturation)
+`REGS_TEST(18, irq)
+`REGS_TEST(19, counters)
+`REGS_TEST(20, reset_under_traffic)
+`REGS_TEST(21, reclaim_framing)
 
 task automatic run_all_tests();
-  for (int id = 0; id < 18; id++) begin
+  for (int id = 0; id < 22; id++) begin
     test_running = id;
     wait (test_running == -1);
   end
