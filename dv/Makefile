@@ -22,7 +22,7 @@ MODELS := $(filter %_pkg.sv,$(wildcard $(RTL_ROOT)/dv/models/*.sv)) \
 
 TB_DIR := $(REPO)/dv/tb
 TB_SRCS := $(TB_DIR)/ilx_tb_if.sv $(TB_DIR)/ilx_tb_pkg.sv
-TB_TOP := $(TB_DIR)/ilx_tb_top.sv $(wildcard $(TB_DIR)/ilx_tb_mon*.sv)
+TB_TOP := $(TB_DIR)/ilx_tb_top.sv $(wildcard $(TB_DIR)/ilx_tb_mon*.sv) $(TB_DIR)/ilx_tb_cover.sv
 TB_DEPS := $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh)
 
 # Route tests (this directory); other areas add EXTRA_TB_SRCS (their packages, compiled

@@ -1,6 +1,7 @@
 #!/bin/bash
 # RTL line and branch coverage: instrumented unit-test and top-level builds, merged with
-# verilator_coverage, counted over rtl/*.sv (not checkers), less the points in exclusions.txt.
+# verilator_coverage, counted over rtl/*.sv (not checkers), less the points in exclusions.txt;
+# then the test-plan cover points of the top-level testbench.
 # Arguments: output folder, minimum percentage.
 set -u
 repo=$(cd "$(dirname "$0")/../.." && pwd)
@@ -74,4 +75,25 @@ awk -v rtl="$repo/rtl/" -v min="$min" '
     if (LT == 0 || pct(LH, LT) < min || pct(BH, BT) < min) { print "coverage: FAIL"; exit 1 }
     print "coverage: PASS" }
 ' "$repo/dv/coverage/exclusions.txt" "$out/all.info" | tee "$out/summary.txt"
-exit "${PIPESTATUS[0]}"
+rc=${PIPESTATUS[0]}
+
+# Test-plan cover points (dv/tb/ilx_tb_cover.sv, user points of the top-level builds, summed
+# over runs): every point must be hit unless cover_known_misses.txt lists it with a reason.
+verilator_coverage --write "$out/all.dat" $dats || exit 1
+tr '\001\002' '|=' < "$out/all.dat" | grep "|t=user|" | grep "|page=v_user/ilx_tb_cover|" |
+  sed -E "s/.*\|o=([^|]*)\|.*' ([0-9]+)$/\1 \2/" | sort > "$out/cover_points.txt"
+awk '
+  FNR == NR { if ($0 !~ /^#/ && NF) { known[$1] = 1 } next }
+  { total++; if ($2 > 0) hit++; else if ($1 in known) kmiss[$1] = 1; else { miss[$1] = 1; nmiss++ }
+    if ($2 > 0 && $1 in known) fixed[$1] = 1 }
+  END {
+    printf "cover points: %d/%d hit\n", hit, total
+    for (p in kmiss) print "  known miss: " p
+    for (p in miss) print "  MISSED: " p
+    for (p in fixed) print "  hit, still listed as a known miss: " p
+    if (total == 0) { print "cover points: none found"; exit 1 }
+    if (nmiss > 0) { print "cover points: FAIL"; exit 1 }
+    print "cover points: PASS" }
+' "$repo/dv/coverage/cover_known_misses.txt" "$out/cover_points.txt" | tee -a "$out/summary.txt"
+[ "${PIPESTATUS[0]}" -eq 0 ] || rc=1
+exit "$rc"
