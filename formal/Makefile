@@ -27,3 +27,14 @@ $(PROOFS):
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Route engine scratch tracking (k-induction)
+UPD_PROOFS := upd_scratch.prove4
+PROOFS += $(UPD_PROOFS)
+.PHONY: $(UPD_PROOFS)
+run: $(UPD_PROOFS)
+$(UPD_PROOFS):
+	@mkdir -p $(BUILD_DIR)
+	@echo "sby $@"
+	-@$(SBY) -f -d $(BUILD_DIR)/$@ $(call proof_file,$@).sby $(call proof_task,$@) \
+	  > $(BUILD_DIR)/$@.log 2>&1

@@ -26,6 +26,7 @@ rtl/ilx_lpm_upd_ctrl.sv
 rtl/ilx_lpm_upd_node_copy.sv
 rtl/ilx_lpm_upd_plan.sv
 rtl/ilx_lpm_upd_result_copy.sv
+rtl/ilx_lpm_upd_scratch.sv
 rtl/ilx_lpm_upd_walk.sv
 rtl/ilx_lpm_vrf_stage.sv
 rtl/ilx_ram_1r1w.sv

@@ -1,6 +1,7 @@
 // Route update engine: check, probe, plan, allocate, copy-on-write build,
-// visible write under the epoch grant, collapse, scratch deletes, flush walk.
-// The flush walk runs in the background; later commands take the ports first.
+// visible write under the epoch grant, collapse, scratch deletes, flush walk,
+// ROUTE_RECLAIM. The flush walk runs in the background; later commands take
+// the ports first.
 module ilx_lpm_upd
   import ilx_pkg::*;
   import ilx_lpm_upd_pkg::*;
@@ -25,12 +26,10 @@ module ilx_lpm_upd
     output ilx_probe_req_t                    upd_key_probe_o,
     input  ilx_probe_rsp_t                    lpm_upd_probe_rsp_i,
     // bank update ports (ilx_lpm_pipe)
+    // visible writes; reads by the reclaim walk
     output ilx_vrf_upd_req_t                  upd_lpm_vrf_req_o,
     input  logic                              lpm_upd_vrf_ack_i,
-    // VRF entries reach this unit through the probe; the port only writes
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ilx_vrf_upd_rsp_t                  lpm_upd_vrf_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output ilx_node_upd_req_t                 upd_lpm_node_req_o      [       LEVELS],
     input  logic                              lpm_upd_node_ack_i      [       LEVELS],
     input  ilx_node_upd_rsp_t                 lpm_upd_node_rsp_i      [       LEVELS],
@@ -48,14 +47,16 @@ module ilx_lpm_upd
     input  logic                              alloc_upd_dfl_ready_i,
     output ilx_dfl_entry_t                    upd_alloc_dfl_o,
     input  logic                [        5:0] alloc_upd_dfl_space_i,
+    // map rebuild for ROUTE_RECLAIM: busy from the cycle after the pulse
+    output logic                              upd_alloc_rebuild_o,
+    input  logic                              alloc_upd_rebuild_busy_i,
     // visible-write grant and epoch (ilx_commit)
     output logic                              upd_commit_vis_req_o,
     input  logic                              commit_upd_vis_gnt_i,
     input  logic                [EPOCH_W-1:0] commit_upd_epoch_i,
     input  logic                              key_upd_older_inflight_i,
     // status
-    output logic                              upd_busy_o,
-    output logic                [       31:0] upd_regs_lost_words_o
+    output logic                              upd_busy_o
 );
   // ---------------------------------------------------------------------------
   // Command control (with the planner), copy engines, flush walker
@@ -84,7 +85,14 @@ module ilx_lpm_upd
   logic              [   NODE_PTR_W-1:0] ctrl_walk_root;
   logic                                  ctrl_walk_af;
   logic              [      EPOCH_W-1:0] ctrl_walk_epoch;
-  logic                                  ctrl_lost_inc;
+  logic                                  ctrl_walk_reclaim;
+  logic              [        VRF_W-1:0] ctrl_walk_vrf;
+  ilx_route_ctx_t                        ctrl_ctx;
+  ilx_vrf_upd_req_t                      ctrl_vrf_req;
+  logic                                  scratch_mark_valid;
+  logic              [   LPM_POOL_W-1:0] scratch_mark_pool;
+  logic              [      EPOCH_W-1:0] scratch_mark_epoch;
+  logic              [NUM_LPM_POOLS-1:0] scratch_busy;
   logic                                  ctrl_busy;
   logic                                  walk_busy;
   ilx_node_upd_req_t                     walk_node_req;
@@ -94,64 +102,90 @@ module ilx_lpm_upd
   logic                                  walk_free_ready;
   logic              [       POOL_W-1:0] walk_free_pool;
   ilx_alloc_req_t                        walk_free_req;
-  logic                                  walk_lost_inc;
+  logic                                  walk_rsp_valid     [NUM_LPM_POOLS];
   logic              [NUM_LPM_POOLS-1:0] walk_scratch_met;
+  logic              [             31:0] walk_words;
+  ilx_vrf_upd_req_t                      walk_vrf_req;
+  logic                                  walk_vrf_ack;
 
   ilx_lpm_upd_ctrl #(
       .VRF_COUNT   (VRF_COUNT),
       .NODE_DEPTH  (NODE_DEPTH),
       .RESULT_DEPTH(RESULT_DEPTH)
   ) u_ctrl (
-      .clk               (clk),
-      .rst_ni            (rst_ni),
-      .init_done_i       (init_done_i),
-      .cmd_valid_i       (regs_upd_cmd_valid_i),
-      .cmd_ready_o       (upd_regs_cmd_ready_o),
-      .cmd_i             (regs_upd_cmd_i),
-      .cpl_valid_o       (upd_regs_cpl_valid_o),
-      .cpl_ready_i       (regs_upd_cpl_ready_i),
-      .cpl_o             (upd_regs_cpl_o),
-      .probe_valid_o     (upd_key_probe_valid_o),
-      .probe_ready_i     (key_upd_probe_ready_i),
-      .probe_o           (upd_key_probe_o),
-      .probe_rsp_i       (lpm_upd_probe_rsp_i),
-      .node_start_o      (ctrl_node_start),
-      .node_job_o        (ctrl_node_job),
-      .node_dst_o        (ctrl_node_dst),
-      .node_ins_o        (ctrl_node_ins),
-      .node_busy_i       (copy_node_busy),
-      .node_err_i        (copy_node_err),
-      .res_start_o       (ctrl_res_start),
-      .res_job_o         (ctrl_res_job),
-      .res_dst_o         (ctrl_res_dst),
-      .res_busy_i        (copy_res_busy),
-      .res_err_i         (copy_res_err),
-      .vis_vrf_req_o     (upd_lpm_vrf_req_o),
-      .vis_vrf_ack_i     (lpm_upd_vrf_ack_i),
-      .vis_node_req_o    (ctrl_vis_node_req),
-      .vis_node_bank_o   (ctrl_vis_node_bank),
-      .vis_node_ack_i    (ctrl_vis_node_ack),
-      .alloc_valid_o     (ctrl_alloc_valid),
-      .alloc_ready_i     (ctrl_alloc_ready),
-      .alloc_req_o       (ctrl_alloc_req),
-      .alloc_rsp_valid_i (ctrl_rsp_valid),
-      .alloc_rsp_i       (alloc_upd_rsp_i),
-      .dfl_valid_o       (upd_alloc_dfl_valid_o),
-      .dfl_ready_i       (alloc_upd_dfl_ready_i),
-      .dfl_o             (upd_alloc_dfl_o),
-      .dfl_space_i       (alloc_upd_dfl_space_i),
-      .vis_req_o         (upd_commit_vis_req_o),
-      .vis_gnt_i         (commit_upd_vis_gnt_i),
-      .epoch_i           (commit_upd_epoch_i),
-      .older_inflight_i  (key_upd_older_inflight_i),
-      .walk_start_o      (ctrl_walk_start),
-      .walk_root_o       (ctrl_walk_root),
-      .walk_af_o         (ctrl_walk_af),
-      .walk_epoch_o      (ctrl_walk_epoch),
-      .walk_busy_i       (walk_busy),
-      .walk_scratch_met_i(walk_scratch_met),
-      .lost_inc_o        (ctrl_lost_inc),
-      .busy_o            (ctrl_busy)
+      .clk                 (clk),
+      .rst_ni              (rst_ni),
+      .init_done_i         (init_done_i),
+      .cmd_valid_i         (regs_upd_cmd_valid_i),
+      .cmd_ready_o         (upd_regs_cmd_ready_o),
+      .cmd_i               (regs_upd_cmd_i),
+      .cpl_valid_o         (upd_regs_cpl_valid_o),
+      .cpl_ready_i         (regs_upd_cpl_ready_i),
+      .cpl_o               (upd_regs_cpl_o),
+      .probe_valid_o       (upd_key_probe_valid_o),
+      .probe_ready_i       (key_upd_probe_ready_i),
+      .probe_o             (upd_key_probe_o),
+      .probe_rsp_i         (lpm_upd_probe_rsp_i),
+      .node_start_o        (ctrl_node_start),
+      .node_job_o          (ctrl_node_job),
+      .node_dst_o          (ctrl_node_dst),
+      .node_ins_o          (ctrl_node_ins),
+      .node_busy_i         (copy_node_busy),
+      .node_err_i          (copy_node_err),
+      .res_start_o         (ctrl_res_start),
+      .res_job_o           (ctrl_res_job),
+      .res_dst_o           (ctrl_res_dst),
+      .res_busy_i          (copy_res_busy),
+      .res_err_i           (copy_res_err),
+      .vis_vrf_req_o       (ctrl_vrf_req),
+      .vis_vrf_ack_i       (lpm_upd_vrf_ack_i),
+      .vis_node_req_o      (ctrl_vis_node_req),
+      .vis_node_bank_o     (ctrl_vis_node_bank),
+      .vis_node_ack_i      (ctrl_vis_node_ack),
+      .alloc_valid_o       (ctrl_alloc_valid),
+      .alloc_ready_i       (ctrl_alloc_ready),
+      .alloc_req_o         (ctrl_alloc_req),
+      .alloc_rsp_valid_i   (ctrl_rsp_valid),
+      .alloc_rsp_i         (alloc_upd_rsp_i),
+      .dfl_valid_o         (upd_alloc_dfl_valid_o),
+      .dfl_ready_i         (alloc_upd_dfl_ready_i),
+      .dfl_o               (upd_alloc_dfl_o),
+      .dfl_space_i         (alloc_upd_dfl_space_i),
+      .vis_req_o           (upd_commit_vis_req_o),
+      .vis_gnt_i           (commit_upd_vis_gnt_i),
+      .epoch_i             (commit_upd_epoch_i),
+      .older_inflight_i    (key_upd_older_inflight_i),
+      .walk_start_o        (ctrl_walk_start),
+      .walk_reclaim_o      (ctrl_walk_reclaim),
+      .walk_root_o         (ctrl_walk_root),
+      .walk_vrf_o          (ctrl_walk_vrf),
+      .walk_af_o           (ctrl_walk_af),
+      .walk_epoch_o        (ctrl_walk_epoch),
+      .walk_busy_i         (walk_busy),
+      .walk_scratch_met_i  (walk_scratch_met),
+      .walk_words_i        (walk_words),
+      .rebuild_o           (upd_alloc_rebuild_o),
+      .rebuild_busy_i      (alloc_upd_rebuild_busy_i),
+      .scratch_mark_valid_o(scratch_mark_valid),
+      .scratch_mark_pool_o (scratch_mark_pool),
+      .scratch_mark_epoch_o(scratch_mark_epoch),
+      .scratch_busy_i      (scratch_busy),
+      .ctx_o               (ctrl_ctx),
+      .busy_o              (ctrl_busy)
+  );
+
+  ilx_lpm_upd_scratch #(
+      .POOLS(NUM_LPM_POOLS),
+      .IDX_W(LPM_POOL_W)
+  ) u_scratch (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .mark_valid_i    (scratch_mark_valid),
+      .mark_pool_i     (scratch_mark_pool),
+      .mark_epoch_i    (scratch_mark_epoch),
+      .epoch_i         (commit_upd_epoch_i),
+      .older_inflight_i(key_upd_older_inflight_i),
+      .busy_o          (scratch_busy)
   );
 
   for (genvar k = 0; k < LEVELS; k++) begin : g_copy
@@ -170,6 +204,7 @@ module ilx_lpm_upd
     );
   end
 
+  ilx_result_upd_req_t copy_res_req;
   ilx_lpm_upd_result_copy u_result_copy (
       .clk       (clk),
       .rst_ni    (rst_ni),
@@ -178,24 +213,36 @@ module ilx_lpm_upd
       .dst_base_i(ctrl_res_dst),
       .busy_o    (copy_res_busy),
       .err_o     (copy_res_err),
-      .req_o     (upd_lpm_result_req_o),
+      .req_o     (copy_res_req),
       .ack_i     (lpm_upd_result_ack_i),
       .rsp_i     (lpm_upd_result_rsp_i)
   );
 
+  // Route-table context of every bank access (named in ECC log records).
+  always_comb begin
+    upd_lpm_result_req_o     = copy_res_req;
+    upd_lpm_result_req_o.ctx = ctrl_ctx;
+  end
+
   ilx_lpm_upd_walk #(
+      .VRF_COUNT   (VRF_COUNT),
       .NODE_DEPTH  (NODE_DEPTH),
       .RESULT_DEPTH(RESULT_DEPTH)
   ) u_walk (
       .clk             (clk),
       .rst_ni          (rst_ni),
       .start_i         (ctrl_walk_start),
+      .reclaim_i       (ctrl_walk_reclaim),
       .root_i          (ctrl_walk_root),
+      .vrf_i           (ctrl_walk_vrf),
       .af_i            (ctrl_walk_af),
       .epoch_i         (ctrl_walk_epoch),
       .cur_epoch_i     (commit_upd_epoch_i),
       .older_inflight_i(key_upd_older_inflight_i),
       .busy_o          (walk_busy),
+      .vrf_req_o       (walk_vrf_req),
+      .vrf_ack_i       (walk_vrf_ack),
+      .vrf_rsp_i       (lpm_upd_vrf_rsp_i),
       .node_req_o      (walk_node_req),
       .node_bank_o     (walk_node_bank),
       .node_ack_i      (walk_node_ack),
@@ -204,9 +251,16 @@ module ilx_lpm_upd
       .free_ready_i    (walk_free_ready),
       .free_pool_o     (walk_free_pool),
       .free_req_o      (walk_free_req),
+      .rsp_valid_i     (walk_rsp_valid),
+      .rsp_i           (alloc_upd_rsp_i),
       .scratch_met_o   (walk_scratch_met),
-      .lost_inc_o      (walk_lost_inc)
+      .claim_words_o   (walk_words)
   );
+
+  // VRF port: the command's visible write, or a reclaim walk read. They never
+  // meet: the reclaim command holds the controller until its walk ends.
+  assign upd_lpm_vrf_req_o = walk_vrf_req.valid ? walk_vrf_req : ctrl_vrf_req;
+  assign walk_vrf_ack = lpm_upd_vrf_ack_i && walk_vrf_req.valid;
 
   // ---------------------------------------------------------------------------
   // Node ports: the command side (copy engine, then the visible write) has
@@ -221,8 +275,11 @@ module ilx_lpm_upd
     logic              lock_walk_q;
     logic              sel_walk;
 
-    assign cmd_req = copy_node_req[k].valid ? copy_node_req[k] :
-        ((ctrl_vis_node_bank == LEVEL_W'(k)) ? ctrl_vis_node_req : '0);
+    always_comb begin
+      cmd_req = copy_node_req[k].valid ? copy_node_req[k] :
+          ((ctrl_vis_node_bank == LEVEL_W'(k)) ? ctrl_vis_node_req : '0);
+      cmd_req.ctx = ctrl_ctx;
+    end
     assign walk_want = walk_node_req.valid && (walk_node_bank == LEVEL_W'(k));
     assign sel_walk = lock_q ? lock_walk_q : (!cmd_req.valid && walk_want);
     assign upd_lpm_node_req_o[k] = sel_walk ? walk_node_req : cmd_req;
@@ -271,6 +328,8 @@ module ilx_lpm_upd
     // A response in the cycle of its accept belongs to the request just taken.
     assign ctrl_rsp_valid[p] = alloc_upd_rsp_valid_i[p] &&
         !(outstanding_q ? owner_walk_q : sel_walk);
+    assign walk_rsp_valid[p] = alloc_upd_rsp_valid_i[p] &&
+        (outstanding_q ? owner_walk_q : sel_walk);
 
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -289,23 +348,6 @@ module ilx_lpm_upd
     end
   end
   assign walk_free_ready = (walk_free_taken != '0);
-
-  // ---------------------------------------------------------------------------
-  // Lost words: one per uncorrectable word a flush met (the VRF entry of the
-  // flushed table, or a node word of its walk). The blocks below such a word
-  // stay allocated; their size cannot be read. Saturating, cleared by reset.
-  // ---------------------------------------------------------------------------
-  logic [31:0] lost_words_q;
-  logic [ 1:0] lost_inc;
-  assign lost_inc = 2'(ctrl_lost_inc) + 2'(walk_lost_inc);
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lost_words_q <= '0;
-    end else if (lost_inc != '0) begin
-      lost_words_q <= (lost_words_q > 32'hFFFF_FFFD) ? 32'hFFFF_FFFF : lost_words_q + 32'(lost_inc);
-    end
-  end
-  assign upd_regs_lost_words_o = lost_words_q;
 
   // A command in progress or a walk pending needs update slots.
   assign upd_busy_o = ctrl_busy || walk_busy || regs_upd_cmd_valid_i;

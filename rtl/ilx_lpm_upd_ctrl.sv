@@ -1,6 +1,7 @@
 // Route command control: check, probe, plan, allocate in parallel across
 // pools, start the per-bank copies, visible write under the epoch grant,
-// deferred-free push, completion; scratch builds for deletes that find no room.
+// deferred-free push, completion; scratch builds for deletes that find no room;
+// ROUTE_RECLAIM (allocator map rebuild, then the claim walk).
 module ilx_lpm_upd_ctrl
   import ilx_pkg::*;
   import ilx_lpm_upd_pkg::*;
@@ -61,14 +62,25 @@ module ilx_lpm_upd_ctrl
     input logic vis_gnt_i,
     input logic [EPOCH_W-1:0] epoch_i,
     input logic older_inflight_i,
-    // flush walk
+    // flush and reclaim walks
     output logic walk_start_o,
+    output logic walk_reclaim_o,
     output logic [NODE_PTR_W-1:0] walk_root_o,
+    output logic [VRF_W-1:0] walk_vrf_o,
     output logic walk_af_o,
     output logic [EPOCH_W-1:0] walk_epoch_o,
     input logic walk_busy_i,
     input logic [NUM_LPM_POOLS-1:0] walk_scratch_met_i,  // walk met an array in scratch
-    output logic lost_inc_o,
+    input logic [31:0] walk_words_i,  // reclaim: words claimed
+    // allocator map rebuild (reclaim): busy from the cycle after the pulse
+    output logic rebuild_o,
+    input logic rebuild_busy_i,
+    // scratch tracking (ilx_lpm_upd_scratch)
+    output logic scratch_mark_valid_o,
+    output logic [LPM_POOL_W-1:0] scratch_mark_pool_o,
+    output logic [EPOCH_W-1:0] scratch_mark_epoch_o,
+    input logic [NUM_LPM_POOLS-1:0] scratch_busy_i,
+    output ilx_route_ctx_t ctx_o,  // table of the command, for its bank accesses
     output logic busy_o
 );
 
@@ -99,6 +111,11 @@ module ilx_lpm_upd_ctrl
     S_MOVE_BUILD,
     S_MOVE_BUILD_WAIT,
     S_MOVE_FREE,
+    S_RCL_WAIT,
+    S_RCL_PULSE,
+    S_RCL_SWEEP,
+    S_RCL_START,
+    S_RCL_WALK,
     S_CPL
   } state_e;
 
@@ -113,6 +130,7 @@ module ilx_lpm_upd_ctrl
   logic [2:0] rem_q;  // remainder length 1..6 at L
   ilx_status_e status_q;
   logic is_flush;
+  logic is_reclaim;
 
   // Probe path
   ilx_vrf_entry_t probe_vrf_q;
@@ -143,9 +161,7 @@ module ilx_lpm_upd_ctrl
   logic move_q;  // building the move out of scratch
   logic scratch_used_q;
   logic [LPM_POOL_W-1:0] scratch_pool_q;
-  logic [NUM_LPM_POOLS-1:0] scratch_busy_q;
   logic [NUM_LPM_POOLS-1:0] scratch_stuck_q;
-  logic [EPOCH_W-1:0] scratch_epoch_q[NUM_LPM_POOLS];
   logic [LPM_POOL_W-1:0] need_pool;
 
   // Visible write and completion
@@ -162,6 +178,7 @@ module ilx_lpm_upd_ctrl
   logic vis_acked;
 
   assign is_flush = (cmd_q.opcode == OP_ROUTE_FLUSH);
+  assign is_reclaim = (cmd_q.opcode == OP_ROUTE_RECLAIM);
   assign epoch_moved = (epoch_i != ack_epoch_q);
 
   // ---------------------------------------------------------------------------
@@ -175,9 +192,10 @@ module ilx_lpm_upd_ctrl
   logic [         2:0] cmd_rem;
 
   assign cmd_bad_op = !((cmd_q.opcode == OP_ROUTE_INSERT) || (cmd_q.opcode == OP_ROUTE_DELETE) ||
-                        (cmd_q.opcode == OP_ROUTE_FLUSH));
-  assign cmd_bad_vrf = (32'(cmd_q.vrf) >= VRF_COUNT);
-  assign cmd_bad_len = !is_flush && (cmd_q.af ? (cmd_q.len > 7'd64) : (cmd_q.len > 7'd32));
+                        (cmd_q.opcode == OP_ROUTE_FLUSH) || is_reclaim);
+  assign cmd_bad_vrf = !is_reclaim && (32'(cmd_q.vrf) >= VRF_COUNT);  // reclaim has no body
+  assign cmd_bad_len = !is_flush && !is_reclaim &&
+      (cmd_q.af ? (cmd_q.len > 7'd64) : (cmd_q.len > 7'd32));
   assign len_mask = ~({PREFIX_W{1'b1}} >> cmd_q.len);
   assign cmd_level = level_of_len(cmd_q.len);
   // remainder length 1..6 of the prefix inside node L (6L = 4L + 2L)
@@ -192,6 +210,7 @@ module ilx_lpm_upd_ctrl
       S_IDLE: if (cmd_valid_i && init_done_i) state_d = S_CHECK;
       S_CHECK: begin
         if (cmd_bad_op || cmd_bad_vrf || cmd_bad_len) state_d = S_CPL;
+        else if (is_reclaim) state_d = S_RCL_WAIT;
         else if (!(is_flush && walk_busy_i)) state_d = S_PROBE_REQ;  // one walk at a time
       end
       S_PROBE_REQ: if (probe_ready_i) state_d = S_PROBE_WAIT;
@@ -212,7 +231,7 @@ module ilx_lpm_upd_ctrl
         else if (scratch_stuck_q[need_pool]) state_d = S_CPL;
         else state_d = S_SCRATCH_WAIT;
       end
-      S_SCRATCH_WAIT: if (!scratch_busy_q[need_pool]) state_d = S_BUILD;
+      S_SCRATCH_WAIT: if (!scratch_busy_i[need_pool]) state_d = S_BUILD;
       S_BUILD: state_d = S_BUILD_WAIT;
       S_BUILD_WAIT: begin
         if (!build_busy) state_d = build_err ? S_FREE : S_DFL_WAIT;
@@ -234,6 +253,16 @@ module ilx_lpm_upd_ctrl
       S_MOVE_BUILD: state_d = S_MOVE_BUILD_WAIT;
       S_MOVE_BUILD_WAIT: if (!build_busy) state_d = build_err ? S_MOVE_FREE : S_DFL_WAIT;
       S_MOVE_FREE: if (pool_idle) state_d = S_CPL;
+      // Reclaim: flush walks done and every superseded block released, so the
+      // maps hold only live blocks and leaks; the sweep clears them, the walk
+      // claims what the live tries reach.
+      S_RCL_WAIT: begin
+        if (!walk_busy_i && (dfl_space_i == 6'(LPM_DFL_DEPTH))) state_d = S_RCL_PULSE;
+      end
+      S_RCL_PULSE: state_d = S_RCL_SWEEP;
+      S_RCL_SWEEP: if (!rebuild_busy_i) state_d = S_RCL_START;
+      S_RCL_START: state_d = S_RCL_WALK;
+      S_RCL_WALK: if (!walk_busy_i) state_d = S_CPL;
       S_CPL: if (cpl_ready_i) state_d = S_IDLE;
       default: state_d = S_IDLE;
     endcase
@@ -465,23 +494,18 @@ module ilx_lpm_upd_ctrl
   end
 
   // ---------------------------------------------------------------------------
-  // Scratch blocks (delete only): one per pool, busy until no key can reach it
+  // Scratch blocks (delete only): one per pool; which build uses it and when
+  // it is retired. Busy (old keys may read it) is tracked in ilx_lpm_upd_scratch.
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       move_q          <= 1'b0;
       scratch_used_q  <= 1'b0;
       scratch_pool_q  <= '0;
-      scratch_busy_q  <= '0;
       scratch_stuck_q <= '0;
     end else begin
       // The walk runs after the drain: no key can reach what it met.
       scratch_stuck_q <= scratch_stuck_q & ~walk_scratch_met_i;
-      for (int p = 0; p < NUM_LPM_POOLS; p++) begin
-        if (scratch_busy_q[p] && ((epoch_i != scratch_epoch_q[p]) || !older_inflight_i)) begin
-          scratch_busy_q[p] <= 1'b0;
-        end
-      end
       if (state_q == S_IDLE) begin
         move_q         <= 1'b0;
         scratch_used_q <= 1'b0;
@@ -496,11 +520,7 @@ module ilx_lpm_upd_ctrl
       if ((state_q == S_MOVE_ALLOC) && (state_d == S_MOVE_BUILD)) begin
         move_q <= 1'b1;
       end
-      if ((state_q == S_VIS_EPOCH) && epoch_moved && move_q) begin
-        scratch_busy_q[scratch_pool_q] <= 1'b1;
-      end
       if ((state_q == S_PUSH) && push_any && push_scratch) begin
-        scratch_busy_q[push_pool]  <= 1'b1;
         scratch_stuck_q[push_pool] <= 1'b0;
       end
       if ((state_q == S_MOVE_FREE) && (state_d == S_CPL)) begin
@@ -511,13 +531,19 @@ module ilx_lpm_upd_ctrl
     end
   end
 
-  for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_scratch_epoch
-    always_ff @(posedge clk) begin
-      if ((state_q == S_VIS_EPOCH) && epoch_moved && move_q && (scratch_pool_q == LPM_POOL_W'(p))) begin
-        scratch_epoch_q[p] <= epoch_i;
-      end else if ((state_q == S_PUSH) && push_any && push_scratch && (push_pool == LPM_POOL_W'(p))) begin
-        scratch_epoch_q[p] <= cpl_epoch_q;
-      end
+  // Scratch goes out of reach of new keys: after the move-out write (its
+  // epoch), or when an array left in a retired scratch block is superseded
+  // (the epoch of this command's write). Old keys may still read it.
+  always_comb begin
+    scratch_mark_valid_o = 1'b0;
+    scratch_mark_pool_o  = scratch_pool_q;
+    scratch_mark_epoch_o = epoch_i;
+    if ((state_q == S_VIS_EPOCH) && epoch_moved && move_q) begin
+      scratch_mark_valid_o = 1'b1;
+    end else if ((state_q == S_PUSH) && push_any && push_scratch) begin
+      scratch_mark_valid_o = 1'b1;
+      scratch_mark_pool_o  = push_pool;
+      scratch_mark_epoch_o = cpl_epoch_q;
     end
   end
 
@@ -688,20 +714,24 @@ module ilx_lpm_upd_ctrl
   // Flush walk hand-off and completion
   // ---------------------------------------------------------------------------
   logic push_last;
-  assign push_last    = (state_q == S_PUSH) && !push_any;
-  assign walk_start_o = push_last && is_flush && plan.walk;
-  assign walk_root_o  = probe_vrf_q.root_ptr;
-  assign walk_af_o    = cmd_q.af;
-  assign walk_epoch_o = cpl_epoch_q;
-  assign lost_inc_o   = push_last && is_flush && plan.lost;
+  assign push_last      = (state_q == S_PUSH) && !push_any;
+  assign walk_start_o   = (push_last && is_flush && plan.walk) || (state_q == S_RCL_START);
+  assign walk_reclaim_o = is_reclaim;
+  assign walk_root_o    = probe_vrf_q.root_ptr;
+  assign walk_vrf_o     = cmd_q.vrf;
+  assign walk_af_o      = cmd_q.af;
+  assign walk_epoch_o   = cpl_epoch_q;
+  assign rebuild_o      = (state_q == S_RCL_PULSE);
+  assign ctx_o          = {cmd_q.vrf, cmd_q.af};
 
-  assign cpl_valid_o = (state_q == S_CPL);
+  assign cpl_valid_o    = (state_q == S_CPL);
   always_comb begin
     cpl_o        = '0;
     cpl_o.opcode = cmd_q.opcode;
     cpl_o.status = status_q;
     cpl_o.tag    = cmd_q.tag;
     cpl_o.epoch  = cpl_epoch_q;
+    cpl_o.data   = is_reclaim ? walk_words_i : '0;
   end
 
 endmodule

@@ -79,7 +79,6 @@ package ilx_lpm_upd_pkg;
     logic [LPM_POOL_W-1:0]                     vis_patch_pool;
     logic                                      scratch_ok;      // delete: build in scratch on OOM
     logic                                      walk;            // flush: walk the old root
-    logic                                      lost;            // flush: VRF entry unreadable
   } plan_t;
 
   // Tree popcount of 64 bits (no long carry chain).

@@ -183,7 +183,6 @@ module ilx_lpm_upd_plan
       plan_d.vis_vrf.default_valid = cmd_default_valid_i;
       plan_d.vis_vrf.default_nh    = cmd_default_valid_i ? cmd_nh_i : '0;
       plan_d.walk                  = !probe_vrf_uncorr_i && root_valid;
-      plan_d.lost                  = probe_vrf_uncorr_i;
     end else if (probe_vrf_uncorr_i) begin
       plan_d.status = ST_ECC_ERROR;
     end else if (cmd_len_i == '0) begin

@@ -84,7 +84,8 @@ module ilx_top
   ilx_dfl_entry_t upd_alloc_dfl;
   logic upd_commit_vis_req;
   logic upd_busy;
-  logic [31:0] upd_regs_lost_words;
+  logic upd_alloc_rebuild;  // ROUTE_RECLAIM: rebuild the maps of pools 0..11
+  logic alloc_upd_rebuild_busy;
 
   // ilx_alloc
   logic alloc_req_valid[NUM_POOLS];
@@ -243,12 +244,13 @@ module ilx_top
       .alloc_upd_dfl_ready_i   (alloc_upd_dfl_ready),
       .upd_alloc_dfl_o         (upd_alloc_dfl),
       .alloc_upd_dfl_space_i   (alloc_upd_dfl_space),
+      .upd_alloc_rebuild_o     (upd_alloc_rebuild),
+      .alloc_upd_rebuild_busy_i(alloc_upd_rebuild_busy),
       .upd_commit_vis_req_o    (upd_commit_vis_req),
       .commit_upd_vis_gnt_i    (commit_upd_vis_gnt),
       .commit_upd_epoch_i      (commit_epoch),
       .key_upd_older_inflight_i(key_older_inflight),
-      .upd_busy_o              (upd_busy),
-      .upd_regs_lost_words_o   (upd_regs_lost_words)
+      .upd_busy_o              (upd_busy)
   );
 
   // Allocator ports: pools 0..11 belong to the route engine, 12..18 to commit.

@@ -1,10 +1,14 @@
 // Assertions for ilx_lpm_upd: port hold rules, one command at a time, visible
 // writes only under the grant (V1, V2), push after the epoch moved (R1), every
-// block a command allocates either freed or made reachable.
+// block a command allocates either freed or made reachable, scratch never
+// rewritten while a key older than its move-out is in flight, reclaim sequence.
 `ifndef SYNTHESIS
 module ilx_lpm_upd_chk
   import ilx_pkg::*;
-(
+#(
+    parameter int unsigned NODE_DEPTH   = DEF_NODE_DEPTH,
+    parameter int unsigned RESULT_DEPTH = DEF_RESULT_DEPTH
+) (
     input logic                              clk,
     input logic                              rst_ni,
     input logic                              regs_upd_cmd_valid_i,
@@ -21,18 +25,18 @@ module ilx_lpm_upd_chk
     input ilx_probe_rsp_t                    lpm_upd_probe_rsp_i,
     input ilx_vrf_upd_req_t                  upd_lpm_vrf_req_o,
     input logic                              lpm_upd_vrf_ack_i,
-    input ilx_node_upd_req_t                 upd_lpm_node_req_o   [       LEVELS],
-    input logic                              lpm_upd_node_ack_i   [       LEVELS],
-    input ilx_node_upd_rsp_t                 lpm_upd_node_rsp_i   [       LEVELS],
+    input ilx_node_upd_req_t                 upd_lpm_node_req_o      [       LEVELS],
+    input logic                              lpm_upd_node_ack_i      [       LEVELS],
+    input ilx_node_upd_rsp_t                 lpm_upd_node_rsp_i      [       LEVELS],
     input ilx_result_upd_req_t               upd_lpm_result_req_o,
     input logic                              lpm_upd_result_ack_i,
     input ilx_result_upd_rsp_t               lpm_upd_result_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                              upd_alloc_req_valid_o[NUM_LPM_POOLS],
-    input logic                              alloc_upd_req_ready_i[NUM_LPM_POOLS],
-    input ilx_alloc_req_t                    upd_alloc_req_o      [NUM_LPM_POOLS],
-    input logic                              alloc_upd_rsp_valid_i[NUM_LPM_POOLS],
-    input ilx_alloc_rsp_t                    alloc_upd_rsp_i      [NUM_LPM_POOLS],
+    input logic                              upd_alloc_req_valid_o   [NUM_LPM_POOLS],
+    input logic                              alloc_upd_req_ready_i   [NUM_LPM_POOLS],
+    input ilx_alloc_req_t                    upd_alloc_req_o         [NUM_LPM_POOLS],
+    input logic                              alloc_upd_rsp_valid_i   [NUM_LPM_POOLS],
+    input ilx_alloc_rsp_t                    alloc_upd_rsp_i         [NUM_LPM_POOLS],
     input logic                              upd_alloc_dfl_valid_o,
     input logic                              alloc_upd_dfl_ready_i,
     input ilx_dfl_entry_t                    upd_alloc_dfl_o,
@@ -40,13 +44,25 @@ module ilx_lpm_upd_chk
     input logic                              commit_upd_vis_gnt_i,
     input logic                [EPOCH_W-1:0] commit_upd_epoch_i,
     input logic                              upd_busy_o,
+    input logic                [        5:0] alloc_upd_dfl_space_i,
+    input logic                              upd_alloc_rebuild_o,
+    input logic                              alloc_upd_rebuild_busy_i,
+    input logic                              key_upd_older_inflight_i,
+    // internal: scratch marks, walk
+    input logic                              scratch_mark_valid,
+    input logic                [        3:0] scratch_mark_pool,
+    input logic                [EPOCH_W-1:0] scratch_mark_epoch,
+    input logic                [       11:0] scratch_busy,
+    input logic                              walk_busy,
+    input logic                              walk_vrf_valid,
+    input logic                              ctrl_vrf_valid,
     // internal: the command side of the allocator ports
-    input logic                              ctrl_alloc_ready     [NUM_LPM_POOLS],
-    input ilx_alloc_req_t                    ctrl_alloc_req       [NUM_LPM_POOLS],
-    input logic                              ctrl_rsp_valid       [NUM_LPM_POOLS],
+    input logic                              ctrl_alloc_ready        [NUM_LPM_POOLS],
+    input ilx_alloc_req_t                    ctrl_alloc_req          [NUM_LPM_POOLS],
+    input logic                              ctrl_rsp_valid          [NUM_LPM_POOLS],
     input logic                              ctrl_busy,
     input logic                              copy_res_busy,
-    input logic                              copy_node_busy       [       LEVELS]
+    input logic                              copy_node_busy          [       LEVELS]
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -119,8 +135,14 @@ module ilx_lpm_upd_chk
   end
 
   a_vrf_vis_gnt :
-  assert property (upd_lpm_vrf_req_o.valid |-> upd_lpm_vrf_req_o.visible &&
-                   upd_lpm_vrf_req_o.write && commit_upd_vis_gnt_i && upd_commit_vis_req_o);
+  assert property (upd_lpm_vrf_req_o.valid && upd_lpm_vrf_req_o.write |->
+                   upd_lpm_vrf_req_o.visible && commit_upd_vis_gnt_i && upd_commit_vis_req_o);
+  // VRF reads are the reclaim walk's, never beside a visible write request.
+  a_vrf_read :
+  assert property (upd_lpm_vrf_req_o.valid && !upd_lpm_vrf_req_o.write |->
+                   !upd_lpm_vrf_req_o.visible && !upd_commit_vis_req_o && ctrl_busy);
+  a_vrf_one_source :
+  assert property (!(walk_vrf_valid && ctrl_vrf_valid));
   m_result_rsp :
   assert property (lpm_upd_result_ack_i && upd_lpm_result_req_o.valid &&
                    !upd_lpm_result_req_o.write |-> ##UPD_RD_LAT lpm_upd_result_rsp_i.valid);
@@ -273,46 +295,131 @@ module ilx_lpm_upd_chk
   assert property (upd_regs_cpl_valid_o |-> held_q == '0);
   a_held_range :
   assert property (held_q <= 5'd12);
+
+  // ---------------------------------------------------------------------------
+  // ROUTE_RECLAIM: one rebuild pulse, only once flush walks are done and every
+  // superseded block is released; nothing reaches the allocator while it runs.
+  // ---------------------------------------------------------------------------
+  a_rebuild_pulse :
+  assert property (upd_alloc_rebuild_o |=> !upd_alloc_rebuild_o);
+  a_rebuild_quiet :
+  assert property (upd_alloc_rebuild_o |-> !walk_busy && !alloc_upd_rebuild_busy_i &&
+                   alloc_upd_dfl_space_i == 6'(LPM_DFL_DEPTH) && ctrl_busy);
+  for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_rebuild
+    a_rebuild_no_req :
+    assert property ((upd_alloc_rebuild_o || alloc_upd_rebuild_busy_i) |->
+                     !upd_alloc_req_valid_o[p]);
+    a_claim_in_reclaim :
+    assert property (upd_alloc_req_valid_o[p] && upd_alloc_req_o[p].op == ALLOC_OP_CLAIM |->
+                     walk_busy && ctrl_busy);
+  end
+  logic reclaim_q;  // from the rebuild pulse to the reclaim's completion
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) reclaim_q <= 1'b0;
+    else if (upd_alloc_rebuild_o) reclaim_q <= 1'b1;
+    else if (upd_regs_cpl_valid_o && regs_upd_cpl_ready_i) reclaim_q <= 1'b0;
+  end
+  a_no_vis_in_reclaim :
+  assert property (reclaim_q |-> !upd_commit_vis_req_o);
+  a_reclaim_cpl :
+  assert property (reclaim_q && upd_regs_cpl_valid_o |-> upd_regs_cpl_o.opcode == OP_ROUTE_RECLAIM &&
+                   upd_regs_cpl_o.status == ST_OK);
+
+  // ---------------------------------------------------------------------------
+  // Scratch reuse: once a scratch block goes out of reach (move-out write, or
+  // its retired array superseded), no build writes it while a key older than
+  // that epoch may be in flight. Tracked here apart from ilx_lpm_upd_scratch.
+  // ---------------------------------------------------------------------------
+  logic [NUM_LPM_POOLS-1:0] guard_q;
+  logic [      EPOCH_W-1:0] guard_epoch_q[NUM_LPM_POOLS];
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_q <= '0;
+      for (int p = 0; p < NUM_LPM_POOLS; p++) guard_epoch_q[p] <= '0;
+    end else begin
+      for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+        if (scratch_mark_valid && scratch_mark_pool == 4'(p)) begin
+          guard_q[p]       <= 1'b1;
+          guard_epoch_q[p] <= scratch_mark_epoch;
+        end else if (commit_upd_epoch_i != guard_epoch_q[p] || !key_upd_older_inflight_i) begin
+          guard_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+  // The tracking module holds scratch busy as long (formal/upd_scratch.sby).
+  for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_scratch_busy
+    a_scratch_busy :
+    assert property (guard_q[p] |-> scratch_busy[p]);
+  end
+  for (genvar k = 0; k < LEVELS; k++) begin : g_scratch_node
+    a_scratch_node_reuse :
+    assert property (upd_lpm_node_req_o[k].valid && upd_lpm_node_req_o[k].write &&
+                     !upd_lpm_node_req_o[k].visible && lpm_upd_node_ack_i[k] &&
+                     upd_lpm_node_req_o[k].addr >= NODE_PTR_W'(scratch_base(
+        NODE_DEPTH
+    )) |-> !guard_q[k]);
+  end
+  a_scratch_result_reuse :
+  assert property (upd_lpm_result_req_o.valid && upd_lpm_result_req_o.write &&
+                   lpm_upd_result_ack_i &&
+                   upd_lpm_result_req_o.addr >= RESULT_PTR_W'(result_scratch_base(
+      RESULT_DEPTH
+  )) |-> !guard_q[POOL_RESULT]);
 endmodule
 
-bind ilx_lpm_upd ilx_lpm_upd_chk u_ilx_lpm_upd_chk (
-    .clk                  (clk),
-    .rst_ni               (rst_ni),
-    .regs_upd_cmd_valid_i (regs_upd_cmd_valid_i),
-    .upd_regs_cmd_ready_o (upd_regs_cmd_ready_o),
-    .regs_upd_cmd_i       (regs_upd_cmd_i),
-    .upd_regs_cpl_valid_o (upd_regs_cpl_valid_o),
-    .regs_upd_cpl_ready_i (regs_upd_cpl_ready_i),
-    .upd_regs_cpl_o       (upd_regs_cpl_o),
-    .upd_key_probe_valid_o(upd_key_probe_valid_o),
-    .key_upd_probe_ready_i(key_upd_probe_ready_i),
-    .upd_key_probe_o      (upd_key_probe_o),
-    .lpm_upd_probe_rsp_i  (lpm_upd_probe_rsp_i),
-    .upd_lpm_vrf_req_o    (upd_lpm_vrf_req_o),
-    .lpm_upd_vrf_ack_i    (lpm_upd_vrf_ack_i),
-    .upd_lpm_node_req_o   (upd_lpm_node_req_o),
-    .lpm_upd_node_ack_i   (lpm_upd_node_ack_i),
-    .lpm_upd_node_rsp_i   (lpm_upd_node_rsp_i),
-    .upd_lpm_result_req_o (upd_lpm_result_req_o),
-    .lpm_upd_result_ack_i (lpm_upd_result_ack_i),
-    .lpm_upd_result_rsp_i (lpm_upd_result_rsp_i),
-    .upd_alloc_req_valid_o(upd_alloc_req_valid_o),
-    .alloc_upd_req_ready_i(alloc_upd_req_ready_i),
-    .upd_alloc_req_o      (upd_alloc_req_o),
-    .alloc_upd_rsp_valid_i(alloc_upd_rsp_valid_i),
-    .alloc_upd_rsp_i      (alloc_upd_rsp_i),
-    .upd_alloc_dfl_valid_o(upd_alloc_dfl_valid_o),
-    .alloc_upd_dfl_ready_i(alloc_upd_dfl_ready_i),
-    .upd_alloc_dfl_o      (upd_alloc_dfl_o),
-    .upd_commit_vis_req_o (upd_commit_vis_req_o),
-    .commit_upd_vis_gnt_i (commit_upd_vis_gnt_i),
-    .commit_upd_epoch_i   (commit_upd_epoch_i),
-    .upd_busy_o           (upd_busy_o),
-    .ctrl_alloc_ready     (ctrl_alloc_ready),
-    .ctrl_alloc_req       (ctrl_alloc_req),
-    .ctrl_rsp_valid       (ctrl_rsp_valid),
-    .ctrl_busy            (ctrl_busy),
-    .copy_res_busy        (copy_res_busy),
-    .copy_node_busy       (copy_node_busy)
+bind ilx_lpm_upd ilx_lpm_upd_chk #(
+    .NODE_DEPTH  (NODE_DEPTH),
+    .RESULT_DEPTH(RESULT_DEPTH)
+) u_ilx_lpm_upd_chk (
+    .clk                     (clk),
+    .rst_ni                  (rst_ni),
+    .regs_upd_cmd_valid_i    (regs_upd_cmd_valid_i),
+    .upd_regs_cmd_ready_o    (upd_regs_cmd_ready_o),
+    .regs_upd_cmd_i          (regs_upd_cmd_i),
+    .upd_regs_cpl_valid_o    (upd_regs_cpl_valid_o),
+    .regs_upd_cpl_ready_i    (regs_upd_cpl_ready_i),
+    .upd_regs_cpl_o          (upd_regs_cpl_o),
+    .upd_key_probe_valid_o   (upd_key_probe_valid_o),
+    .key_upd_probe_ready_i   (key_upd_probe_ready_i),
+    .upd_key_probe_o         (upd_key_probe_o),
+    .lpm_upd_probe_rsp_i     (lpm_upd_probe_rsp_i),
+    .upd_lpm_vrf_req_o       (upd_lpm_vrf_req_o),
+    .lpm_upd_vrf_ack_i       (lpm_upd_vrf_ack_i),
+    .upd_lpm_node_req_o      (upd_lpm_node_req_o),
+    .lpm_upd_node_ack_i      (lpm_upd_node_ack_i),
+    .lpm_upd_node_rsp_i      (lpm_upd_node_rsp_i),
+    .upd_lpm_result_req_o    (upd_lpm_result_req_o),
+    .lpm_upd_result_ack_i    (lpm_upd_result_ack_i),
+    .lpm_upd_result_rsp_i    (lpm_upd_result_rsp_i),
+    .upd_alloc_req_valid_o   (upd_alloc_req_valid_o),
+    .alloc_upd_req_ready_i   (alloc_upd_req_ready_i),
+    .upd_alloc_req_o         (upd_alloc_req_o),
+    .alloc_upd_rsp_valid_i   (alloc_upd_rsp_valid_i),
+    .alloc_upd_rsp_i         (alloc_upd_rsp_i),
+    .upd_alloc_dfl_valid_o   (upd_alloc_dfl_valid_o),
+    .alloc_upd_dfl_ready_i   (alloc_upd_dfl_ready_i),
+    .upd_alloc_dfl_o         (upd_alloc_dfl_o),
+    .upd_commit_vis_req_o    (upd_commit_vis_req_o),
+    .commit_upd_vis_gnt_i    (commit_upd_vis_gnt_i),
+    .commit_upd_epoch_i      (commit_upd_epoch_i),
+    .upd_busy_o              (upd_busy_o),
+    .alloc_upd_dfl_space_i   (alloc_upd_dfl_space_i),
+    .upd_alloc_rebuild_o     (upd_alloc_rebuild_o),
+    .alloc_upd_rebuild_busy_i(alloc_upd_rebuild_busy_i),
+    .key_upd_older_inflight_i(key_upd_older_inflight_i),
+    .scratch_mark_valid      (scratch_mark_valid),
+    .scratch_mark_pool       (scratch_mark_pool),
+    .scratch_mark_epoch      (scratch_mark_epoch),
+    .scratch_busy            (scratch_busy),
+    .walk_busy               (walk_busy),
+    .walk_vrf_valid          (walk_vrf_req.valid),
+    .ctrl_vrf_valid          (ctrl_vrf_req.valid),
+    .ctrl_alloc_ready        (ctrl_alloc_ready),
+    .ctrl_alloc_req          (ctrl_alloc_req),
+    .ctrl_rsp_valid          (ctrl_rsp_valid),
+    .ctrl_busy               (ctrl_busy),
+    .copy_res_busy           (copy_res_busy),
+    .copy_node_busy          (copy_node_busy)
 );
 `endif

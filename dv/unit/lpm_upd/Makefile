@@ -11,6 +11,7 @@ RTL := $(REPO)/rtl/ilx_pkg.sv \
        $(REPO)/rtl/ilx_lpm_upd_node_copy.sv \
        $(REPO)/rtl/ilx_lpm_upd_result_copy.sv \
        $(REPO)/rtl/ilx_lpm_upd_walk.sv \
+       $(REPO)/rtl/ilx_lpm_upd_scratch.sv \
        $(REPO)/rtl/ilx_lpm_upd.sv \
        $(REPO)/rtl/checkers/ilx_lpm_upd_chk.sv
 

@@ -1,7 +1,7 @@
 // Unit test of ilx_lpm_upd against behavioural neighbours: table memories
 // behind the bank ports served in update slots with random gaps, a probe that
-// walks those memories, an exact-block allocator with a deferred-free list,
-// the visible-write grant and epoch, and a model of keys in flight.
+// walks those memories, an exact-block allocator with a deferred-free list and
+// the map rebuild, the visible-write grant and epoch, and keys in flight.
 module tb_lpm_upd;
   import ilx_pkg::*;
 
@@ -27,6 +27,7 @@ module tb_lpm_upd;
   localparam byte OWN_FILL = 2;
   localparam byte OWN_SCRATCH = 3;
   localparam byte OWN_LEAKED = 4;
+  localparam byte OWN_OUT = 5;  // superblock taken out of use (unreadable map word)
 
   logic clk;
   logic rst_n;
@@ -72,7 +73,8 @@ module tb_lpm_upd;
   logic                [EPOCH_W-1:0] epoch;
   logic                              older_inflight;
   logic                              upd_busy;
-  logic                [       31:0] lost_words;
+  logic                              rebuild;
+  logic                              rebuild_busy;
 
   ilx_lpm_upd #(
       .VRF_COUNT   (VRF_COUNT),
@@ -110,12 +112,13 @@ module tb_lpm_upd;
       .alloc_upd_dfl_ready_i   (dfl_ready),
       .upd_alloc_dfl_o         (dfl),
       .alloc_upd_dfl_space_i   (dfl_space),
+      .upd_alloc_rebuild_o     (rebuild),
+      .alloc_upd_rebuild_busy_i(rebuild_busy),
       .upd_commit_vis_req_o    (vis_req),
       .commit_upd_vis_gnt_i    (vis_gnt),
       .commit_upd_epoch_i      (epoch),
       .key_upd_older_inflight_i(older_inflight),
-      .upd_busy_o              (upd_busy),
-      .upd_regs_lost_words_o   (lost_words)
+      .upd_busy_o              (upd_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -191,14 +194,21 @@ module tb_lpm_upd;
   // ---------------------------------------------------------------------------
   // Keys in flight and the grant (the commit unit's part)
   // ---------------------------------------------------------------------------
-  logic        [EPOCH_W-1:0] epoch_q;
-  logic                      gnt_q;
-  int unsigned               drain_timer;  // older keys in flight for this many cycles
-  int unsigned               drain_min = 0;
-  int unsigned               drain_max = 40;
-  int unsigned               flip_pct = 0;  // epoch moves by other visible writes (ACL flips)
-  int unsigned               gnt_delay;
-  logic                      older_q;
+  logic            [EPOCH_W-1:0] epoch_q;
+  logic                          gnt_q;
+  int unsigned                   drain_timer;  // older keys in flight for this many cycles
+  int unsigned                   drain_min = 0;
+  int unsigned                   drain_max = 40;
+  int unsigned                   flip_pct = 0;  // epoch moves by other visible writes (ACL flips)
+  int unsigned                   gnt_delay;
+  logic                          older_q;
+  // One long-lived key: armed, it enters right after the next visible write
+  // (tagged with the new epoch) and retires key_life cycles later.
+  bit                            key_arm = 1'b0;
+  bit                            key_active;
+  logic            [EPOCH_W-1:0] key_epoch;
+  int unsigned                   key_life = 0;
+  longint unsigned               key_retire_cyc = 0;
   assign epoch          = epoch_q;
   assign vis_gnt        = gnt_q;
   assign older_inflight = older_q;
@@ -268,33 +278,78 @@ module tb_lpm_upd;
   end
 
   // Read pipes (UPD_RD_LAT = 2: ack, stage, response)
-  ilx_node_upd_rsp_t   node_stage[LEVELS];
+  ilx_node_upd_rsp_t node_stage[LEVELS];
   ilx_result_upd_rsp_t res_stage;
-  assign vrf_rsp = '0;
+  ilx_vrf_upd_rsp_t vrf_stage;
 
   // ---------------------------------------------------------------------------
   // Allocator and deferred-free list
   // ---------------------------------------------------------------------------
-  bit             alloc_busy                [NUM_LPM_POOLS];
-  int unsigned    alloc_timer               [NUM_LPM_POOLS];
-  ilx_alloc_req_t alloc_req_q               [NUM_LPM_POOLS];
-  logic           alloc_rdy_q               [NUM_LPM_POOLS];
-  int unsigned    alloc_cursor              [NUM_LPM_POOLS];
-  ilx_dfl_entry_t dfl_list                  [            $];
-  logic           dfl_rdy_q;
-  int unsigned    allocs_ok = 0;
-  int unsigned    allocs_oom = 0;
-  int unsigned    scratch_writes = 0;
+  bit alloc_busy[NUM_LPM_POOLS];
+  int unsigned alloc_timer[NUM_LPM_POOLS];
+  ilx_alloc_req_t alloc_req_q[NUM_LPM_POOLS];
+  logic alloc_rdy_q[NUM_LPM_POOLS];
+  int unsigned alloc_cursor[NUM_LPM_POOLS];
+  ilx_dfl_entry_t dfl_list[$];
+  logic dfl_rdy_q;
+  int unsigned allocs_ok = 0;
+  int unsigned allocs_oom = 0;
+  int unsigned scratch_writes = 0;
+  longint unsigned first_scratch_cyc = 0;  // cycle of the first scratch write since cleared
   // Corner-case knobs: corrupt the next scratch word written in this pool;
   // answer OOM without waiting for deferred blocks; hold deferred releases.
-  int             corrupt_scratch_pool = -1;
-  bit             alloc_no_wait = 1'b0;
-  int unsigned    dfl_hold = 0;
-  int unsigned    dfl_hold_cnt = 0;
-  bit             scratch_in_use            [NUM_LPM_POOLS];  // a live array is expected in scratch
+  int corrupt_scratch_pool = -1;
+  bit alloc_no_wait = 1'b0;
+  int unsigned dfl_hold = 0;
+  int unsigned dfl_hold_cnt = 0;
+  bit scratch_in_use[NUM_LPM_POOLS];  // a live array is expected in scratch
 
-  logic           alloc_busy_q              [NUM_LPM_POOLS];
-  int unsigned    dfl_count_q;
+  logic alloc_busy_q[NUM_LPM_POOLS];
+  int unsigned dfl_count_q;
+
+  // Map rebuild and claims (ROUTE_RECLAIM). A claim into the superblock
+  // claim_fail_super of pool claim_fail_pool is answered claim_fail_status.
+  bit reclaim_open = 1'b0;  // a reclaim command is in progress
+  int unsigned rebuild_timer;
+  int unsigned rebuild_pulses = 0;
+  int unsigned reclaim_vrf_reads = 0;
+  int claim_fail_pool = -1;
+  int unsigned claim_fail_super = 0;
+  ilx_alloc_status_e claim_fail_status = ALLOC_ECC;
+  typedef struct {
+    int unsigned pool;
+    int unsigned base;
+    int unsigned order;
+    ilx_alloc_status_e status;
+  } claim_t;
+  claim_t claims[$];
+  assign rebuild_busy = (rebuild_timer != 0);
+
+  // Route-table context of bank accesses: the command's, or the walked table's.
+  ilx_route_ctx_t cmd_ctx_cur;
+  ilx_route_ctx_t walk_ctx_expect;
+  ilx_route_ctx_t flush_walk_ctx;
+  int unsigned    ctx_errors = 0;
+  logic           walk_sel        [LEVELS];
+  for (genvar k = 0; k < LEVELS; k++) begin : g_walk_sel
+    assign walk_sel[k] = u_dut.g_node_port[k].sel_walk;
+  end
+
+  function automatic void check_ctx(ilx_route_ctx_t ctx, bit from_walk, string what);
+    ilx_route_ctx_t want = from_walk ? walk_ctx_expect : cmd_ctx_cur;
+    if (ctx != want) begin
+      ctx_errors++;
+      fail($sformatf(
+           "%s access with table context vrf %0d af %0d, expected vrf %0d af %0d (%s)",
+           what,
+           ctx.vrf,
+           ctx.af,
+           want.vrf,
+           want.af,
+           from_walk ? "walk" : "command"
+           ));
+    end
+  endfunction
   for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_alloc_ready
     assign alloc_ready[p] = !alloc_busy_q[p] && alloc_rdy_q[p];
   end
@@ -530,6 +585,7 @@ module tb_lpm_upd;
       fail($sformatf("write to reachable word: pool %0d addr %0d", pool, addr));
     end else if (in_scratch(pool, addr)) begin
       scratch_writes++;
+      if (first_scratch_cyc == 0) first_scratch_cyc = cyc;
       if (!drained(pool, addr))
         fail($sformatf("scratch write while older keys may read it: pool %0d", pool));
     end else if (!fresh[pool][addr]) begin
@@ -631,21 +687,35 @@ module tb_lpm_upd;
 
   function automatic void serve_ports();
     bit vis = 1'b0;
-    // VRF port: visible writes only
+    ilx_vrf_upd_rsp_t vr = '0;
+    // VRF port: visible writes, and reads of the reclaim walk
     if (vrf_ack) begin
-      if (!vrf_req.write || !vrf_req.visible)
-        fail("VRF port used for anything but a visible write");
-      if (!gnt_q) fail("visible VRF write without the grant");
-      if (vrf_req.addr >= VRF_ENTRIES) fail("VRF write out of range");
-      else begin
+      if (vrf_req.addr >= VRF_ENTRIES) begin
+        fail("VRF access out of range");
+      end else if (!vrf_req.write) begin
+        if (vrf_req.visible) fail("visible VRF read");
+        if (!reclaim_open) fail("VRF entry read outside a reclaim");
+        vr.valid      = 1'b1;
+        vr.data       = vrf_mem[vrf_req.addr];
+        vr.ecc_corr   = (vrf_bad[vrf_req.addr] == 1);
+        vr.ecc_uncorr = (vrf_bad[vrf_req.addr] == 2);
+        if (vr.ecc_uncorr) vr.data = vr.data ^ 36'h5_A5A5_A5A5;
+        reclaim_vrf_reads++;
+        walk_ctx_expect = ilx_route_ctx_t'(vrf_req.addr);
+      end else begin
+        if (!vrf_req.visible) fail("VRF write that is not the visible write");
+        if (!gnt_q) fail("visible VRF write without the grant");
         vrf_mem[vrf_req.addr] = vrf_req.data;
         vrf_bad[vrf_req.addr] = 0;
+        vis = 1'b1;
       end
-      vis = 1'b1;
     end
+    vrf_stage <= vr;
+    vrf_rsp   <= vrf_stage;
     for (int k = 0; k < LEVELS; k++) begin
       ilx_node_upd_rsp_t r = '0;
       if (node_ack[k]) begin
+        check_ctx(node_req[k].ctx, walk_sel[k], $sformatf("node %0d", k));
         if (node_req[k].addr >= NODE_DEPTH) begin
           fail($sformatf("node %0d access out of range", k));
         end else if (node_req[k].write) begin
@@ -677,6 +747,7 @@ module tb_lpm_upd;
     begin
       ilx_result_upd_rsp_t r = '0;
       if (res_ack) begin
+        check_ctx(res_req.ctx, 1'b0, "result");
         if (res_req.addr >= RESULT_DEPTH) begin
           fail("result access out of range");
         end else if (res_req.write) begin
@@ -713,6 +784,12 @@ module tb_lpm_upd;
       end
       cmd_vis_seen = 1'b1;
       drain_timer  = $urandom_range(drain_min, drain_max);
+      if (key_arm) begin
+        key_arm = 1'b0;
+        key_active = 1'b1;
+        key_epoch = epoch_q + 1;
+        key_retire_cyc = cyc + key_life;
+      end
       recompute_reach(epoch_q + 1);
       for (int p = 0; p < NUM_LPM_POOLS; p++) for (int w = 0; w < MAX_DEPTH; w++) fresh[p][w] = 0;
     end else begin
@@ -728,17 +805,73 @@ module tb_lpm_upd;
     if (gnt_q && !vis_req) fail("grant held without a request");
   endfunction
 
+  // Exact free aligned block after the rebuild: mark it allocated.
+  function automatic ilx_alloc_status_e claim_block(int unsigned pool, int unsigned base,
+                                                    int unsigned order);
+    int unsigned size = 1 << order;
+    ilx_alloc_status_e st = ALLOC_OK;
+    if (claim_fail_pool == int'(pool) && (base / 64) == claim_fail_super) begin
+      st = claim_fail_status;
+      if (st == ALLOC_ECC) begin
+        for (int unsigned w = claim_fail_super * 64; w < claim_fail_super * 64 + 64; w++) begin
+          if (owner[pool][w] == OWN_FREE) owner[pool][w] = OWN_OUT;
+        end
+      end
+    end else if ((base % size) != 0 || base + size > pool_depth(pool)) begin
+      st = ALLOC_BAD_BLOCK;
+    end else begin
+      for (int unsigned w = base; w < base + size; w++) begin
+        if (owner[pool][w] != OWN_FREE) st = ALLOC_BAD_BLOCK;
+      end
+      if (st == ALLOC_OK) block_take(pool, base, order, OWN_DUT);
+    end
+    claims.push_back('{pool, base, order, st});
+    return st;
+  endfunction
+
+  // Rebuild pulse: the maps of pools 0..11 are cleared but for scratch.
+  function automatic void serve_rebuild();
+    if (rebuild) begin
+      rebuild_pulses++;
+      if (!reclaim_open) fail("map rebuild outside a reclaim");
+      if (rebuild_busy) fail("map rebuild pulse while the rebuild runs");
+      if (dfl_list.size() != 0) fail("map rebuild while deferred blocks wait");
+      if (u_dut.walk_busy) fail("map rebuild while a flush walk runs");
+      for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+        if (alloc_busy[p]) fail($sformatf("map rebuild while pool %0d works", p));
+        for (int w = 0; w < pool_depth(p); w++) begin
+          if (owner[p][w] != OWN_SCRATCH) begin
+            owner[p][w] = OWN_FREE;
+            blk_order[p][w] = -1;
+            fresh[p][w] = 1'b0;
+          end
+        end
+      end
+      rebuild_timer = $urandom_range(2, 40);
+    end else if (rebuild_timer != 0) begin
+      rebuild_timer--;
+    end
+  endfunction
+
   function automatic void serve_alloc();
     for (int p = 0; p < NUM_LPM_POOLS; p++) begin
       ilx_alloc_rsp_t r = '0;
       logic rv = 1'b0;
       if (alloc_valid[p] && alloc_ready[p]) begin
+        if (alloc_req[p].op == ALLOC_OP_CLAIM && (!reclaim_open || rebuild_busy))
+          fail($sformatf("claim in pool %0d outside the reclaim walk", p));
+        if (rebuild_busy) fail($sformatf("pool %0d request during the map rebuild", p));
         alloc_busy[p]  = 1'b1;
         alloc_timer[p] = $urandom_range(1, 4);
         alloc_req_q[p] = alloc_req[p];
       end else if (alloc_busy[p]) begin
         if (alloc_timer[p] > 1) begin
           alloc_timer[p]--;
+        end else if (alloc_req_q[p].op == ALLOC_OP_CLAIM) begin
+          r.status = claim_block(p, alloc_req_q[p].base, alloc_req_q[p].order);
+          r.base = alloc_req_q[p].base;
+          rv = 1'b1;
+          alloc_busy[p] = 1'b0;
         end else if (alloc_req_q[p].op == ALLOC_OP_FREE) begin
           if (release_ok(p, alloc_req_q[p].base, alloc_req_q[p].order, "free")) begin
             block_free(p, alloc_req_q[p].base, alloc_req_q[p].order);
@@ -818,7 +951,10 @@ module tb_lpm_upd;
       probe_pipe  <= '0;
       res_rsp     <= '0;
       res_stage   <= '0;
-      dfl_rdy_q   <= 1'b0;
+      vrf_rsp     <= '0;
+      vrf_stage   <= '0;
+      rebuild_timer = 0;
+      dfl_rdy_q <= 1'b0;
       for (int k = 0; k < LEVELS; k++) begin
         node_rsp[k]   <= '0;
         node_stage[k] <= '0;
@@ -830,6 +966,7 @@ module tb_lpm_upd;
       end
       for (int i = 0; i < SR_LEN; i++) slot_sr[i] <= SLOT_KEY;
       drain_timer = 0;
+      key_active = 1'b0;
       cyc = 0;
       dfl_count_q <= 0;
       probe_walking_q <= 1'b0;
@@ -841,10 +978,14 @@ module tb_lpm_upd;
         $display("%0d passed, %0d failed", tests_passed, tests_failed + 1);
         $finish;
       end
+      // A flush walk works for the flushed table (its start is observed only
+      // to know when the expectation changes).
+      if (u_dut.ctrl_walk_start && !u_dut.ctrl_walk_reclaim) walk_ctx_expect = flush_walk_ctx;
       serve_probe();
       serve_ports();
       serve_alloc();
       serve_dfl();
+      serve_rebuild();
       // (the engine's state compared by name: enum constants across the
       // hierarchy do not compare reliably in this simulator)
       if (!u_dut.u_ctrl.move_q && 32'(dfl_space) < 32'(u_dut.u_ctrl.plan.super_count) &&
@@ -861,7 +1002,8 @@ module tb_lpm_upd;
         default: slot_free_q <= ($urandom_range(0, 99) < free_pct);
       endcase
       if (drain_timer != 0) drain_timer--;
-      older_q <= (drain_timer != 0);
+      if (key_active && cyc >= key_retire_cyc) key_active = 1'b0;
+      older_q <= (drain_timer != 0) || (key_active && (epoch_q != key_epoch));
       gnt_delay = (gnt_delay != 0) ? gnt_delay - 1 : (vis_req && !gnt_q ? $urandom_range(0, 6) : 0);
       cyc++;
     end
@@ -1000,7 +1142,11 @@ module tb_lpm_upd;
     cmd.default_valid = default_valid;
     cmd_valid = 1'b1;
     cmd_vis_seen = 1'b0;
-    cmd_pushes = 0;
+    cmd_ctx_cur.vrf = 12'(vrf);
+    cmd_ctx_cur.af = af;
+    if (op == OP_ROUTE_FLUSH) flush_walk_ctx = cmd_ctx_cur;
+    reclaim_open = (op == OP_ROUTE_RECLAIM);
+    cmd_pushes   = 0;
     while (!cmd_ready) @(negedge clk);
     t0 = cyc;
     @(negedge clk);
@@ -1025,8 +1171,9 @@ module tb_lpm_upd;
            ));
     end
     @(negedge clk);
-    cpl_ready   = 1'b0;
+    cpl_ready = 1'b0;
     last_cycles = cyc - t0;
+    reclaim_open = 1'b0;
   endtask
 
   `include "tb_lpm_upd_tests.svh"

@@ -610,10 +610,9 @@ endtask
 
 // Flushes, clean and over unreadable words (uses the tables broken above).
 task automatic test_flush();
-  blk_t        leak  [$];
-  logic [31:0] lost0;
-  int          a;
-  start_test("flush: walk frees what it can read, lost words counted");
+  blk_t leak[$];
+  int   a;
+  start_test("flush: walk frees what it can read, skips what it cannot");
   // clean table; long drains: the walk must not free before older keys are gone
   for (int i = 0; i < 40; i++) ins(16, 1, rand_len(1), rand_prefix(1), i + 1);
   drain_min = 200;
@@ -623,21 +622,16 @@ task automatic test_flush();
   drain_min = 0;
   drain_max = 40;
   // table with an unreadable level-1 node: its subtree stays allocated
-  lost0 = lost_words;
   a = path_addr(11, 0, v4(10, 0, 0, 0), 1);
   exec_walk_from(11, 0, 1, a);
   leak = walk_blocks;
   flush(11, 0, 1'b0, 0);
   wait_quiet();
-  if (lost_words != lost0 + 1)
-    fail($sformatf("lost words %0d, expected %0d", lost_words, lost0 + 1));
   mark_leaked(leak);
   exec_account();
   // unreadable result words do not stop the walk
-  lost0 = lost_words;
   flush(12, 0, 1'b1, 5);
   wait_quiet();
-  if (lost_words != lost0) fail("result words counted as lost");
   exec_account();
   // sibling node unreadable: only its own arrays stay
   a = path_addr(13, 0, v4(20, 0, 0, 0), 1);
@@ -645,7 +639,6 @@ task automatic test_flush();
   leak = walk_blocks;
   flush(13, 0, 1'b0, 0);
   wait_quiet();
-  if (lost_words != lost0 + 1) fail("lost words after the sibling flush");
   mark_leaked(leak);
   exec_account();
   // unreadable VRF entry: the whole trie stays
@@ -653,7 +646,6 @@ task automatic test_flush();
   leak = walk_blocks;
   flush(14, 1, 1'b1, 77);
   wait_quiet();
-  if (lost_words != lost0 + 2) fail("lost words after the VRF entry flush");
   mark_leaked(leak);
   exec_account();
   // IPv6 node at level 7 unreadable: the arrays below it stay
@@ -662,7 +654,6 @@ task automatic test_flush();
   leak = walk_blocks;
   flush(15, 1, 1'b0, 0);
   wait_quiet();
-  if (lost_words != lost0 + 3) fail("lost words after the level-7 flush");
   mark_leaked(leak);
   exec_account();
   // empty table
@@ -780,6 +771,7 @@ task automatic test_reset();
   cmd.len = 7'd24;
   cmd.prefix = v4(99, 0, 0, 0);
   cmd.next_hop = 20'd5;
+  cmd_ctx_cur = {12'd20, 1'b0};
   cmd_valid = 1'b1;
   while (!cmd_ready) @(negedge clk);
   @(negedge clk);
@@ -799,11 +791,247 @@ task automatic test_reset();
   slot_mode = 0;
   repeat (5) @(negedge clk);
   if (upd_busy) fail("busy after reset");
-  if (lost_words != 0) fail("lost words not cleared by reset");
   ins(20, 0, 24, v4(99, 0, 0, 0), 5);
   ins(20, 1, 64, 64'h2001_0db8_0000_0001, 6);
   del(20, 0, 24, v4(99, 0, 0, 0));
   quiet_and_account();
+  end_test();
+endtask
+
+
+// Review case: a later delete must not rewrite scratch while a key older
+// than the move-out epoch is in flight. Result bank full, two level-0 deletes
+// back to back, idle slots; one key enters after the first delete's visible
+// write (it reads the root pointing into scratch) and outlives the move-out.
+task automatic test_scratch_reuse();
+  longint unsigned move_cyc;
+  int unsigned writes0;
+  start_test("scratch reuse: a later delete waits for keys older than the move-out");
+  for (int i = 1; i <= 5; i++) ins(36, 0, 6, v4(8'(4 * i), 0, 0, 0), i);  // 5 entries, 2 words
+  for (int i = 1; i <= 9; i++) ins(37, 0, 6, v4(8'(4 * i), 0, 0, 0), 10 + i);  // 9 entries, 3 words
+  wait_quiet();
+  slot_mode = 0;
+  drain_min = 0;
+  drain_max = 0;
+  key_life  = 1500;
+  key_arm   = 1'b1;
+  fill_pool(POOL_RESULT);
+  first_scratch_cyc = 0;
+  writes0 = scratch_writes;
+  fork
+    del(36, 0, 6, v4(8'(4 * 3), 0, 0, 0));  // 2 words -> 1: built in scratch, moved out
+  join
+  move_cyc = cyc;
+  if (scratch_writes == writes0) fail("first delete did not build in scratch");
+  if (!key_active) fail("the old key retired before the move-out: case not set up");
+  if (!u_dut.scratch_busy[POOL_RESULT]) fail("scratch not marked busy after the move-out");
+  first_scratch_cyc = 0;
+  writes0 = scratch_writes;
+  del(37, 0, 6, v4(8'(4 * 5), 0, 0, 0));  // 3 words -> 2: no 2-word block left, scratch again
+  if (scratch_writes == writes0) fail("second delete did not build in scratch");
+  else if (first_scratch_cyc <= key_retire_cyc)
+    fail($sformatf(
+         "second delete wrote scratch at cycle %0d, old key in flight until %0d",
+         first_scratch_cyc,
+         key_retire_cyc
+         ));
+  $display(
+      "scratch reuse: move-out done by cycle %0d, old key retired at %0d, next scratch write at %0d",
+      move_cyc, key_retire_cyc, first_scratch_cyc);
+  unfill_pool(POOL_RESULT);
+  drain_min = 0;
+  drain_max = 40;
+  quiet_and_account();
+  end_test();
+endtask
+
+// Blocks a reclaim is expected to claim: every array a readable trie reaches,
+// nothing below an unreadable VRF entry or node word, nothing in scratch.
+int unsigned exp_claim[int unsigned];  // (pool << 20 | base) -> order
+
+function automatic void expect_claims();
+  exp_claim.delete();
+  for (int unsigned i = 0; i < VRF_ENTRIES; i++) begin
+    int unsigned stack_level[$];
+    int unsigned stack_addr[$];
+    bit af = i[0];
+    int unsigned max_level = af ? LEVELS - 1 : V4_LEVELS - 1;
+    if (vrf_bad[i] == 2 || !vrf_mem[i].root_valid) continue;
+    exp_claim[vrf_mem[i].root_ptr] = 0;
+    stack_level.push_back(0);
+    stack_addr.push_back(vrf_mem[i].root_ptr);
+    while (stack_level.size() != 0) begin
+      int unsigned lv = stack_level.pop_back();
+      int unsigned a = stack_addr.pop_back();
+      ilx_node_t   n = node_mem[lv][a];
+      int unsigned m = popcount({2'b0, n.int_bitmap});
+      int unsigned kids = popcount({64'b0, n.ext_bitmap});
+      if (node_bad[lv][a] == 2) continue;
+      if (m != 0 && !in_scratch(POOL_RESULT, n.result_base))
+        exp_claim[(POOL_RESULT<<20)|n.result_base] = order_of_entries(m);
+      if (kids != 0 && lv < max_level) begin
+        if (!in_scratch(lv + 1, n.child_base))
+          exp_claim[((lv+1)<<20)|n.child_base] = order_of_nodes(kids);
+        for (int unsigned c = 0; c < kids; c++) begin
+          stack_level.push_back(lv + 1);
+          stack_addr.push_back(n.child_base | c);
+        end
+      end
+    end
+  end
+endfunction
+
+// One ROUTE_RECLAIM: the claims are exactly the expected blocks, data counts
+// the words of those answered OK, and the maps hold exactly those (and scratch).
+task automatic reclaim_check(string what);
+  ilx_cpl_t c;
+  int unsigned seen[int unsigned];
+  longint unsigned words_ok = 0;
+  expect_claims();
+  claims.delete();
+  reclaim_vrf_reads = 0;
+  route_cmd(OP_ROUTE_RECLAIM, 0, 0, 0, '0, 0, 1'b0, c);
+  if (c.status != ST_OK) fail($sformatf("%s: reclaim status %0s", what, c.status.name()));
+  if (cmd_vis_seen) fail($sformatf("%s: reclaim made a visible write", what));
+  if (c.epoch != epoch_q) fail($sformatf("%s: reclaim epoch %0d, now %0d", what, c.epoch, epoch_q));
+  foreach (claims[i]) begin
+    int unsigned key = (claims[i].pool << 20) | claims[i].base;
+    if (!exp_claim.exists(key) || exp_claim[key] != claims[i].order) begin
+      fail($sformatf(
+           "%s: unexpected claim pool %0d base %0d order %0d",
+           what,
+           claims[i].pool,
+           claims[i].base,
+           claims[i].order
+           ));
+    end
+    if (seen.exists(key))
+      fail($sformatf("%s: pool %0d base %0d claimed twice", what, claims[i].pool, claims[i].base));
+    seen[key] = 1;
+    if (claims[i].status == ALLOC_OK) words_ok += 1 << claims[i].order;
+  end
+  foreach (exp_claim[key]) begin
+    if (!seen.exists(key))
+      fail($sformatf("%s: block not claimed: pool %0d base %0d", what, key >> 20, key & 20'hFFFFF));
+  end
+  if (reclaim_vrf_reads != VRF_ENTRIES)
+    fail($sformatf("%s: %0d VRF entries read, expected %0d", what, reclaim_vrf_reads, VRF_ENTRIES));
+  if (64'(c.data) != words_ok)
+    fail($sformatf("%s: reclaim data %0d, words claimed %0d", what, c.data, words_ok));
+  for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+    for (int w = 0; w < pool_depth(p); w++) begin
+      if (owner[p][w] == OWN_DUT && blk_order[p][w] >= 0 && !exp_claim.exists((p << 20) | w))
+        fail($sformatf("%s: pool %0d block %0d allocated, no live trie holds it", what, p, w));
+      if (owner[p][w] == OWN_LEAKED || owner[p][w] == OWN_FILL)
+        fail($sformatf("%s: pool %0d word %0d not cleared by the rebuild", what, p, w));
+    end
+  end
+  $display("%s: %0d claims, %0d words, %0d VRF reads, %0d cycles", what, claims.size(), c.data,
+           reclaim_vrf_reads, last_cycles);
+endtask
+
+// Flush orphans (unreadable root node; unreadable words left by test_flush)
+// are free after a reclaim started right behind the flush walk.
+task automatic test_reclaim_basic();
+  blk_t leak[$];
+  int unsigned leaked_words = 0;
+  int a;
+  start_test("reclaim: maps rebuilt from the live tries, flush orphans free again");
+  for (int i = 0; i < 30; i++) ins(32, 0, rand_len(0), rand_prefix(0), i + 1);
+  ins(32, 0, 16, v4(10, 1, 0, 0), 100);
+  wait_quiet();
+  exec_walk_table(32, 0);
+  for (int i = 1; i < walk_blocks.size(); i++) leak.push_back(walk_blocks[i]);  // all but the root
+  a = vrf_mem[{12'd32, 1'b0}].root_ptr;
+  node_bad[0][a] = 2;
+  for (int p = 0; p < NUM_LPM_POOLS; p++)
+    for (int w = 0; w < pool_depth(p); w++) if (owner[p][w] == OWN_LEAKED) leaked_words++;
+  if (leaked_words == 0) fail("no orphans left by the flush test: case not set up");
+  slot_mode = 2;
+  free_pct  = 40;
+  drain_min = 100;
+  drain_max = 300;
+  flush(32, 0, 1'b0, 0);
+  reclaim_check("reclaim behind a flush");  // waits for the walk and the deferred list
+  foreach (leak[b]) begin
+    for (int unsigned w = leak[b].base; w < leak[b].base + (1 << leak[b].order); w++) begin
+      if (owner[leak[b].pool][w] != OWN_FREE)
+        fail($sformatf("orphan pool %0d word %0d not free after the reclaim", leak[b].pool, w));
+    end
+  end
+  slot_mode = 0;
+  drain_min = 0;
+  drain_max = 40;
+  quiet_and_account();
+  churn(60, 5, 7);
+  quiet_and_account();
+  end_test();
+endtask
+
+// Unreadable node word and VRF entry: nothing below them is claimed; the
+// tables are then flushed (the flush walk cannot read them either).
+task automatic test_reclaim_faults();
+  int a;
+  start_test("reclaim: unreadable node word and VRF entry skipped");
+  for (int i = 0; i < 20; i++) ins(33, 1, rand_len(1), rand_prefix(1), i + 1);
+  ins(33, 1, 48, 64'h2001_0db8_0001_0000, 50);
+  ins(33, 1, 64, 64'h2001_0db8_0001_0001, 51);
+  for (int i = 0; i < 12; i++) ins(34, 0, rand_len(0), rand_prefix(0), i + 1);
+  for (int i = 0; i < 8; i++) ins(35, 0, rand_len(0), rand_prefix(0), i + 1);
+  wait_quiet();
+  a = path_addr(33, 1, 64'h2001_0db8_0001_0000, 2);
+  node_bad[2][a] = 2;
+  vrf_bad[{12'd34, 1'b0}] = 2;
+  vrf_bad[{12'd35, 1'b0}] = 1;  // corrected: walked as usual
+  slot_mode = 2;
+  free_pct = 30;
+  reclaim_check("reclaim with faults");
+  slot_mode = 0;
+  vrf_bad[{12'd35, 1'b0}] = 0;
+  flush(34, 0, 1'b0, 0);
+  flush(33, 1, 1'b0, 0);
+  quiet_and_account();
+  end_test();
+endtask
+
+// Claims answered ALLOC_ECC or BAD_BLOCK are skipped, not counted; the
+// status stays OK; a clean reclaim afterwards restores the maps.
+task automatic test_reclaim_claim_errors();
+  ilx_vrf_entry_t e;
+  start_test("reclaim: failed claims skipped and not counted");
+  ins(38, 0, 24, v4(10, 0, 0, 0), 1);
+  ins(38, 0, 24, v4(10, 0, 1, 0), 2);
+  ins(38, 0, 8, v4(20, 0, 0, 0), 3);
+  wait_quiet();
+  e = vrf_mem[{12'd38, 1'b0}];
+  claim_fail_pool = POOL_RESULT;
+  claim_fail_super = node_mem[0][e.root_ptr].result_base / 64;
+  claim_fail_status = ALLOC_ECC;
+  reclaim_check("reclaim, result superblock unreadable");
+  claim_fail_pool   = 1;
+  claim_fail_super  = node_mem[0][e.root_ptr].child_base / 64;
+  claim_fail_status = ALLOC_BAD_BLOCK;
+  reclaim_check("reclaim, child claim refused");
+  claim_fail_pool = -1;
+  reclaim_check("reclaim, clean");
+  quiet_and_account();
+  end_test();
+endtask
+
+// Reclaim in one update slot in 64; later commands queue behind it.
+task automatic test_reclaim_slots();
+  start_test("reclaim at one slot in 64, commands after it");
+  slot_mode  = 1;
+  slot_ratio = 64;
+  reclaim_check("reclaim at 1/64");
+  ins(39, 1, 64, 64'h2001_0db8_0000_0001, 6);
+  del(39, 1, 64, 64'h2001_0db8_0000_0001);
+  slot_mode = 2;
+  free_pct  = 50;
+  churn(40, 5, 7);
+  slot_mode = 0;
+  quiet_and_account();
+  if (ctx_errors != 0) fail("table context errors seen");
   end_test();
 endtask
 
@@ -844,6 +1072,11 @@ initial begin
   test_flush_background();
   test_scratch_corners();
   test_dfl_room();
+  test_scratch_reuse();
+  test_reclaim_basic();
+  test_reclaim_faults();
+  test_reclaim_claim_errors();
+  test_reclaim_slots();
   test_reset();
 
   $display("visible writes %0d, allocations %0d (%0d out of memory), scratch writes %0d",
