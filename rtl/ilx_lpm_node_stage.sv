@@ -14,7 +14,9 @@ module ilx_lpm_node_stage
     input  logic              clk,
     input  logic              rst_ni,
     input  ilx_lpm_walk_t     walk_i,       // this bank's access cycle
+    input  ilx_route_ctx_t    ctx_i,        // the slot's route table, with walk_i
     output ilx_lpm_walk_t     walk_o,       // cycle 3: next bank's access cycle
+    output ilx_route_ctx_t    ctx_o,        // with walk_o
     input  ilx_node_upd_req_t upd_req_i,
     output logic              upd_ack_o,
     output ilx_node_upd_rsp_t upd_rsp_o,
@@ -67,46 +69,59 @@ module ilx_lpm_node_stage
       .rsyndrome_o(bank_syndrome_c1)
   );
 
-  ilx_lpm_walk_t          walk_q1;
-  logic                   lookup_q1;
-  logic                   upd_rd_q1;
-  logic          [AW-1:0] addr_q1;
+  ilx_lpm_walk_t           walk_q1;
+  logic                    lookup_q1;
+  logic                    upd_rd_q1;
+  logic           [AW-1:0] addr_q1;
+  // The slot's table rides with the walk; an update read keeps its command's.
+  ilx_route_ctx_t          ctx_q1;
+  ilx_route_ctx_t          upd_ctx_q1;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_q1   <= '0;
-      lookup_q1 <= 1'b0;
-      upd_rd_q1 <= 1'b0;
-      addr_q1   <= '0;
+      walk_q1    <= '0;
+      lookup_q1  <= 1'b0;
+      upd_rd_q1  <= 1'b0;
+      addr_q1    <= '0;
+      ctx_q1     <= '0;
+      upd_ctx_q1 <= '0;
     end else begin
       walk_q1   <= walk_i;
       lookup_q1 <= lookup_c0;
       upd_rd_q1 <= upd_go_c0 & ~upd_req_i.write;
       if (lookup_c0 || upd_go_c0) addr_q1 <= bank_addr_c0;
+      ctx_q1 <= ctx_i;
+      if (upd_go_c0) upd_ctx_q1 <= upd_req_i.ctx;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Cycle 1: read data and syndrome from the wrapper.
   // ---------------------------------------------------------------------------
-  ilx_lpm_walk_t               walk_q2;
-  logic                        lookup_q2;
-  logic                        upd_rd_q2;
-  logic          [     AW-1:0] addr_q2;
-  logic          [ CODE_W-1:0] code_q2;
-  logic          [CHECK_W-1:0] syndrome_q2;
+  ilx_lpm_walk_t                walk_q2;
+  logic                         lookup_q2;
+  logic                         upd_rd_q2;
+  logic           [     AW-1:0] addr_q2;
+  logic           [ CODE_W-1:0] code_q2;
+  logic           [CHECK_W-1:0] syndrome_q2;
+  ilx_route_ctx_t               ctx_q2;
+  ilx_route_ctx_t               upd_ctx_q2;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_q2   <= '0;
-      lookup_q2 <= 1'b0;
-      upd_rd_q2 <= 1'b0;
-      addr_q2   <= '0;
+      walk_q2    <= '0;
+      lookup_q2  <= 1'b0;
+      upd_rd_q2  <= 1'b0;
+      addr_q2    <= '0;
+      ctx_q2     <= '0;
+      upd_ctx_q2 <= '0;
     end else begin
       walk_q2   <= walk_q1;
       lookup_q2 <= lookup_q1;
       upd_rd_q2 <= upd_rd_q1;
       if (lookup_q1 || upd_rd_q1) addr_q2 <= addr_q1;
+      ctx_q2 <= ctx_q1;
+      if (upd_rd_q1) upd_ctx_q2 <= upd_ctx_q1;
     end
   end
 
@@ -247,6 +262,8 @@ module ilx_lpm_node_stage
         ecc_evt_o.ram_id <= 6'(RAM_ID_NODE0 + LEVEL);
         ecc_evt_o.addr <= ECC_ADDR_W'(addr_q2);
         ecc_evt_o.syndrome <= SYNDROME_W'(syndrome_q2);
+        ecc_evt_o.ctx_valid <= 1'b1;
+        ecc_evt_o.ctx <= lookup_q2 ? ctx_q2 : upd_ctx_q2;
       end
     end
   end
@@ -254,25 +271,28 @@ module ilx_lpm_node_stage
   // ---------------------------------------------------------------------------
   // Cycle 2 -> 3 registers
   // ---------------------------------------------------------------------------
-  ilx_lpm_walk_t                        walk_q3;
-  logic                                 cont_q3;
-  logic                                 match_q3;
-  logic                                 uncorr_q3;
-  logic          [             J_W-1:0] match_j_q3;
-  logic          [      NODE_PTR_W-1:0] child_base_q3;
-  logic          [    RESULT_PTR_W-1:0] result_base_q3;
-  logic          [POPCNT_GRP_CNT_W-1:0] ext_grp_q3     [  GRPS];
-  logic          [POPCNT_GRP_CNT_W-1:0] below_grp_q3   [STRIDE] [GRPS];
-  logic          [POPCNT_GRP_CNT_W-1:0] full_grp_q3    [STRIDE] [GRPS];
+  ilx_lpm_walk_t                         walk_q3;
+  ilx_route_ctx_t                        ctx_q3;
+  logic                                  cont_q3;
+  logic                                  match_q3;
+  logic                                  uncorr_q3;
+  logic           [             J_W-1:0] match_j_q3;
+  logic           [      NODE_PTR_W-1:0] child_base_q3;
+  logic           [    RESULT_PTR_W-1:0] result_base_q3;
+  logic           [POPCNT_GRP_CNT_W-1:0] ext_grp_q3     [  GRPS];
+  logic           [POPCNT_GRP_CNT_W-1:0] below_grp_q3   [STRIDE] [GRPS];
+  logic           [POPCNT_GRP_CNT_W-1:0] full_grp_q3    [STRIDE] [GRPS];
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_q3   <= '0;
+      ctx_q3    <= '0;
       cont_q3   <= 1'b0;
       match_q3  <= 1'b0;
       uncorr_q3 <= 1'b0;
     end else begin
       walk_q3   <= walk_q2;
+      ctx_q3    <= ctx_q2;
       cont_q3   <= cont_c2;
       match_q3  <= match_c2;
       uncorr_q3 <= lookup_q2 & uncorr_c2;
@@ -356,5 +376,6 @@ module ilx_lpm_node_stage
     end
     if (uncorr_q3) walk_o.ecc_err = 1'b1;
   end
+  assign ctx_o = ctx_q3;
 
 endmodule

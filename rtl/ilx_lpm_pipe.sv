@@ -47,6 +47,7 @@ module ilx_lpm_pipe
 
   // walk_chain[k]: state in node bank k's access cycle; [LEVELS] at the result bank.
   ilx_lpm_walk_t  walk_chain       [LEVELS+1];
+  ilx_route_ctx_t ctx_chain        [LEVELS+1];  // each slot's route table, with the walk
   ilx_probe_rsp_t vrf_probe_rsp;
   ilx_probe_rsp_t node_probe_rsp   [  LEVELS];
   logic           vrf_vis_done;
@@ -65,6 +66,7 @@ module ilx_lpm_pipe
       .rst_ni     (rst_ni),
       .slot_i     (key_pipe_slot_i),
       .walk_o     (walk_chain[0]),
+      .ctx_o      (ctx_chain[0]),
       .upd_req_i  (upd_lpm_vrf_req_i),
       .upd_ack_o  (lpm_upd_vrf_ack_o),
       .upd_rsp_o  (lpm_upd_vrf_rsp_o),
@@ -83,7 +85,9 @@ module ilx_lpm_pipe
         .clk        (clk),
         .rst_ni     (rst_ni),
         .walk_i     (walk_chain[k]),
+        .ctx_i      (ctx_chain[k]),
         .walk_o     (walk_chain[k+1]),
+        .ctx_o      (ctx_chain[k+1]),
         .upd_req_i  (upd_lpm_node_req_i[k]),
         .upd_ack_o  (lpm_upd_node_ack_o[k]),
         .upd_rsp_o  (lpm_upd_node_rsp_o[k]),
@@ -100,6 +104,7 @@ module ilx_lpm_pipe
       .clk           (clk),
       .rst_ni        (rst_ni),
       .walk_i        (walk_chain[LEVELS]),
+      .ctx_i         (ctx_chain[LEVELS]),
       .res_o         (lpm_top_res_o),
       .retire_valid_o(lpm_key_retire_valid_o),
       .retire_tag_o  (lpm_key_retire_tag_o),

@@ -11,6 +11,7 @@ module ilx_lpm_result_stage
     // verilator lint_off UNUSEDSIGNAL
     input  ilx_lpm_walk_t       walk_i,          // prefix and node fields end at level 10
     // verilator lint_on UNUSEDSIGNAL
+    input  ilx_route_ctx_t      ctx_i,           // the slot's route table, with walk_i
     output ilx_lpm_res_t        res_o,
     output logic                retire_valid_o,
     output logic                retire_tag_o,
@@ -81,10 +82,12 @@ module ilx_lpm_result_stage
       .rsyndrome_o(bank_syndrome_c1)
   );
 
-  res_walk_t          walk_q1;
-  logic               lookup_q1;
-  logic               upd_rd_q1;
-  logic      [AW-1:0] addr_q1;
+  res_walk_t               walk_q1;
+  logic                    lookup_q1;
+  logic                    upd_rd_q1;
+  logic           [AW-1:0] addr_q1;
+  // Table of the read: the key's for a lookup, the command's for an update.
+  ilx_route_ctx_t          ctx_q1;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,11 +95,15 @@ module ilx_lpm_result_stage
       lookup_q1 <= 1'b0;
       upd_rd_q1 <= 1'b0;
       addr_q1   <= '0;
+      ctx_q1    <= '0;
     end else begin
       walk_q1   <= walk_c0;
       lookup_q1 <= lookup_c0;
       upd_rd_q1 <= upd_go_c0 & ~upd_req_i.write;
-      if (lookup_c0 || upd_go_c0) addr_q1 <= bank_addr_c0;
+      if (lookup_c0 || upd_go_c0) begin
+        addr_q1 <= bank_addr_c0;
+        ctx_q1  <= lookup_c0 ? ctx_i : upd_req_i.ctx;
+      end
     end
   end
 
@@ -106,12 +113,13 @@ module ilx_lpm_result_stage
   assign retire_valid_o = walk_q1.key;
   assign retire_tag_o   = walk_q1.epoch[0];
 
-  res_walk_t               walk_q2;
-  logic                    lookup_q2;
-  logic                    upd_rd_q2;
-  logic      [     AW-1:0] addr_q2;
-  logic      [ CODE_W-1:0] code_q2;
-  logic      [CHECK_W-1:0] syndrome_q2;
+  res_walk_t                    walk_q2;
+  logic                         lookup_q2;
+  logic                         upd_rd_q2;
+  logic           [     AW-1:0] addr_q2;
+  logic           [ CODE_W-1:0] code_q2;
+  logic           [CHECK_W-1:0] syndrome_q2;
+  ilx_route_ctx_t               ctx_q2;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,11 +127,15 @@ module ilx_lpm_result_stage
       lookup_q2 <= 1'b0;
       upd_rd_q2 <= 1'b0;
       addr_q2   <= '0;
+      ctx_q2    <= '0;
     end else begin
       walk_q2   <= walk_q1;
       lookup_q2 <= lookup_q1;
       upd_rd_q2 <= upd_rd_q1;
-      if (lookup_q1 || upd_rd_q1) addr_q2 <= addr_q1;
+      if (lookup_q1 || upd_rd_q1) begin
+        addr_q2 <= addr_q1;
+        ctx_q2  <= ctx_q1;
+      end
     end
   end
 
@@ -205,6 +217,8 @@ module ilx_lpm_result_stage
         ecc_evt_o.ram_id <= 6'(RAM_ID_RESULT);
         ecc_evt_o.addr <= ECC_ADDR_W'(addr_q2);
         ecc_evt_o.syndrome <= SYNDROME_W'(syndrome_q2);
+        ecc_evt_o.ctx_valid <= 1'b1;
+        ecc_evt_o.ctx <= ctx_q2;
       end
     end
   end

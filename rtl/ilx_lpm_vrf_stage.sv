@@ -10,6 +10,7 @@ module ilx_lpm_vrf_stage
     input  logic             rst_ni,
     input  ilx_slot_t        slot_i,       // access cycle
     output ilx_lpm_walk_t    walk_o,       // cycle 2: node bank 0 access cycle
+    output ilx_route_ctx_t   ctx_o,        // the slot's route table, with walk_o
     input  ilx_vrf_upd_req_t upd_req_i,
     output logic             upd_ack_o,
     output ilx_vrf_upd_rsp_t upd_rsp_o,
@@ -88,19 +89,26 @@ module ilx_lpm_vrf_stage
     walk_c0.bad_vrf = (slot_i.kind != SLOT_EMPTY) && bad_vrf_c0;
   end
 
-  ilx_lpm_walk_t          walk_q1;
-  logic                   lookup_q1;
-  logic                   upd_rd_q1;
-  logic          [AW-1:0] addr_q1;
+  ilx_route_ctx_t ctx_c0;
+  assign ctx_c0.vrf = slot_i.key.vrf;
+  assign ctx_c0.af  = slot_i.key.af;
+
+  ilx_lpm_walk_t           walk_q1;
+  ilx_route_ctx_t          ctx_q1;
+  logic                    lookup_q1;
+  logic                    upd_rd_q1;
+  logic           [AW-1:0] addr_q1;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_q1   <= '0;
+      ctx_q1    <= '0;
       lookup_q1 <= 1'b0;
       upd_rd_q1 <= 1'b0;
       addr_q1   <= '0;
     end else begin
       walk_q1   <= walk_c0;
+      ctx_q1    <= ctx_c0;
       lookup_q1 <= lookup_c0;
       upd_rd_q1 <= upd_go_c0 & ~upd_req_i.write;
       if (lookup_c0 || upd_go_c0) addr_q1 <= bank_addr_c0;
@@ -110,21 +118,24 @@ module ilx_lpm_vrf_stage
   // ---------------------------------------------------------------------------
   // Cycle 1: read data and syndrome.
   // ---------------------------------------------------------------------------
-  ilx_lpm_walk_t               walk_q2;
-  logic                        lookup_q2;
-  logic                        upd_rd_q2;
-  logic          [     AW-1:0] addr_q2;
-  logic          [ CODE_W-1:0] code_q2;
-  logic          [CHECK_W-1:0] syndrome_q2;
+  ilx_lpm_walk_t                walk_q2;
+  ilx_route_ctx_t               ctx_q2;
+  logic                         lookup_q2;
+  logic                         upd_rd_q2;
+  logic           [     AW-1:0] addr_q2;
+  logic           [ CODE_W-1:0] code_q2;
+  logic           [CHECK_W-1:0] syndrome_q2;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_q2   <= '0;
+      ctx_q2    <= '0;
       lookup_q2 <= 1'b0;
       upd_rd_q2 <= 1'b0;
       addr_q2   <= '0;
     end else begin
       walk_q2   <= walk_q1;
+      ctx_q2    <= ctx_q1;
       lookup_q2 <= lookup_q1;
       upd_rd_q2 <= upd_rd_q1;
       if (lookup_q1 || upd_rd_q1) addr_q2 <= addr_q1;
@@ -168,6 +179,7 @@ module ilx_lpm_vrf_stage
     walk_o.default_nh = entry_c2.default_nh;
     walk_o.ecc_err = lookup_q2 & uncorr_c2;
   end
+  assign ctx_o = ctx_q2;
 
   // A probe always returns its VRF entry; a bad VRF returns an empty one.
   always_comb begin
@@ -188,8 +200,12 @@ module ilx_lpm_vrf_stage
     upd_rsp_o.ecc_uncorr = upd_rd_q2 & uncorr_c2;
   end
 
+  // The entry's address is its table: {vrf, af}, for lookups and update reads.
   logic ecc_found_c2;
-  assign ecc_found_c2 = (lookup_q2 | upd_rd_q2) & (corr_c2 | uncorr_c2);
+  ilx_route_ctx_t ecc_ctx_c2;
+  assign ecc_found_c2   = (lookup_q2 | upd_rd_q2) & (corr_c2 | uncorr_c2);
+  assign ecc_ctx_c2.vrf = VRF_W'(addr_q2[AW-1:1]);
+  assign ecc_ctx_c2.af  = addr_q2[0];
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,6 +217,8 @@ module ilx_lpm_vrf_stage
         ecc_evt_o.ram_id <= 6'(RAM_ID_VRF);
         ecc_evt_o.addr <= ECC_ADDR_W'(addr_q2);
         ecc_evt_o.syndrome <= SYNDROME_W'(syndrome_q2);
+        ecc_evt_o.ctx_valid <= 1'b1;
+        ecc_evt_o.ctx <= ecc_ctx_c2;
       end
     end
   end

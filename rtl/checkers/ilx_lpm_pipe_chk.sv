@@ -18,16 +18,17 @@ module ilx_lpm_pipe_chk
     input ilx_vrf_upd_req_t    upd_lpm_vrf_req_i,
     input logic                lpm_upd_vrf_ack_o,
     input ilx_vrf_upd_rsp_t    lpm_upd_vrf_rsp_o,
-    input ilx_node_upd_req_t   upd_lpm_node_req_i    [LEVELS],
-    input logic                lpm_upd_node_ack_o    [LEVELS],
-    input ilx_node_upd_rsp_t   lpm_upd_node_rsp_o    [LEVELS],
+    input ilx_node_upd_req_t   upd_lpm_node_req_i    [     LEVELS],
+    input logic                lpm_upd_node_ack_o    [     LEVELS],
+    input ilx_node_upd_rsp_t   lpm_upd_node_rsp_o    [     LEVELS],
     input ilx_result_upd_req_t upd_lpm_result_req_i,
     input logic                lpm_upd_result_ack_o,
     input ilx_result_upd_rsp_t lpm_upd_result_rsp_o,
     input logic                lpm_commit_vis_done_o,
     input logic                lpm_init_done_o,
+    input ilx_ecc_evt_t        lpm_regs_ecc_o        [NUM_LPM_ECC],
     input logic                vrf_lookup_rd,
-    input logic                node_lookup_rd        [LEVELS],
+    input logic                node_lookup_rd        [     LEVELS],
     input logic                result_lookup_rd
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -73,6 +74,13 @@ module ilx_lpm_pipe_chk
   a_no_key_in_init :
   assert property (@(posedge clk) disable iff (!rst_ni)
       !lpm_init_done_o |-> key_pipe_slot_i.kind == SLOT_EMPTY);
+
+  // Every route-table RAM names the table of its read.
+  for (genvar s = 0; s < NUM_LPM_ECC; s++) begin : g_ecc_ctx
+    a_ecc_ctx_valid :
+    assert property (@(posedge clk) disable iff (!rst_ni)
+        lpm_regs_ecc_o[s].valid |-> lpm_regs_ecc_o[s].ctx_valid);
+  end
 
   a_init_done_stays :
   assert property (@(posedge clk) disable iff (!rst_ni) lpm_init_done_o |=> lpm_init_done_o);

@@ -1,6 +1,7 @@
 // Unit test of ilx_lpm_pipe: tables laid out by a software tree-bitmap builder,
 // random keys at one per clock against a linear longest match, update-port
-// traffic, probes, table switches, ECC faults and reset under traffic.
+// traffic, probes, table switches, ECC faults with their route-table context,
+// and reset under traffic.
 module tb_lpm_pipe;
   import ilx_pkg::*;
   import lpm_model_pkg::*;
@@ -126,6 +127,9 @@ module tb_lpm_pipe;
   route_set inplace_set;  // version made visible by the pending node write
   int unsigned inplace_vidx;
   int unsigned inplace_writes;
+  int unsigned upd_evt_pending[NUM_BANKS][int unsigned];  // faulty update reads not yet seen
+  int unsigned ctx_lookup_events;
+  int unsigned ctx_upd_events;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -185,6 +189,38 @@ module tb_lpm_pipe;
     end
   endfunction
 
+  // Table context an update request names: any value the port must carry
+  // through to the ECC event; a hash of the access keeps it stable per request.
+  function automatic ilx_route_ctx_t upd_ctx(int unsigned bank, int unsigned addr);
+    ilx_route_ctx_t ctx;
+    ctx.vrf = VRF_W'(addr * 37 + bank * 11 + 5);
+    ctx.af  = 1'((addr >> 1) ^ bank);
+    return ctx;
+  endfunction
+
+  // Route table (vrf, af) of the live set that holds a word, if any.
+  function automatic bit owner_ctx(int unsigned bank, int unsigned addr,
+                                   output ilx_route_ctx_t ctx);
+    ctx = '0;
+    foreach (live_sets[s]) begin
+      route_set rs;
+      bit       found;
+      rs = live_sets[s];
+      found = 1'b0;
+      if (bank < LEVELS) begin
+        foreach (rs.node_at[bank][p]) if (rs.node_at[bank][p] == addr) found = 1'b1;
+      end else if (bank == BANK_RESULT) begin
+        foreach (rs.route_word[i]) if (rs.route_word[i] == addr) found = 1'b1;
+      end
+      if (found) begin
+        ctx.vrf = VRF_W'(live_vidx[s] >> 1);
+        ctx.af  = live_vidx[s][0];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void queue_op(upd_op_t op);
     upd_q[op.bank].push_back(op);
   endfunction
@@ -234,6 +270,10 @@ module tb_lpm_pipe;
       rd.data   = model.image[op.bank].exists(op.addr) ? model.image[op.bank][op.addr] : '0;
       rd.corr   = model.faulty(op.bank, op.addr, uncorr) && !uncorr;
       rd.uncorr = model.faulty(op.bank, op.addr, uncorr) && uncorr;
+      if (rd.corr || rd.uncorr) begin
+        if (upd_evt_pending[op.bank].exists(op.addr)) upd_evt_pending[op.bank][op.addr]++;
+        else upd_evt_pending[op.bank][op.addr] = 1;
+      end
       model.count_read(op.bank, op.addr);
       rd_expect[op.bank].push_back(rd);
     end
@@ -256,12 +296,14 @@ module tb_lpm_pipe;
         result_req.write <= op.write;
         result_req.addr  <= RESULT_PTR_W'(op.addr);
         result_req.data  <= ilx_result_word_t'(op.data);
+        result_req.ctx   <= upd_ctx(b, op.addr);
       end else begin
         node_req[b].valid <= valid;
         node_req[b].write <= op.write;
         node_req[b].visible <= op.visible;
         node_req[b].addr <= NODE_PTR_W'(op.addr);
         node_req[b].data <= ilx_node_t'(op.data);
+        node_req[b].ctx <= upd_ctx(b, op.addr);
       end
     end
   endfunction
@@ -453,7 +495,58 @@ module tb_lpm_pipe;
             ));
       if (evt_seen[bank].exists(32'(ecc_evt[i].addr))) evt_seen[bank][32'(ecc_evt[i].addr)]++;
       else evt_seen[bank][32'(ecc_evt[i].addr)] = 1;
+      check_ecc_ctx(bank, ecc_evt[i]);
     end
+  endfunction
+
+  // The event names the table of its read: VRF entries by their address
+  // {vrf, af}; node and result words by the key's or probe's table, or by the
+  // context of the update request that read them.
+  function automatic void check_ecc_ctx(int unsigned bank, ilx_ecc_evt_t evt);
+    ilx_route_ctx_t owner;
+    ilx_route_ctx_t from_upd;
+    int unsigned    addr;
+    bit             owned;
+    bit             upd_due;
+    addr = 32'(evt.addr);
+    if (bank == BANK_VRF) begin
+      check(evt.ctx_valid && 32'(evt.ctx.vrf) == (addr >> 1) && evt.ctx.af == addr[0], $sformatf(
+            "VRF ECC event at %0d names table valid %0d vrf %0d af %0d",
+            addr,
+            evt.ctx_valid,
+            evt.ctx.vrf,
+            evt.ctx.af
+            ));
+      if (upd_evt_pending[bank].exists(addr) && upd_evt_pending[bank][addr] != 0) begin
+        upd_evt_pending[bank][addr]--;  // lookup or update read: the same context
+      end
+      return;
+    end
+    owned = owner_ctx(bank, addr, owner);
+    from_upd = upd_ctx(bank, addr);
+    upd_due = upd_evt_pending[bank].exists(addr) && upd_evt_pending[bank][addr] != 0;
+    if (owned && evt.ctx == owner) begin
+      ctx_lookup_events++;
+    end else if (upd_due && evt.ctx == from_upd) begin
+      upd_evt_pending[bank][addr]--;
+      ctx_upd_events++;
+    end else begin
+      check(1'b0, $sformatf(
+            "bank %0d word %0d ECC event names vrf %0d af %0d (owner %0d: %0d/%0d, update %0d: %0d/%0d)",
+            bank,
+            addr,
+            evt.ctx.vrf,
+            evt.ctx.af,
+            owned,
+            owner.vrf,
+            owner.af,
+            upd_due,
+            from_upd.vrf,
+            from_upd.af
+            ));
+      return;
+    end
+    check(evt.ctx_valid, $sformatf("bank %0d ECC event without table valid", bank));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -818,6 +911,8 @@ module tb_lpm_pipe;
     next_tag = '0;
     next_set_id = 1;
     inplace_writes = 0;
+    ctx_lookup_events = 0;
+    ctx_upd_events = 0;
     mode = MODE_IDLE;
     empty_pct = 10;
     probe_pct = 3;
@@ -858,6 +953,20 @@ module tb_lpm_pipe;
     run_keys(KEYS_PER_PHASE / 2);
     drain();
     check_fault_events();
+    foreach (upd_evt_pending[b]) begin
+      int unsigned a;
+      if (upd_evt_pending[b].first(a))
+        do
+        check(upd_evt_pending[b][a] == 0, $sformatf(
+              "bank %0d word %0d: %0d update reads without an ECC event naming their context",
+              b,
+              a,
+              upd_evt_pending[b][a]
+              ));
+        while (upd_evt_pending[b].next(
+            a
+        ));
+    end
     repair_faults();
     run_keys(KEYS_PER_PHASE / 4);
 
@@ -873,10 +982,16 @@ module tb_lpm_pipe;
     drain();
 
     check(inplace_writes == (SMOKE ? 10 : 60), "in-place node writes performed");
+    check(ctx_lookup_events != 0 && ctx_upd_events != 0, $sformatf(
+          "ECC context seen for %0d lookup and %0d update-read events of node and result words",
+          ctx_lookup_events,
+          ctx_upd_events
+          ));
     $display("keys %0d, results %0d, probes %0d (returns %0d), update reads %0d", keys_sent,
              results_checked, probes_sent, probe_returns, upd_reads_checked);
-    $display("visible writes %0d (nodes in place %0d), ECC events %0d", vis_writes, inplace_writes,
-             events_seen);
+    $display(
+        "visible writes %0d (nodes in place %0d), ECC events %0d (node and result words: %0d of lookups, %0d of update reads)",
+        vis_writes, inplace_writes, events_seen, ctx_lookup_events, ctx_upd_events);
     $display("lpm_pipe: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -283,7 +283,15 @@ task automatic test_unmapped();
   int unsigned read_errors = 0;
   int unsigned unmapped = 0;
   logic [11:0] unmapped_sample[] = '{
-      12'h01C, 12'h02C, 12'h038, 12'h03C, 12'h070, 12'h0A4, 12'h0C4, 12'h14C, 12'hFFC
+      12'h01C,
+      12'h02C,
+      12'h038,
+      12'h03C,
+      12'h070,
+      12'h0A4,
+      12'h0C4,
+      12'h14C,
+      12'hFFC
   };
   for (int addr = 0; addr < hdr_value("REG_SPACE"); addr += 4) begin
     if (header_maps(addr)) continue;
@@ -866,9 +874,8 @@ task automatic read_log(input int kind, output ecc_rec_t recs[$], output bit ove
     rec.ctx_valid = (head2 & hdr_value("ECC_HEAD2_TABLE_VALID")) != 0;
     rec.af = (head2 & hdr_value("ECC_HEAD2_AF")) != 0;
     rec.vrf = 12'((head2 & hdr_value("ECC_HEAD2_VRF_MASK")) >> hdr_value("ECC_HEAD2_VRF_SHIFT"));
-    check((head2 & ~(hdr_value("ECC_HEAD2_TABLE_VALID") | hdr_value("ECC_HEAD2_AF") |
-                     hdr_value("ECC_HEAD2_VRF_MASK"))) == 0, {
-          log_name(kind), " HEAD2 reserved bits set"});
+    check((head2 & ~(hdr_value("ECC_HEAD2_TABLE_VALID") | hdr_value("ECC_HEAD2_AF") | hdr_value(
+          "ECC_HEAD2_VRF_MASK"))) == 0, {log_name(kind), " HEAD2 reserved bits set"});
     check(rec.uncorr == (kind == LOG_UE), {log_name(kind), " holds a record of the other kind"});
     recs.push_back(rec);
     apb_write(12'(log_reg(kind, "POP")), 32'h0, err);
@@ -1151,8 +1158,9 @@ task automatic test_ecc_filter();
   read_logs(ce, ce_overflow, ue, ue_overflow);
   check(ce.size() == 2 && !ce_overflow && ue.size() == 0, $sformatf(
         "repeated CE: %0d records, overflow %0d (expected 2, 0)", ce.size(), ce_overflow));
-  check(ce.size() == 2 && ((ce[0] == rec_a && ce[1] == rec_b) || (ce[0] == rec_b && ce[1] == rec_a)),
-        "repeated CE: records differ from the events");
+  check(
+      ce.size() == 2 && ((ce[0] == rec_a && ce[1] == rec_b) || (ce[0] == rec_b && ce[1] == rec_a)),
+      "repeated CE: records differ from the events");
 
   // popped from the log, still in the filter
   repeat (5) fire_one(5, rec_a);
@@ -1275,7 +1283,8 @@ task automatic test_ecc_context();
     sent.push_back(rec);
   end
   read_logs(ce, ce_overflow, ue, ue_overflow);
-  check(ce.size() + ue.size() == 12, $sformatf("context: %0d records of 12", ce.size() + ue.size()));
+  check(ce.size() + ue.size() == 12, $sformatf("context: %0d records of 12", ce.size() + ue.size()
+        ));
   check(all_sent(ce, sent) && all_sent(ue, sent) && sent.size() == 0,
         "context: HEAD2 differs from the event's table, or junk shown without table valid");
   expect_counters();
