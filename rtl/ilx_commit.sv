@@ -182,6 +182,7 @@ module ilx_commit
   logic                                                   order_ok;
   logic                                                   base_ok;
   logic                                                   root_ok;
+  logic                                                   node_ok;
   logic                                                   cmd_ok;
   logic                                                   head_retire;
   logic                                                   alloc_fire;
@@ -212,6 +213,53 @@ module ilx_commit
   assign is_rule = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_WRITE_RULE);
   assign is_flip = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_FLIP);
 
+  // Width of a cut field; 0 for a code that names no field.
+  function automatic logic [7:0] cut_field_width(input ilx_acl_field_e field);
+    case (field)
+      ACL_FIELD_SRC:   return 8'd64;
+      ACL_FIELD_DST:   return 8'd128;
+      ACL_FIELD_SPORT: return 8'd16;
+      ACL_FIELD_DPORT: return 8'd16;
+      ACL_FIELD_PROTO: return 8'd8;
+      ACL_FIELD_DSCP:  return 8'd6;
+      ACL_FIELD_FLAGS: return 8'd8;
+      default:         return 8'd0;
+    endcase
+  endfunction
+
+  // One cut window: a field code in range, and its bits inside the field.
+  function automatic logic cut_window_ok(input ilx_acl_field_e field, input logic [6:0] lsb,
+                                         input logic [2:0] nbits);
+    logic field_ok;
+    logic bits_ok;
+    field_ok = (field <= ACL_FIELD_FLAGS);
+    bits_ok  = (nbits == '0) || ((8'(lsb) + 8'(nbits)) <= cut_field_width(field));
+    return field_ok && bits_ok;
+  endfunction
+
+  // ACL_WRITE_NODE word check: a word the pipe can walk, with its child rows
+  // (buckets at level 5) inside their bank.
+  logic [          3:0] node_cut_bits;
+  logic [CUT_PTR_W-1:0] node_last_child;
+  logic                 node_last_level;
+
+  always_comb begin
+    node_cut_bits   = 4'(cmd.node.nbits_a) + 4'(cmd.node.nbits_b);
+    node_last_child = cmd.node.child_base | ((CUT_PTR_W'(1) << node_cut_bits[2:0]) - 1'b1);
+    node_last_level = (32'(cmd.pool) == CUT_LEVELS - 1);
+    case (cmd.node.kind)
+      ACL_KIND_EMPTY: node_ok = 1'b1;
+      ACL_KIND_CUT: begin
+        node_ok = cut_window_ok(cmd.node.field_a, cmd.node.lsb_a, cmd.node.nbits_a) &&
+            cut_window_ok(cmd.node.field_b, cmd.node.lsb_b, cmd.node.nbits_b) &&
+            (node_cut_bits <= 4'(CUT_MAX_BITS)) &&
+            (32'(node_last_child) < (node_last_level ? RULE_ROWS : CUT_DEPTH));
+      end
+      ACL_KIND_LEAF: node_ok = 32'(cmd.node.child_base[RULE_ROW_W-1:0]) < RULE_ROWS;
+      default: node_ok = 1'b0;
+    endcase
+  end
+
   // Range checks: an out-of-range field completes BAD_COMMAND, nothing done.
   always_comb begin
     pool_ok = 32'(cmd.pool) <= ACL_POOL_RULE;
@@ -231,7 +279,8 @@ module ilx_commit
     case (cmd.opcode)
       OP_ACL_ALLOC: cmd_ok = pool_ok && order_ok;
       OP_ACL_FREE: cmd_ok = pool_ok && order_ok && base_ok;
-      OP_ACL_WRITE_NODE: cmd_ok = (32'(cmd.pool) < CUT_LEVELS) && (32'(cmd.addr) < CUT_DEPTH);
+      OP_ACL_WRITE_NODE:
+      cmd_ok = (32'(cmd.pool) < CUT_LEVELS) && (32'(cmd.addr) < CUT_DEPTH) && node_ok;
       OP_ACL_WRITE_RULE: cmd_ok = (32'(cmd.pool) < RULES_PER_BUCKET) && (32'(cmd.addr) < RULE_ROWS);
       OP_ACL_FLIP: cmd_ok = (32'(cmd.table_id) < ACL_TABLES) && root_ok;
       default: cmd_ok = 1'b0;
@@ -322,7 +371,12 @@ module ilx_commit
       ord_cpl_d.data = (alloc_rsp.status == ALLOC_OK) ? 32'(alloc_rsp.base) : '0;
     end else if (dfl_rsp_hit) begin
       ord_load = 1'b1;
-      ord_cpl_d.status = (alloc_commit_dfl_rsp_i == ALLOC_OK) ? ST_OK : ST_BAD_BLOCK;
+      // A free into a superblock whose map word is unreadable changes nothing.
+      case (alloc_commit_dfl_rsp_i)
+        ALLOC_OK:  ord_cpl_d.status = ST_OK;
+        ALLOC_ECC: ord_cpl_d.status = ST_ECC_ERROR;
+        default:   ord_cpl_d.status = ST_BAD_BLOCK;
+      endcase
     end else if (is_flip && (phase_q == PH_FLIP_DONE)) begin
       ord_load = 1'b1;  // the epoch seen here is the flip's new epoch
     end

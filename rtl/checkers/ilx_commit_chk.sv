@@ -39,7 +39,8 @@ module ilx_commit_chk
     input logic           [NUM_BANKS-1:0] stage_push,
     input logic           [NUM_BANKS-1:0] stage_ready,
     input logic           [NUM_BANKS-1:0] stage_req_valid,
-    input logic           [NUM_BANKS-1:0] stage_ack
+    input logic           [NUM_BANKS-1:0] stage_ack,
+    input logic                           node_ok
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -98,6 +99,9 @@ module ilx_commit_chk
   // Staging queues never overflow; write requests are held until acked.
   a_stage_no_overflow :
   assert property (commit_regs_cmd_ready_o |-> (stage_push & ~stage_ready) == '0);
+  // Only node words that passed the ACL_WRITE_NODE check are staged.
+  a_node_push_checked :
+  assert property (|stage_push[CUT_LEVELS-1:0] |-> node_ok);
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     a_req_held :
     assert property (stage_req_valid[b] && !stage_ack[b] |=> stage_req_valid[b]);
@@ -154,6 +158,7 @@ bind ilx_commit ilx_commit_chk #(
     .stage_push                 (stage_push),
     .stage_ready                (stage_ready),
     .stage_req_valid            (stage_req_valid),
-    .stage_ack                  (stage_ack)
+    .stage_ack                  (stage_ack),
+    .node_ok                    (node_ok)
 );
 `endif

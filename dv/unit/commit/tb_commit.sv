@@ -269,6 +269,8 @@ module tb_commit;
   } acl_cmd_rec_t;
 
   acl_cmd_rec_t cmds[$];
+  ilx_acl_cmd_t directed[$];  // commands of a directed run, in place of random ones
+  ilx_status_e directed_status[$];  // and the allocator's answer to each
   int next_cmd;  // next command to present
   int gap;  // idle cycles before presenting it
   int cyc;
@@ -299,6 +301,49 @@ module tb_commit;
     return acl_cmd.opcode == OP_ACL_WRITE_NODE || acl_cmd.opcode == OP_ACL_WRITE_RULE;
   endfunction
 
+  // Cut field widths of the interface spec: src, dst, sport, dport, proto,
+  // dscp, tcp_flags.
+  function automatic int spec_field_width(input int field);
+    case (field)
+      0: return 64;
+      1: return 128;
+      2: return 16;
+      3: return 16;
+      4: return 8;
+      5: return 6;
+      6: return 8;
+      default: return 0;
+    endcase
+  endfunction
+
+  // ACL_WRITE_NODE word check of the interface spec (level and row aside).
+  function automatic bit node_is_bad(input int level, input ilx_cut_node_t node);
+    int nbits;
+    int last_row;
+    int limit;
+    case (node.kind)
+      ACL_KIND_EMPTY: return 0;
+      ACL_KIND_LEAF: return int'(node.child_base[RULE_ROW_W-1:0]) >= int'(RULE_ROWS);
+      ACL_KIND_CUT: begin
+        if (int'(node.field_a) > 6 || int'(node.field_b) > 6) return 1;
+        nbits = int'(node.nbits_a) + int'(node.nbits_b);
+        if (nbits > 6) return 1;
+        if (node.nbits_a > 0 && int'(node.lsb_a) + int'(node.nbits_a) > spec_field_width(
+                int'(node.field_a)
+            ))
+          return 1;
+        if (node.nbits_b > 0 && int'(node.lsb_b) + int'(node.nbits_b) > spec_field_width(
+                int'(node.field_b)
+            ))
+          return 1;
+        last_row = int'(node.child_base) | ((1 << nbits) - 1);
+        limit = (level == 5) ? int'(RULE_ROWS) : int'(CUT_DEPTH);
+        return last_row >= limit;
+      end
+      default: return 1;
+    endcase
+  endfunction
+
   // Expected range check, from the command table of the interface spec.
   function automatic bit cmd_is_bad(input ilx_acl_cmd_t acl_cmd);
     case (acl_cmd.opcode)
@@ -307,7 +352,10 @@ module tb_commit;
       return acl_cmd.pool > 6 || acl_cmd.order > 6 ||
                int'(acl_cmd.addr) >= ((acl_cmd.pool == 6) ? int'(RULE_ROWS) : int'(CUT_DEPTH));
       OP_ACL_WRITE_NODE:
-      return int'(acl_cmd.pool) >= int'(CUT_LEVELS) || int'(acl_cmd.addr) >= int'(CUT_DEPTH);
+      return int'(acl_cmd.pool) >= int'(CUT_LEVELS) || int'(acl_cmd.addr) >= int'(CUT_DEPTH) ||
+          node_is_bad(
+          int'(acl_cmd.pool), acl_cmd.node
+      );
       OP_ACL_WRITE_RULE:
       return int'(acl_cmd.pool) >= int'(RULES_PER_BUCKET) || int'(acl_cmd.addr) >= int'(RULE_ROWS);
       OP_ACL_FLIP: begin
@@ -321,6 +369,69 @@ module tb_commit;
         endcase
       end
       default: return 1;
+    endcase
+  endfunction
+
+  // A node word that passes the checks, junk in the fields its kind ignores.
+  function automatic ilx_cut_node_t random_node(input int level);
+    ilx_cut_node_t node;
+    int width_a;
+    int width_b;
+    int rows;
+    int limit;
+    node = ilx_cut_node_t'({$urandom, $urandom});
+    node.kind = ilx_acl_kind_e'($urandom_range(2, 0));
+    if (node.kind == ACL_KIND_LEAF) begin
+      node.child_base[RULE_ROW_W-1:0] = RULE_ROW_W'($urandom_range(RULE_ROWS - 1, 0));
+    end else if (node.kind == ACL_KIND_CUT) begin
+      node.field_a = ilx_acl_field_e'($urandom_range(6, 0));
+      node.field_b = ilx_acl_field_e'($urandom_range(6, 0));
+      width_a = spec_field_width(int'(node.field_a));
+      width_b = spec_field_width(int'(node.field_b));
+      node.nbits_a = 3'($urandom_range(6, 0));
+      node.nbits_b = 3'($urandom_range(6 - int'(node.nbits_a), 0));
+      node.lsb_a = 7'($urandom_range(width_a - int'(node.nbits_a), 0));
+      if (node.nbits_b > 0) node.lsb_b = 7'($urandom_range(width_b - int'(node.nbits_b), 0));
+      rows = 1 << (int'(node.nbits_a) + int'(node.nbits_b));
+      limit = (level == 5) ? int'(RULE_ROWS) : int'(CUT_DEPTH);
+      node.child_base = CUT_PTR_W'($urandom_range(limit / rows - 1, 0) * rows);
+    end
+    return node;
+  endfunction
+
+  // One way to break a node command's word or level.
+  function automatic void break_node(inout ilx_acl_cmd_t acl_cmd);
+    int limit;
+    limit = (acl_cmd.pool == 3'd5) ? int'(RULE_ROWS) : int'(CUT_DEPTH);
+    case ($urandom_range(
+        6, 0
+    ))
+      0: acl_cmd.pool = 3'($urandom_range(7, 6));
+      1: acl_cmd.node.kind = ilx_acl_kind_e'(2'd3);
+      2: begin
+        acl_cmd.node.kind = ACL_KIND_CUT;
+        if ($urandom_range(1, 0) == 1) acl_cmd.node.field_a = ilx_acl_field_e'(3'd7);
+        else acl_cmd.node.field_b = ilx_acl_field_e'(3'd7);
+      end
+      3: begin
+        acl_cmd.node.kind = ACL_KIND_CUT;
+        acl_cmd.node.nbits_a = 3'($urandom_range(7, 1));
+        acl_cmd.node.nbits_b = 3'($urandom_range(7, 7 - int'(acl_cmd.node.nbits_a)));
+      end
+      4: begin
+        acl_cmd.node.kind = ACL_KIND_CUT;
+        acl_cmd.node.nbits_a = 3'($urandom_range(6, 1));
+        acl_cmd.node.lsb_a = 7'($urandom_range(127, spec_field_width(int'(acl_cmd.node.field_a)) -
+                                               int'(acl_cmd.node.nbits_a) + 1));
+      end
+      5: begin
+        acl_cmd.node.kind = ACL_KIND_CUT;
+        acl_cmd.node.child_base = CUT_PTR_W'($urandom_range(4095, limit));
+      end
+      default: begin
+        acl_cmd.node.kind = ACL_KIND_LEAF;
+        acl_cmd.node.child_base[RULE_ROW_W-1:0] = RULE_ROW_W'($urandom_range(1023, RULE_ROWS));
+      end
     endcase
   endfunction
 
@@ -369,7 +480,10 @@ module tb_commit;
     acl_cmd.table_id = ACL_TABLE_W'($urandom_range(ACL_TABLES - 1, 0));
     acl_cmd.root.kind = ilx_acl_kind_e'($urandom_range(2, 0));
     acl_cmd.root.row = CUT_PTR_W'($urandom_range(RULE_ROWS - 1, 0));
-    if (make_bad) begin
+    if (acl_cmd.opcode == OP_ACL_WRITE_NODE) acl_cmd.node = random_node(int'(acl_cmd.pool));
+    if (make_bad && acl_cmd.opcode == OP_ACL_WRITE_NODE && $urandom_range(1, 0) == 1) begin
+      break_node(acl_cmd);
+    end else if (make_bad) begin
       case ($urandom_range(
           5, 0
       ))
@@ -433,7 +547,11 @@ module tb_commit;
     dfl_rsp_valid = (dfl_wait_cmd >= 0) && (dfl_due == cyc);
     dfl_rsp = ALLOC_OK;
     if (dfl_rsp_valid) begin
-      dfl_rsp = (cmds[dfl_wait_cmd].exp_status == ST_OK) ? ALLOC_OK : ALLOC_BAD_BLOCK;
+      case (cmds[dfl_wait_cmd].exp_status)
+        ST_OK:        dfl_rsp = ALLOC_OK;
+        ST_ECC_ERROR: dfl_rsp = ALLOC_ECC;
+        default:      dfl_rsp = ALLOC_BAD_BLOCK;
+      endcase
       dfl_wait_cmd = -1;
     end
     for (int l = 0; l < int'(CUT_LEVELS); l++) begin
@@ -627,9 +745,14 @@ module tb_commit;
     slot_ratio = SLOT_RATIO_W'(16);
     reset_dut();
     cmds.delete();
+    if (directed.size() > 0) count = directed.size();
     for (int i = 0; i < count; i++) begin
       acl_cmd_rec_t rec;
       rec.cmd = random_acl_cmd(i, bad_percent, flip_percent);
+      if (directed.size() > 0) begin
+        rec.cmd = directed[i];
+        rec.cmd.tag = TAG_W'(i);
+      end
       rec.bad = cmd_is_bad(rec.cmd);
       rec.accept_cycle = -1;
       rec.done_cycle = -1;
@@ -640,6 +763,9 @@ module tb_commit;
       rec.flip_epoch = '0;
       rec.exp_status = ($urandom_range(4, 0) == 0) ?
           ((rec.cmd.opcode == OP_ACL_ALLOC) ? ST_OUT_OF_MEMORY : ST_BAD_BLOCK) : ST_OK;
+      // a free into a superblock with an unreadable map word
+      if (rec.cmd.opcode == OP_ACL_FREE && $urandom_range(5, 0) == 0) rec.exp_status = ST_ECC_ERROR;
+      if (directed.size() > 0) rec.exp_status = directed_status[i];
       rec.exp_data = 32'($urandom_range((rec.cmd.pool == 6) ? RULE_ROWS - 1 : CUT_DEPTH - 1, 0));
       cmds.push_back(rec);
     end
@@ -662,7 +788,7 @@ module tb_commit;
     flips_done = 0;
     route_always = route_busy;
     route_req = 1'b0;
-    limit = 400 * count + 1000;
+    limit = 400 * cmds.size() + 1000;
     while (!acl_all_done() && cyc < limit) begin
       acl_cycle();
       @(negedge clk);
@@ -683,7 +809,143 @@ module tb_commit;
     check(epoch == EPOCH_W'(flips_done + route_grants), "epoch is not the count of visible writes");
     route_req = 1'b0;
     older_inflight = 1'b0;
+    directed.delete();
+    directed_status.delete();
     finish_test(name);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed ACL_WRITE_NODE range cases at the limits of each check, and the
+  // allocator answers to ACL_FREE. Expectations are the spec's, and the model
+  // in cmd_is_bad must agree with each.
+  // ---------------------------------------------------------------------------
+  function automatic ilx_cut_node_t cut_word(input int field_a, input int lsb_a, input int nbits_a,
+                                             input int field_b, input int lsb_b, input int nbits_b,
+                                             input int child_base);
+    ilx_cut_node_t node;
+    node = '0;
+    node.kind = ACL_KIND_CUT;
+    node.field_a = ilx_acl_field_e'(field_a);
+    node.lsb_a = 7'(lsb_a);
+    node.nbits_a = 3'(nbits_a);
+    node.field_b = ilx_acl_field_e'(field_b);
+    node.lsb_b = 7'(lsb_b);
+    node.nbits_b = 3'(nbits_b);
+    node.child_base = CUT_PTR_W'(child_base);
+    return node;
+  endfunction
+
+  function automatic ilx_cut_node_t leaf_word(input int child_base);
+    ilx_cut_node_t node;
+    node = ilx_cut_node_t'({$urandom, $urandom});  // a leaf ignores all but its bucket
+    node.kind = ACL_KIND_LEAF;
+    node.child_base = CUT_PTR_W'(child_base);
+    return node;
+  endfunction
+
+  task automatic add_node(input int level, input int row, input ilx_cut_node_t node,
+                          input bit expect_bad);
+    ilx_acl_cmd_t acl_cmd;
+    acl_cmd = '0;
+    acl_cmd.opcode = OP_ACL_WRITE_NODE;
+    acl_cmd.pool = 3'(level);
+    acl_cmd.addr = CUT_PTR_W'(row);
+    acl_cmd.node = node;
+    check(cmd_is_bad(acl_cmd) == expect_bad, $sformatf(
+          "model: node case %0d (level %0d row %0d %p) bad %0d, spec says %0d",
+          directed.size(),
+          level,
+          row,
+          node,
+          cmd_is_bad(
+              acl_cmd
+          ),
+          expect_bad
+          ));
+    directed.push_back(acl_cmd);
+    directed_status.push_back(ST_OK);
+  endtask
+
+  task automatic test_node_ranges();
+    ilx_cut_node_t node;
+    // field widths: lsb + nbits at the width passes, one past fails
+    add_node(0, 0, cut_word(1, 122, 6, 0, 0, 0, 448), 0);  // dst, rows 448..511
+    add_node(0, 1, cut_word(1, 123, 6, 0, 0, 0, 448), 1);
+    add_node(1, 0, cut_word(0, 58, 6, 0, 0, 0, 0), 0);  // src
+    add_node(1, 1, cut_word(0, 59, 6, 0, 0, 0, 0), 1);
+    add_node(2, 0, cut_word(2, 10, 6, 0, 0, 0, 64), 0);  // sport
+    add_node(2, 1, cut_word(2, 11, 6, 0, 0, 0, 64), 1);
+    add_node(2, 2, cut_word(3, 15, 1, 0, 0, 0, 2), 0);  // dport
+    add_node(2, 3, cut_word(3, 16, 1, 0, 0, 0, 2), 1);
+    add_node(3, 0, cut_word(4, 2, 6, 0, 0, 0, 0), 0);  // proto
+    add_node(3, 1, cut_word(4, 3, 6, 0, 0, 0, 0), 1);
+    add_node(3, 2, cut_word(5, 0, 6, 0, 0, 0, 0), 0);  // dscp
+    add_node(3, 3, cut_word(5, 1, 6, 0, 0, 0, 0), 1);
+    add_node(3, 4, cut_word(6, 7, 1, 0, 0, 0, 0), 0);  // tcp_flags
+    add_node(3, 5, cut_word(6, 8, 1, 0, 0, 0, 0), 1);
+    add_node(3, 6, cut_word(6, 2, 3, 5, 3, 3, 0), 0);  // two fields, at both limits
+    add_node(3, 7, cut_word(6, 2, 3, 5, 4, 3, 0), 1);
+    // a window of 0 bits: lsb is free, the field code is not
+    add_node(4, 0, cut_word(1, 0, 2, 3, 127, 0, 4), 0);
+    add_node(4, 1, cut_word(1, 0, 2, 7, 0, 0, 4), 1);
+    add_node(4, 2, cut_word(7, 0, 0, 1, 0, 2, 4), 1);
+    add_node(4, 3, cut_word(7, 0, 2, 1, 0, 2, 4), 1);
+    // at most 6 bits in all
+    add_node(4, 4, cut_word(1, 0, 3, 0, 0, 3, 64), 0);
+    add_node(4, 5, cut_word(1, 0, 4, 0, 0, 3, 128), 1);
+    add_node(4, 6, cut_word(1, 0, 7, 0, 0, 0, 128), 1);
+    add_node(4, 7, cut_word(1, 0, 0, 0, 0, 7, 128), 1);
+    // child rows inside the next cut bank (CUT_DEPTH rows)
+    add_node(4, 8, cut_word(1, 0, 6, 0, 0, 0, 449), 0);  // 449 | 63 = 511
+    add_node(4, 9, cut_word(1, 0, 0, 0, 0, 0, 511), 0);
+    add_node(4, 10, cut_word(1, 0, 0, 0, 0, 0, 512), 1);
+    add_node(4, 11, cut_word(1, 0, 5, 0, 0, 0, 496), 0);
+    add_node(4, 12, cut_word(1, 0, 1, 0, 0, 0, 4095), 1);
+    add_node(0, 2, cut_word(1, 0, 1, 0, 0, 0, 2048), 1);
+    // level 5: a cut names buckets, inside RULE_ROWS rows
+    add_node(5, 0, cut_word(1, 60, 6, 0, 0, 0, 192), 0);  // buckets 192..255
+    add_node(5, 1, cut_word(1, 60, 6, 0, 0, 0, 448), 1);  // fine one level up
+    add_node(5, 2, cut_word(1, 60, 1, 0, 0, 0, 256), 1);
+    add_node(5, 3, cut_word(1, 60, 1, 0, 0, 0, 254), 0);
+    add_node(5, 4, cut_word(1, 60, 0, 0, 0, 0, 255), 0);
+    add_node(5, 5, cut_word(2, 0, 3, 4, 0, 3, 128), 0);
+    add_node(5, 6, cut_word(2, 0, 3, 4, 0, 3, 1024), 1);
+    // leaves: bucket inside RULE_ROWS; other fields ignored
+    add_node(1, 2, leaf_word(255), 0);
+    add_node(1, 3, leaf_word(256), 1);
+    add_node(5, 7, leaf_word(0), 0);
+    add_node(5, 8, leaf_word(1023), 1);
+    add_node(2, 4, leaf_word('hC05), 0);  // bucket 5
+    // kind, level and row
+    node = ilx_cut_node_t'({$urandom, $urandom});
+    node.kind = ACL_KIND_EMPTY;
+    add_node(2, 5, node, 0);  // empty: fields ignored
+    node.kind = ilx_acl_kind_e'(2'd3);
+    add_node(2, 6, node, 1);
+    add_node(6, 0, leaf_word(1), 1);
+    add_node(7, 0, leaf_word(1), 1);
+    add_node(3, 511, leaf_word(1), 0);
+    add_node(3, 512, leaf_word(1), 1);
+    add_node(0, 4095, leaf_word(1), 1);
+    // writes keep their order with the bad ones dropped between them
+    test_acl_commands("acl_write_node_ranges", 0, 0, 0, 60, 80, 1'b1, 1'b0);
+  endtask
+
+  // ACL_FREE completions from the allocator's check: OK, BAD_BLOCK, and
+  // ECC_ERROR when the superblock's map word was unreadable.
+  task automatic test_free_status();
+    ilx_status_e answers[3] = '{ST_OK, ST_BAD_BLOCK, ST_ECC_ERROR};
+    for (int i = 0; i < 24; i++) begin
+      ilx_acl_cmd_t acl_cmd;
+      acl_cmd = '0;
+      acl_cmd.opcode = OP_ACL_FREE;
+      acl_cmd.pool = 3'(i % 7);
+      acl_cmd.order = 3'(i % 3);
+      acl_cmd.addr = CUT_PTR_W'(4 * i);
+      directed.push_back(acl_cmd);
+      directed_status.push_back(answers[i%3]);
+    end
+    test_acl_commands("acl_free_ecc", 0, 0, 0, 60, 80, 1'b1, 1'b0);
   endtask
 
   // ACL work pending and no route work: reserved slots still come.
@@ -751,6 +1013,8 @@ module tb_commit;
     test_acl_commands("acl_slow_ports", 300, 5, 8, 10, 30, 1'b1, 1'b0);
     test_acl_commands("acl_overfull_host", 300, 5, 5, 20, 70, 1'b0, 1'b0);
     test_acl_commands("acl_flips_vs_route", 200, 0, 40, 80, 90, 1'b1, 1'b1);
+    test_node_ranges();
+    test_free_status();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
