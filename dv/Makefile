@@ -33,7 +33,9 @@ TEST_SRCS = $(ROUTE_TEST_SRCS) $(EXTRA_TEST_SRCS)
 # A run is <test> or <test>@<seed> (seed 1 when absent); BUILD_<test> picks its build.
 ROUTE_TESTS := route_smoke route_cases_v4 route_cases_v6 route_stall_delete route_latency \
                route_grow64 route_exhaust route_churn route_churn_r16 route_churn_r256 \
-               route_reset route_flush_walk route_thrash route_reset@2
+               route_reset route_flush_walk route_thrash route_reset@2 route_scratch_reuse \
+               route_reclaim_root route_reclaim_deep route_reclaim_vrf route_map_ecc \
+               route_map_ecc_result
 TESTS ?= $(ROUTE_TESTS)
 ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
 PERF_TESTS ?= route_perf
@@ -42,6 +44,9 @@ BUILD_route_perf := full
 # Other areas' suites (test lists, sources, builds).
 include $(wildcard $(REPO)/dv/tests/*_suite.mk)
 
+# Route-test helpers on top of the layout model (compiled after the other areas' packages).
+ROUTE_TB_SRCS := $(TB_DIR)/ilx_route_tb.sv
+
 # Builds: reduced tables for `make run`, default sizes for `make perf`.
 BUILDS := small full
 # `small` keeps the ACL memories at full size so that ACL tests share its binary.
@@ -49,6 +54,10 @@ DEFINES_small := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
                  ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
 DEFINES_full := ILX_VRF_COUNT=4096 ILX_NODE_DEPTH=16384 ILX_RESULT_DEPTH=98304 \
                 ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
+# 2K-word node banks: their allocator maps (32 x 137 bits) are macros that can flip bits.
+DEFINES_node2k := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=2048 ILX_RESULT_DEPTH=2048 \
+                  ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
+BUILD_route_map_ecc := node2k
 
 # Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
@@ -82,7 +91,8 @@ $(foreach b,$(USED_BUILDS),$(shell mkdir -p $(BUILD_DIR)/$b && \
 $(BUILD_DIR)/%/Vilx_tb: $(BUILD_DIR)/%/flags $(RTL_DEPS) $(TB_DEPS) $(TEST_SRCS) $(EXTRA_TB_SRCS) $(MODELS)
 	@mkdir -p $(BUILD_DIR)/$*
 	$(VERILATOR) $(VFLAGS) $(addprefix +define+,$(DEFINES_$*)) --Mdir $(BUILD_DIR)/$*/obj \
-	  $(RTL_SRCS) $(CHECKERS) $(MODELS) $(TB_SRCS) $(EXTRA_TB_SRCS) $(TEST_SRCS) $(TB_TOP) \
+	  $(RTL_SRCS) $(CHECKERS) $(MODELS) $(TB_SRCS) $(EXTRA_TB_SRCS) $(ROUTE_TB_SRCS) \
+	  $(TEST_SRCS) $(TB_TOP) \
 	  -o ../Vilx_tb > $(BUILD_DIR)/$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
 
 build: $(foreach r,$(RUNS),$(call bin_of,$(call run_build,$r)))

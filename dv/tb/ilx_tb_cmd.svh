@@ -39,6 +39,7 @@ class ilx_cmd;
       OP_ROUTE_DELETE: s = $sformatf("DELETE vrf %0d %s %h/%0d", vrf, af_name(af), prefix, len);
       OP_ROUTE_FLUSH:
       s = $sformatf("FLUSH vrf %0d %s default %0d/%0h", vrf, af_name(af), default_valid, nh);
+      OP_ROUTE_RECLAIM: s = "RECLAIM";
       default: s = $sformatf("opcode %0d", opcode);
     endcase
     return $sformatf("cmd #%0d tag %0h %s", idx, tag, s);
@@ -136,6 +137,12 @@ class ilx_cmd_host;
     return {b, header(OP_ROUTE_FLUSH, 1, tag) [31:0]};
   endfunction
 
+  // Route commands: completions in order within the class (interface specification,
+  // ACL commands: the route class and the ACL class).
+  static function bit is_route_op(ilx_opcode_e op);
+    return op inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH, OP_ROUTE_RECLAIM};
+  endfunction
+
   function logic [TAG_W-1:0] alloc_tag();
     while (by_tag.exists(next_tag) || next_tag == '0) next_tag++;
     alloc_tag = next_tag;
@@ -186,6 +193,16 @@ class ilx_cmd_host;
     c.default_valid = default_valid;
     c.nh = default_nh;
     c.beats.push_back(flush_beat('0, vrf, af, default_valid, default_nh));
+    c.lasts.push_back(1'b1);
+    enqueue(c);
+    return c;
+  endfunction
+
+  // ROUTE_RECLAIM has no body; the model sees no table change.
+  function ilx_cmd reclaim();
+    ilx_cmd c = new();
+    c.opcode = OP_ROUTE_RECLAIM;
+    c.beats.push_back(header(OP_ROUTE_RECLAIM, 1, '0));
     c.lasts.push_back(1'b1);
     enqueue(c);
     return c;
@@ -270,8 +287,7 @@ class ilx_cmd_host;
       tb_error($sformatf("completion opcode %0d for %s", b.opcode, c.describe()));
     if (b.pad != '0) tb_error($sformatf("completion reserved bits set for %s", c.describe()));
     if (c.epoch > epoch_lo) epoch_lo = c.epoch;
-    if (!c.raw && (c.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH}))
-      route_cpl(c);
+    if (!c.raw && is_route_op(c.opcode)) route_cpl(c);
     if (!c.raw && c.opcode == OP_ACL_FLIP && c.status == ST_OK) claim(c);
     c.done = 1;
     outstanding--;
@@ -302,6 +318,20 @@ class ilx_cmd_host;
       break;
     end
     n_route_cpl++;
+    // ROUTE_RECLAIM: OK, no visible write; its epoch is the one at completion.
+    if (c.opcode == OP_ROUTE_RECLAIM) begin
+      if (c.status != ST_OK)
+        tb_error($sformatf("%s completed %s, expected OK", c.describe(), c.status.name()));
+      if (c.epoch < last_route_epoch)
+        tb_error($sformatf(
+                 "%s epoch %0d below the previous route completion's %0d",
+                 c.describe(),
+                 c.epoch,
+                 last_route_epoch
+                 ));
+      else last_route_epoch = c.epoch;
+      return;
+    end
     bad_len = c.opcode != OP_ROUTE_FLUSH && c.len > max_route_len(c.af);
     bad_vrf = c.vrf >= TB_VRF_COUNT;
     if (bad_len) ok.push_back(ST_BAD_LENGTH);
@@ -383,8 +413,7 @@ class ilx_cmd_host;
       cur.t_first = tb_cycle;
       if (tb_verbose) tb_info($sformatf("sent %s", cur.describe()));
       accepted.push_back(cur);
-      if (!cur.raw && (cur.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH}))
-        route_order.push_back(cur);
+      if (!cur.raw && is_route_op(cur.opcode)) route_order.push_back(cur);
     end
     cur_beat++;
     cur_valid = 0;

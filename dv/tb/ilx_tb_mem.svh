@@ -66,6 +66,14 @@ class ilx_mem_mon;
   epoch_t epoch_seen;
   ilx_trie_words tries[logic [12:0]];
   bit reported_unwritten;
+  // Writes into one address range of one bank, with the oldest entry epoch of a key then in
+  // flight ('1 when none): tests that time the reuse of a block read them.
+  int watch_bank = -1;
+  int unsigned watch_lo;
+  int unsigned watch_hi;
+  longint unsigned watch_cycle[$];
+  int unsigned watch_addr[$];
+  epoch_t watch_oldest[$];
 
   static function int find_text(string text, string pattern, int from);
     for (int i = from; i + pattern.len() <= text.len(); i++)
@@ -279,6 +287,12 @@ class ilx_mem_mon;
     epoch_t m;
     ilx_vis_wr_t vw;
     n_writes++;
+    if (int'(b) == watch_bank && addr >= watch_lo && addr <= watch_hi) begin
+      m = min_inflight_epoch(any);
+      watch_cycle.push_back(tb_cycle);
+      watch_addr.push_back(addr);
+      watch_oldest.push_back(any ? m : '1);
+    end
     if (b == MEM_VRF) d = NODE_DATA_W'(d[VRF_DATA_W-1:0]);
     else if (b == MEM_RESULT) d = NODE_DATA_W'(d[RESULT_DATA_W-1:0]);
     banks[b].data[addr] = d;

@@ -29,6 +29,19 @@ localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
 localparam logic [11:0] REG_IRQ_ENABLE = 12'h034;
 localparam logic [11:0] REG_ECC_CORR_COUNT = 12'h040;
 localparam logic [11:0] REG_ECC_UNCORR_COUNT = 12'h044;
+localparam logic [11:0] REG_ECC_CE_STATUS = 12'h048;  // corrected-error log
+localparam logic [11:0] REG_ECC_CE_HEAD0 = 12'h04C;
+localparam logic [11:0] REG_ECC_CE_HEAD1 = 12'h050;
+localparam logic [11:0] REG_ECC_CE_HEAD2 = 12'h054;
+localparam logic [11:0] REG_ECC_CE_POP = 12'h058;
+localparam logic [11:0] REG_ECC_FILTER_CLEAR = 12'h05C;
+localparam logic [11:0] REG_ECC_UE_STATUS = 12'h0B0;  // uncorrectable-error log
+localparam logic [11:0] REG_ECC_UE_HEAD0 = 12'h0B4;
+localparam logic [11:0] REG_ECC_UE_HEAD1 = 12'h0B8;
+localparam logic [11:0] REG_ECC_UE_HEAD2 = 12'h0BC;
+localparam logic [11:0] REG_ECC_UE_POP = 12'h0C0;
+// Names of the single-log map, kept until every test has moved to the two logs; 0x02C
+// (LOST_WORDS) is unmapped in the current map.
 localparam logic [11:0] REG_ECC_LOG_STATUS = 12'h048;
 localparam logic [11:0] REG_ECC_LOG_HEAD0 = 12'h04C;
 localparam logic [11:0] REG_ECC_LOG_HEAD1 = 12'h050;

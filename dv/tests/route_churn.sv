@@ -71,7 +71,6 @@ package route_churn_pkg;
       ilx_key_gen::target_t saved[$];
       logic [63:0] deep[$];
       string sfx = $sformatf("_r%0d", ratio);
-      logic [31:0] lost;
       env.keys.gen.vrfs = vrfs;
       env.keys.gap_pct  = 60;
       load_table(240, 80, vrfs);
@@ -120,8 +119,6 @@ package route_churn_pkg;
         for (int p = 0; p < NUM_POOLS; p++) fw0[p] = init_free_words(p);
         expect_free_words(fw0, "after flushing every table");
       end
-      env.apb.rd(REG_LOST_WORDS, lost);
-      if (lost != 0) tb_error($sformatf("LOST_WORDS %0d with no ECC error", lost));
     endtask
   endclass
 

@@ -27,7 +27,6 @@ package route_flush_pkg;
     virtual task run();
       ilx_cmd q[$];
       ilx_cmd c;
-      logic [31:0] lost;
       env.keys.gen.vrfs = '{1, 2, 3};
       for (int round = 0; round < 3; round++) begin
         env.keys.gap_pct = 50;
@@ -60,8 +59,6 @@ package route_flush_pkg;
         for (int p = 0; p < NUM_POOLS; p++) fw0[p] = init_free_words(p);
         expect_free_words(fw0, "after flushing every table", 0, NUM_POOLS - 1);
       end
-      env.apb.rd(REG_LOST_WORDS, lost);
-      if (lost != 0) tb_error($sformatf("LOST_WORDS %0d with no ECC error", lost));
     endtask
   endclass
 
