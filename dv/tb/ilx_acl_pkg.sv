@@ -4,7 +4,7 @@ package ilx_acl_pkg;
   import ilx_pkg::*;
 
   localparam int unsigned NUM_FIELDS = 7;
-  localparam int unsigned LEAF_LEVEL = CUT_LEVELS - 1;  // level-5 nodes are leaves or empty
+  localparam int unsigned LAST_CUT_LEVEL = CUT_LEVELS - 1;  // its cuts name buckets directly
 
   // Deterministic generator (xorshift64*), independent of the simulator's RNG.
   class ilx_acl_rng;
@@ -394,6 +394,12 @@ package ilx_acl_pkg;
     int unsigned nodes_built;
     int unsigned bits_per_level = 3;  // cut bits a level is expected to resolve
     int unsigned width_span = 0;  // cut widths tried below the target
+    // Levels that may cut: 5 leaves level 5 to leaves, 6 lets level-5 cuts name buckets.
+    // compile() tries 5 first and goes deeper only when the rules need it.
+    int unsigned cut_levels = CUT_LEVELS - 1;
+    int unsigned min_cut_bits = 0;  // narrowest cut target (full width on the last pass)
+    bit allow_deep = 1;
+    ilx_acl_tree_node deep_cuts[$];  // level-5 cuts: child i is bucket row base | i
     int unsigned leaf_sets[$][$];  // distinct leaf rule sets
     int unsigned set_index[string];
     ilx_acl_tree_node leaf_nodes[$];
@@ -598,7 +604,7 @@ package ilx_acl_pkg;
     endfunction
 
     function automatic int unsigned extra_tops(int unsigned level, int unsigned field);
-      if (level != LEAF_LEVEL - 1 || is_port(field)) return 1;
+      if (level != cut_levels - 1 || is_port(field)) return 1;
       return CUT_MAX_BITS;
     endfunction
 
@@ -619,10 +625,11 @@ package ilx_acl_pkg;
       begin
         int unsigned need, levels_left;
         need = clog2((ids.size() + rules_per_bucket - 1) / rules_per_bucket);
-        levels_left = LEAF_LEVEL - level;
+        levels_left = cut_levels - level;
         target = (need + levels_left - 1) / levels_left + 1 + widen;
       end
-      if (level == LEAF_LEVEL - 1) target = CUT_MAX_BITS;
+      if (target < min_cut_bits) target = min_cut_bits;
+      if (level == cut_levels - 1) target = CUT_MAX_BITS;
       if (target > CUT_MAX_BITS) target = CUT_MAX_BITS;
       // Windows start at each field's first split bit; at the last cut level
       // also a few bits lower, since that cut has to finish the job.
@@ -640,7 +647,7 @@ package ilx_acl_pkg;
       best_cost = '1;
       // The last cut takes the narrowest width that finishes.
       for (
-          int total = (target > width_span && level != LEAF_LEVEL - 1) ? target - width_span : 1;
+          int total = (target > width_span && level != cut_levels - 1) ? target - width_span : 1;
           total <= target;
           total++
       ) begin
@@ -660,7 +667,7 @@ package ilx_acl_pkg;
               mx = count_children(ids, region, wa, wb, counts);
               if (mx >= ids.size()) continue;
               cost = 10 * counts.size();
-              foreach (counts[i]) cost += child_cost(counts[i], LEAF_LEVEL - level - 1);
+              foreach (counts[i]) cost += child_cost(counts[i], cut_levels - level - 1);
               if (!found || cost < best_cost) begin
                 found = 1;
                 best_cost = cost;
@@ -671,7 +678,7 @@ package ilx_acl_pkg;
           end
         end
         // Last level: the first width with a cut that leaves only leaves.
-        if (level == LEAF_LEVEL - 1 && found && best_cost < 100000) break;
+        if (level == cut_levels - 1 && found && best_cost < 100000) break;
       end
       return found;
     endfunction
@@ -765,7 +772,7 @@ package ilx_acl_pkg;
       if (nodes_built > node_limit) return null;
       for (int widen = 0; widen <= int'(CUT_MAX_BITS); widen++) begin
         bit failed;
-        if (level >= LEAF_LEVEL || !choose_cut(ids, region, level, widen, wa, wb)) break;
+        if (level >= cut_levels || !choose_cut(ids, region, level, widen, wa, wb)) break;
         node.kind  = ACL_KIND_CUT;
         node.win_a = wa;
         node.win_b = wb;
@@ -804,21 +811,30 @@ package ilx_acl_pkg;
       return null;
     endfunction
 
-    // Rows per level and the leaves, once the tree stands.
+    // Rows per level and the leaves, once the tree stands. The children of a level-5 cut
+    // are not cut rows but the bucket rows of its block, so they stay out of the packing.
     function automatic void collect(ilx_acl_tree_node node);
       if (node.kind == ACL_KIND_LEAF) leaf_nodes.push_back(node);
       if (node.kind != ACL_KIND_CUT) return;
+      if (node.level == LAST_CUT_LEVEL) begin
+        deep_cuts.push_back(node);
+        return;
+      end
       rows_used[node.level+1] += 1 << (node.win_a.nbits + node.win_b.nbits);
       foreach (node.children[i]) collect(node.children[i]);
     endfunction
 
-    // Compile rules (every rule valid; rule_num and prio set). Returns 1 on
-    // success; error says why not.
-    function bit compile(ref ilx_rule_t rules_i[$], input logic [ACTION_W-1:0] default_action);
-      int unsigned ids[$];
+    // Rule rows the image takes: packed buckets plus the blocks of level-5 cuts.
+    function int unsigned bucket_rows();
+      int unsigned n;
+      n = bucket_rules.size();
+      foreach (deep_cuts[i]) n += 1 << (deep_cuts[i].win_a.nbits + deep_cuts[i].win_b.nbits);
+      return n;
+    endfunction
+
+    // One attempt at the current depth and width settings.
+    function bit compile_once(ref int unsigned ids[$], input logic [ACTION_W-1:0] default_action);
       acl_region_t region;
-      rules = rules_i;
-      foreach (rules[i]) ids.push_back(i);
       for (int f = 0; f < NUM_FIELDS; f++) begin
         region.fix_mask[f] = '0;
         region.fix_val[f]  = '0;
@@ -828,6 +844,7 @@ package ilx_acl_pkg;
       leaf_sets.delete();
       set_index.delete();
       leaf_nodes.delete();
+      deep_cuts.delete();
       blocks.delete();
       nodes_built = 0;
       foreach (rows_used[l]) rows_used[l] = 0;
@@ -852,19 +869,44 @@ package ilx_acl_pkg;
       foreach (rows_used[l])
       if (rows_used[l] > max_rows_per_level)
         error = $sformatf("level %0d needs %0d rows", l, rows_used[l]);
-      if (bucket_rules.size() > max_buckets)
-        error = $sformatf("%0d buckets needed", bucket_rules.size());
+      if (bucket_rows() > max_buckets) error = $sformatf("%0d bucket rows needed", bucket_rows());
       if (error != "") return 0;
       plan_blocks();
       return 1;
     endfunction
 
+    // Compile rules (every rule valid; rule_num and prio set). Returns 1 on success; error
+    // says why not. Five cut levels first, then six (level-5 cuts); each with the estimated
+    // widths, then at full width, which separates long chains of nested prefixes that the
+    // count-based estimate misses.
+    function bit compile(ref ilx_rule_t rules_i[$], input logic [ACTION_W-1:0] default_action);
+      int unsigned ids[$];
+      string first_error;
+      rules = rules_i;
+      foreach (rules[i]) ids.push_back(i);
+      first_error = "";
+      for (int levels = CUT_LEVELS - 1; levels <= CUT_LEVELS; levels++) begin
+        if (levels == CUT_LEVELS && !allow_deep) break;
+        cut_levels = levels;
+        for (int full = 0; full < 2; full++) begin
+          min_cut_bits = full ? CUT_MAX_BITS : 0;
+          if (compile_once(ids, default_action)) return 1;
+          if (first_error == "") first_error = error;
+        end
+      end
+      error = first_error;
+      return 0;
+    endfunction
+
     // ---- memory plan -----------------------------------------------------------
+    // Child arrays of cuts at levels 0..4 go to the next level's cut bank; a level-5 cut's
+    // array is a block of rule rows.
     function automatic void plan_node_blocks(ilx_acl_tree_node node);
       if (node.kind != ACL_KIND_CUT) return;
       node.block = blocks.size();
-      blocks.push_back('{pool: node.level + 1, order: node.win_a.nbits + node.win_b.nbits,
-                       base: 0});
+      blocks.push_back('{pool: (node.level == LAST_CUT_LEVEL) ? ACL_POOL_RULE : node.level + 1,
+                       order: node.win_a.nbits + node.win_b.nbits, base: 0});
+      if (node.level == LAST_CUT_LEVEL) return;
       foreach (node.children[i]) plan_node_blocks(node.children[i]);
     endfunction
 
@@ -914,44 +956,75 @@ package ilx_acl_pkg;
       return w;
     endfunction
 
-    function automatic void emit_node(ilx_acl_tree_node node, ref acl_node_write_t writes[$]);
+    // Rules of one bucket row, in priority order; unused banks hold invalid rules.
+    function automatic void push_bucket(int unsigned row, ref int unsigned ids[$],
+                                        ref acl_rule_write_t rule_writes[$]);
+      int unsigned sorted[$];
+      sorted = ids;
+      sorted.sort() with (rules[item].prio);
+      for (int bank = 0; bank < rules_per_bucket; bank++) begin
+        ilx_rule_t r;
+        r = '0;
+        if (bank < sorted.size()) r = rules[sorted[bank]];
+        rule_writes.push_back('{bank: bank, row: row, rule: r});
+      end
+    endfunction
+
+    function automatic void emit_node(ilx_acl_tree_node node, ref acl_node_write_t writes[$],
+                                      ref acl_rule_write_t rule_writes[$]);
       if (node.kind != ACL_KIND_CUT) return;
+      if (node.level == LAST_CUT_LEVEL) begin
+        // Every row of the block, empty children included: the cut reads them all.
+        foreach (node.children[i]) begin
+          int unsigned ids[$];
+          if (node.children[i].kind == ACL_KIND_LEAF) ids = leaf_sets[node.children[i].bucket];
+          node.children[i].row = blocks[node.block].base | i;
+          push_bucket(node.children[i].row, ids, rule_writes);
+        end
+        return;
+      end
       foreach (node.children[i]) begin
         node.children[i].row = blocks[node.block].base | i;
         writes.push_back('{level: node.level + 1, row: node.children[i].row,
                          node: node_word(node.children[i])});
       end
-      foreach (node.children[i]) emit_node(node.children[i], writes);
+      foreach (node.children[i]) emit_node(node.children[i], writes, rule_writes);
     endfunction
 
     // After the bases are filled in: every cut row of the new tree (including
-    // empty children, since RAM holds no meaning after reset) and the root.
+    // empty children, since RAM holds no meaning after reset), the buckets and the root.
     function void emit(ref acl_node_write_t node_writes[$], ref acl_rule_write_t rule_writes[$]);
       node_writes.delete();
       rule_writes.delete();
       if (top != null) begin
         top.row = blocks[0].base;
         node_writes.push_back('{level: 0, row: top.row, node: node_word(top)});
-        emit_node(top, node_writes);
+        emit_node(top, node_writes, rule_writes);
         root.row = CUT_PTR_W'(top.row);
       end else if (root.kind == ACL_KIND_LEAF) begin
         root.row = CUT_PTR_W'(bucket_row(0));
       end
-      foreach (bucket_rules[b]) begin
-        for (int bank = 0; bank < rules_per_bucket; bank++) begin
-          ilx_rule_t r;
-          r = '0;  // unused slot: valid 0
-          if (bank < bucket_rules[b].size()) r = rules[bucket_rules[b][bank]];
-          rule_writes.push_back('{bank: bank, row: bucket_row(b), rule: r});
-        end
-      end
+      foreach (bucket_rules[b]) push_bucket(bucket_row(b), bucket_rules[b], rule_writes);
     endfunction
 
     function int unsigned total_rule_copies();
       int unsigned n;
       n = 0;
       foreach (bucket_rules[b]) n += bucket_rules[b].size();
+      foreach (deep_cuts[i])
+      foreach (deep_cuts[i].children[c])
+      if (deep_cuts[i].children[c].kind == ACL_KIND_LEAF)
+        n += leaf_sets[deep_cuts[i].children[c].bucket].size();
       return n;
+    endfunction
+
+    // Deepest cut level of the compiled tree (-1 without cuts).
+    function int deepest_cut();
+      int d;
+      d = (top == null) ? -1 : 0;
+      for (int l = 1; l < CUT_LEVELS; l++) if (rows_used[l] != 0) d = l - 1;  // cut above
+      if (deep_cuts.size() != 0) d = LAST_CUT_LEVEL;
+      return d;
     endfunction
   endclass
 
@@ -1019,13 +1092,14 @@ package ilx_acl_pkg;
             bucket = node.child_base[RULE_ROW_W-1:0];
             break;
           end
-          if (level == CUT_LEVELS - 1) begin
-            why = "cut node at level 5";
-            return 0;
-          end
           row = node.child_base |
               ((cut_bits(key, node.field_a, node.lsb_a, node.nbits_a) << node.nbits_b) |
                cut_bits(key, node.field_b, node.lsb_b, node.nbits_b));
+          // A level-5 cut names its bucket: child_base | {bits_a, bits_b}.
+          if (level == LAST_CUT_LEVEL) begin
+            bucket = row;
+            break;
+          end
         end
       end
       best_bank   = -1;

@@ -8,6 +8,52 @@ package ilx_acl_tb_pkg;
   import ilx_ref_acl_pkg::*;
 
   // ---------------------------------------------------------------------------
+  // ECC log registers (interface specification, Registers): a corrected (CE) and an
+  // uncorrectable (UE) log, each with status, a three-word head record and a pop.
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] ADDR_ECC_CE_STATUS = 12'h048;
+  localparam logic [11:0] ADDR_ECC_CE_HEAD0 = 12'h04C;
+  localparam logic [11:0] ADDR_ECC_CE_HEAD1 = 12'h050;
+  localparam logic [11:0] ADDR_ECC_CE_HEAD2 = 12'h054;
+  localparam logic [11:0] ADDR_ECC_CE_POP = 12'h058;
+  localparam logic [11:0] ADDR_ECC_FILTER_CLEAR = 12'h05C;
+  localparam logic [11:0] ADDR_ECC_UE_STATUS = 12'h0B0;
+  localparam logic [11:0] ADDR_ECC_UE_HEAD0 = 12'h0B4;
+  localparam logic [11:0] ADDR_ECC_UE_HEAD1 = 12'h0B8;
+  localparam logic [11:0] ADDR_ECC_UE_HEAD2 = 12'h0BC;
+  localparam logic [11:0] ADDR_ECC_UE_POP = 12'h0C0;
+  localparam logic [11:0] ADDR_OLD_LOST_WORDS = 12'h02C;  // dropped from the map: unmapped
+
+  typedef struct {
+    bit          valid;
+    bit          uncorr;
+    int unsigned ram_id;
+    int unsigned syndrome;
+    int unsigned addr;
+    bit          table_valid;
+    bit          af;
+    int unsigned vrf;
+  } ecc_record_t;
+
+  function automatic string record_str(ecc_record_t r);
+    return $sformatf(
+        "RAM %0d address %0d syndrome %03h uncorr %0d table %0d/%0d/%0d",
+        r.ram_id,
+        r.addr,
+        r.syndrome,
+        r.uncorr,
+        r.table_valid,
+        r.vrf,
+        r.af
+    );
+  endfunction
+
+  // RAM ids whose records name a route table.
+  function automatic bit route_ram_id(int unsigned ram_id);
+    return ram_id <= RAM_ID_RESULT;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Command encoding (interface specification, Commands)
   // ---------------------------------------------------------------------------
   function automatic logic [AXIS_W-1:0] acl_header(ilx_opcode_e code, int unsigned nbeats);
@@ -372,11 +418,12 @@ package ilx_acl_tb_pkg;
       end
       t0 = tb_cycle;
       tb_info($sformatf(
-              "ACL table %0d: %0d rules compiled to %0d buckets, %0d blocks",
+              "ACL table %0d: %0d rules compiled to %0d bucket rows, %0d blocks, deepest cut at level %0d",
               table_id,
               rules.size(),
-              comp.bucket_rules.size(),
-              comp.blocks.size()
+              comp.bucket_rows(),
+              comp.blocks.size(),
+              comp.deepest_cut()
               ));
       foreach (comp.blocks[i]) begin
         int unsigned base;
@@ -539,6 +586,76 @@ package ilx_acl_tb_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // Chains of nested destination prefixes: a set that needs all six cut levels (the design
+  // review's deep-tree case), and keys biased to long runs of equal leading bits.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DEEP_RULES = 40;
+
+  // Destinations with a run of `run` equal bits from the top, the opposite bit next, the rest
+  // random.
+  function automatic logic [127:0] run_addr(int unsigned run, bit ones);
+    logic [127:0] rest, top;
+    rest = {tb_rand64(), tb_rand64()} >> (run + 1);
+    top  = (run == 0) ? '0 : ~(~128'h0 >> run);
+    return ones ? (top | rest) : ~(top | rest);
+  endfunction
+
+  class deep_key_gen extends ilx_acl_key_gen;
+    int unsigned table_id;
+    bit ones = 1;  // runs of ones (first rule set) or of zeros (complement)
+    int unsigned n_deep;  // keys whose run reaches a level-5 cut (run >= 30)
+
+    function new(int unsigned seed);
+      super.new(seed);
+    endfunction
+
+    function int unsigned pick_run();
+      int unsigned pick;
+      pick = tb_rand(0, 99);
+      if (pick < 45) return tb_rand(28, 41);  // the rules under the level-4 and level-5 cuts
+      if (pick < 60) return tb_rand(35, 40);  // last cut bits and the first unmatched run
+      if (pick < 90) return tb_rand(0, 47);
+      return tb_rand(48, 127);
+    endfunction
+
+    virtual function void fill_acl(ref ilx_key_t k);
+      int unsigned run;
+      super.fill_acl(k);
+      k.acl_table = ACL_TABLE_W'(table_id);
+      if (tb_chance(10)) return;  // random destination
+      run = pick_run();
+      if (run >= 30) n_deep++;
+      k.dst = run_addr(run, ones);
+      // Mostly IPv6: the rules care for the address family, so IPv4 keys get the default.
+      k.af  = !tb_chance(8);
+    endfunction
+  endclass
+
+  // Rule i: i equal bits (ones or zeros) from the top of dst, then the opposite bit. 40
+  // rules need cuts of dst bits 0..35 (six levels); 34 fit in five, with leaves at level 5.
+  function automatic void make_chain(bit ones, ref ilx_rule_t rules[$],
+                                     input int unsigned count = DEEP_RULES);
+    rules.delete();
+    for (int i = 0; i < count; i++) begin
+      ilx_rule_t r;
+      logic [127:0] p;
+      r = '0;
+      r.valid = 1;
+      r.af_care = 1;
+      r.af = 1;
+      r.sport_hi = '1;
+      r.dport_hi = '1;
+      p = (i == 0) ? '0 : ~(~128'h0 >> i);  // i ones; bit i is 0
+      r.dst_prefix = ones ? p : (~p & ~(~128'h0 >> (i + 1)));
+      r.dst_len = 8'(i + 1);
+      r.prio = PRIO_W'(ones ? 200 + i : 900 - 3 * i);
+      r.rule_num = RULE_NUM_W'(ones ? i : 100 + i);
+      r.action = ACTION_W'(ones ? 16'hD000 + i : 16'hE000 + i);
+      rules.push_back(r);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Test base
   // ---------------------------------------------------------------------------
   virtual class ilx_acl_test extends ilx_test;
@@ -568,6 +685,53 @@ package ilx_acl_tb_pkg;
     task wait_for_quiet(int unsigned cycles = 300);
       env.host.wait_idle();
       env.wait_cycles(cycles);
+    endtask
+
+    // ---- ECC logs ------------------------------------------------------------------
+    task ecc_head(bit uncorr_log, output ecc_record_t rec);
+      logic [31:0] h0, h1, h2;
+      env.apb.rd(uncorr_log ? ADDR_ECC_UE_HEAD0 : ADDR_ECC_CE_HEAD0, h0);
+      env.apb.rd(uncorr_log ? ADDR_ECC_UE_HEAD1 : ADDR_ECC_CE_HEAD1, h1);
+      env.apb.rd(uncorr_log ? ADDR_ECC_UE_HEAD2 : ADDR_ECC_CE_HEAD2, h2);
+      rec.valid = h0[31];
+      rec.uncorr = h0[30];
+      rec.ram_id = h0[29:24];
+      rec.syndrome = h0[9:0];
+      rec.addr = h1[16:0];
+      rec.table_valid = h2[31];
+      rec.af = h2[12];
+      rec.vrf = h2[11:0];
+    endtask
+
+    task ecc_pop(bit uncorr_log);
+      env.apb.wr(uncorr_log ? ADDR_ECC_UE_POP : ADDR_ECC_CE_POP, 0);
+    endtask
+
+    task ecc_status(bit uncorr_log, output int unsigned held, output bit overflow);
+      logic [31:0] v;
+      env.apb.rd(uncorr_log ? ADDR_ECC_UE_STATUS : ADDR_ECC_CE_STATUS, v);
+      held = v[4:0];
+      overflow = v[8];
+    endtask
+
+    task ecc_clear_overflow(bit uncorr_log);
+      env.apb.wr(uncorr_log ? ADDR_ECC_UE_STATUS : ADDR_ECC_CE_STATUS, 32'h100);
+    endtask
+
+    // [0] empties the corrected filter, [1] the uncorrectable one.
+    task ecc_filter_clear(bit corr_filter, bit uncorr_filter);
+      env.apb.wr(ADDR_ECC_FILTER_CLEAR, {30'h0, uncorr_filter, corr_filter});
+    endtask
+
+    // Pops every record of one log (at most `limit`) into recs.
+    task ecc_drain(bit uncorr_log, ref ecc_record_t recs[$], input int unsigned limit = 40);
+      for (int i = 0; i < limit; i++) begin
+        ecc_record_t r;
+        ecc_head(uncorr_log, r);
+        if (!r.valid) break;
+        recs.push_back(r);
+        ecc_pop(uncorr_log);
+      end
     endtask
 
     task set_slot_ratio(int unsigned ratio);

@@ -26,7 +26,7 @@ package acl_replace_pkg;
       if (!comp.compile(rules, '0)) return;
       wait_for_quiet();
       env.read_free_words(fw);
-      spare = fw[POOL_RULE] - comp.bucket_rules.size();
+      spare = fw[POOL_RULE] - comp.bucket_rows();
       for (int order = MAX_ORDER; order >= 0; order--)
         while (spare >= (1 << order)) begin
           ilx_status_e st;

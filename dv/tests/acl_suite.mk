@@ -5,8 +5,9 @@ EXTRA_TB_SRCS += $(TB_DIR)/ilx_acl_pkg.sv $(TB_DIR)/ilx_ref_acl.sv $(TB_DIR)/ilx
 EXTRA_TEST_SRCS += $(wildcard $(REPO)/dv/tests/acl_*.sv $(REPO)/dv/tests/ecc_*.sv \
                               $(REPO)/dv/tests/regs_*.sv $(REPO)/dv/tests/cmd_*.sv \
                               $(REPO)/dv/tests/fit_*.sv)
-EXTRA_TESTS += regs_access cmd_hostile ecc_inject fit_layout fit_load \
-               acl_replace acl_exhaust acl_commit_churn acl_replace_rpb4
+EXTRA_TESTS += regs_access cmd_hostile ecc_inject ecc_log ecc_acl_map fit_layout fit_load \
+               acl_replace acl_exhaust acl_commit_churn acl_replace_rpb4 acl_deep_cut \
+               acl_deep_cut_rpb4 acl_node_range
 PERF_TESTS += fit_full
 
 # The small build carries full-size ACL memories (8 rules per bucket); the 4-rule build
@@ -14,4 +15,5 @@ PERF_TESTS += fit_full
 DEFINES_acl4 := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
                 ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=4
 BUILD_acl_replace_rpb4 := acl4
+BUILD_acl_deep_cut_rpb4 := acl4
 BUILD_fit_full := full

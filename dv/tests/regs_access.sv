@@ -1,5 +1,5 @@
 // Registers at the top: reset values, read/write, W1C, pslverr cases (an erroring access
-// changes nothing), counters and the command-error interrupt.
+// changes nothing), the two ECC logs' registers, counters and the command-error interrupt.
 package regs_access_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
@@ -55,13 +55,14 @@ package regs_access_pkg;
       expect_reg(REG_CTRL, TB_SLOT_RATIO, "CTRL", 32'h1FF);
       expect_reg(REG_STATUS, 32'h9, "STATUS (init done, idle, command FIFO empty)", 32'hF);
       expect_reg(REG_EPOCH, 0, "EPOCH");
-      expect_reg(REG_LOST_WORDS, 0, "LOST_WORDS");
       expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS", 32'h7);
       expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE", 32'h7);
       expect_reg(REG_ECC_CORR_COUNT, 0, "ECC_CORR_COUNT");
       expect_reg(REG_ECC_UNCORR_COUNT, 0, "ECC_UNCORR_COUNT");
-      expect_reg(REG_ECC_LOG_STATUS, 0, "ECC_LOG_STATUS", 32'h11F);
-      expect_reg(REG_ECC_LOG_HEAD0, 0, "ECC_LOG_HEAD0 (no record)", 32'h8000_0000);
+      expect_reg(ADDR_ECC_CE_STATUS, 0, "ECC_CE_STATUS", 32'h11F);
+      expect_reg(ADDR_ECC_CE_HEAD0, 0, "ECC_CE_HEAD0 (no record)", 32'h8000_0000);
+      expect_reg(ADDR_ECC_UE_STATUS, 0, "ECC_UE_STATUS", 32'h11F);
+      expect_reg(ADDR_ECC_UE_HEAD0, 0, "ECC_UE_HEAD0 (no record)", 32'h8000_0000);
       expect_reg(REG_KEY_COUNT, 0, "KEY_COUNT");
       expect_reg(REG_RESULT_COUNT, 0, "RESULT_COUNT");
       expect_reg(REG_CMD_COUNT, 0, "CMD_COUNT");
@@ -79,13 +80,15 @@ package regs_access_pkg;
       logic [31:0] old_values[$];
       unmapped = '{
           12'h01C,
+          ADDR_OLD_LOST_WORDS,
           12'h038,
           12'h03C,
-          12'h058,
-          12'h05C,
           12'h070,
           12'h07C,
           12'h0A4,
+          12'h0AC,
+          12'h0C4,
+          12'h0C8,
           12'h0FC,
           12'h14C,
           12'h200,
@@ -103,10 +106,14 @@ package regs_access_pkg;
           REG_PARAM_ACL_MEM,
           REG_STATUS,
           REG_EPOCH,
-          REG_LOST_WORDS,
           REG_ECC_CORR_COUNT,
-          REG_ECC_LOG_HEAD0,
-          REG_ECC_LOG_HEAD1,
+          REG_ECC_UNCORR_COUNT,
+          ADDR_ECC_CE_HEAD0,
+          ADDR_ECC_CE_HEAD1,
+          ADDR_ECC_CE_HEAD2,
+          ADDR_ECC_UE_HEAD0,
+          ADDR_ECC_UE_HEAD1,
+          ADDR_ECC_UE_HEAD2,
           REG_KEY_COUNT,
           REG_CPL_COUNT,
           REG_STATUS_COUNT0 + 12'h8,
@@ -121,7 +128,12 @@ package regs_access_pkg;
       foreach (read_only[i]) expect_err_write(read_only[i], 32'h5A5A_5A5A, "a read-only register");
       foreach (read_only[i])
         expect_reg(read_only[i], old_values[i], "read-only register after a write");
-      expect_err_read(REG_ECC_LOG_POP, "ECC_LOG_POP");
+      expect_err_read(ADDR_ECC_CE_POP, "ECC_CE_POP");
+      expect_err_read(ADDR_ECC_UE_POP, "ECC_UE_POP");
+      expect_err_read(ADDR_ECC_FILTER_CLEAR, "ECC_FILTER_CLEAR");
+      expect_err_write(ADDR_ECC_CE_POP, 0, "ECC_CE_POP with pstrb 0x1", 4'h1);
+      expect_err_write(ADDR_ECC_FILTER_CLEAR, 3, "ECC_FILTER_CLEAR with pstrb 0x3", 4'h3);
+      expect_err_write(ADDR_ECC_UE_STATUS, 32'h100, "ECC_UE_STATUS with pstrb 0x2", 4'h2);
       // CTRL: illegal ratios and partial strobes change nothing.
       env.apb.wr(REG_CTRL, 100);
       expect_err_write(REG_CTRL, 15, "CTRL = 15");
@@ -132,6 +144,33 @@ package regs_access_pkg;
       expect_reg(REG_CTRL, 100, "CTRL after erroring writes", 32'h1FF);
       expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after an erroring write", 32'h7);
       foreach (unmapped[i]) expect_reg(REG_ID, 32'h494C_5850, "ID after unmapped writes");
+    endtask
+
+    // ECC log registers with both logs empty: the W1C status bits, pops and filter clears
+    // are writable and change nothing.
+    task check_ecc_log_regs();
+      bit err;
+      logic [11:0] writable[$];
+      writable = '{
+          ADDR_ECC_CE_STATUS,
+          ADDR_ECC_UE_STATUS,
+          ADDR_ECC_CE_POP,
+          ADDR_ECC_UE_POP,
+          ADDR_ECC_FILTER_CLEAR
+      };
+      foreach (writable[i]) begin
+        env.apb.write(writable[i], '1, err);
+        if (err) tb_error($sformatf("write of %03h returned pslverr", writable[i]));
+        env.apb.write(writable[i], 32'h0, err);
+        if (err) tb_error($sformatf("write of %03h returned pslverr", writable[i]));
+      end
+      expect_reg(ADDR_ECC_CE_STATUS, 0, "ECC_CE_STATUS after writes to the empty logs", 32'h11F);
+      expect_reg(ADDR_ECC_UE_STATUS, 0, "ECC_UE_STATUS after writes to the empty logs", 32'h11F);
+      expect_reg(ADDR_ECC_CE_HEAD0, 0, "ECC_CE_HEAD0 after a pop of the empty log", 32'h8000_0000);
+      expect_reg(ADDR_ECC_UE_HEAD0, 0, "ECC_UE_HEAD0 after a pop of the empty log", 32'h8000_0000);
+      expect_reg(REG_ECC_CORR_COUNT, 0, "ECC_CORR_COUNT");
+      expect_reg(REG_ECC_UNCORR_COUNT, 0, "ECC_UNCORR_COUNT");
+      expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS with both logs empty", 32'h3);
     endtask
 
     task check_rw();
@@ -205,6 +244,7 @@ package regs_access_pkg;
     virtual task run();
       check_reset_values();
       check_pslverr();
+      check_ecc_log_regs();
       check_rw();
       check_cmd_irq();
       check_counters();
