@@ -172,10 +172,15 @@ module ilx_acl_cut_stage
       end else begin
         case (node_c3_q.kind)
           ACL_KIND_CUT: begin
-            // A cut at the last level has no bank below it: the tree is
-            // malformed there, and the key gets the default action.
-            walk_c3_next.kind = LAST_LEVEL ? WALK_MISS : WALK_CUT;
-            walk_c3_next.row  = node_c3_q.child_base | index_c3;
+            // The last level has no cut bank below it: its cut names the
+            // bucket directly, a block of rule rows at child_base.
+            if (LAST_LEVEL) begin
+              walk_c3_next.kind = WALK_LEAF;
+              walk_c3_next.row  = CUT_PTR_W'(node_c3_q.child_base[RULE_ROW_W-1:0]) | index_c3;
+            end else begin
+              walk_c3_next.kind = WALK_CUT;
+              walk_c3_next.row  = node_c3_q.child_base | index_c3;
+            end
           end
           ACL_KIND_LEAF: begin
             walk_c3_next.kind = WALK_LEAF;

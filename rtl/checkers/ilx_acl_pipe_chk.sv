@@ -77,6 +77,10 @@ module ilx_acl_pipe_chk
     assert property (!key_hist_q[1+ACL_CUT_STAGE_CYCLES*l] |-> level_idle[l]);
   end
 
+  // The last level names a bucket or ends the walk: no walk leaves it as a cut.
+  a_no_cut_past_last :
+  assert property (walk_level[CUT_LEVELS].kind != WALK_CUT);
+
   // A result appears exactly PIPE_LAT cycles after each key slot, never else.
   a_result_aligned :
   assert property (acl_top_res_o.valid == key_hist_q[PIPE_LAT-1]);

@@ -132,14 +132,15 @@ endclass
 // One version of one ACL table: its root, the rule list in placement order
 // (bank order inside every bucket), and the compiled leaves.
 class acl_table;
-  int            table_id;
+  int table_id;
   ilx_acl_root_t root;
-  ilx_rule_t     rules       [         $];
-  acl_region     leaf_region [         $];
-  int            leaf_row    [         $];
-  int            leaf_fill   [         $];
-  acl_region     empty_region[         $];
-  int            cut_rows    [CUT_LEVELS] [$];  // rows written per level
+  ilx_rule_t rules[$];
+  acl_region leaf_region[$];
+  int leaf_row[$];
+  int leaf_fill[$];
+  acl_region empty_region[$];
+  int cut_rows[CUT_LEVELS][$];  // rows written per level
+  bit ones_keys;  // keys of the leading-ones example
 
   function new(input int id);
     table_id = id;

@@ -113,6 +113,7 @@ module tb_acl_pipe;
   int unsigned keys_checked = 0;
   int unsigned hits_seen = 0;
   int unsigned ecc_results = 0;
+  int unsigned level5_buckets = 0;  // keys whose bucket a level-5 cut named
 
   // ---------------------------------------------------------------------------
   // Tree compiler
@@ -125,9 +126,20 @@ module tb_acl_pipe;
     return base;
   endfunction
 
+  // Random trees leave `bucket_reserve` rows for what is compiled after them.
+  int bucket_reserve = 0;
   function automatic int alloc_bucket();
-    if (bucket_next >= int'(RULE_ROWS)) return -1;
+    if (bucket_next >= int'(RULE_ROWS) - bucket_reserve) return -1;
     return bucket_next++;
+  endfunction
+
+  // An aligned block of bucket rows, named by a level-5 cut.
+  function automatic int alloc_bucket_block(input int rows);
+    int base;
+    base = (bucket_next + rows - 1) / rows * rows;
+    if (base + rows > int'(RULE_ROWS) - bucket_reserve) return -1;
+    bucket_next = base + rows;
+    return base;
   endfunction
 
   function automatic void queue_cut(input int level, input int row, input ilx_cut_node_t node);
@@ -177,11 +189,42 @@ module tb_acl_pipe;
     int lsb_b;
     int base;
     int row;
-    node   = ilx_cut_node_t'({$urandom, $urandom});  // unused fields hold junk
+    node = ilx_cut_node_t'({$urandom, $urandom});  // unused fields hold junk
     choice = $urandom_range(99, 0);
+    // cut fields: one or two, up to 6 bits in all
+    field_a = $urandom_range(NUM_FIELDS - 1, 0);
+    nbits_a = (level == 0) ? $urandom_range(3, 2) : $urandom_range(2, 1);
+    lsb_a = pick_lsb(region, field_a, nbits_a);
+    field_b = (field_a + $urandom_range(NUM_FIELDS - 1, 1)) % NUM_FIELDS;
+    nbits_b = $urandom_range(1, 0);
+    lsb_b = (nbits_b > 0) ? pick_lsb(region, field_b, nbits_b) : $urandom_range(127, 0);
+    if (lsb_b < 0) nbits_b = 0;
     if (level == int'(CUT_LEVELS) - 1) begin
-      // last level: leaves, some empty, and the odd malformed cut (a miss)
-      if (deep || choice < 75) begin
+      // last level: cuts that name a small block of buckets, leaves, empties
+      nbits_b = 0;
+      if (deep || choice < 35) begin
+        base = (lsb_a >= 0) ? alloc_bucket_block(1 << (nbits_a + nbits_b)) : -1;
+        if (base >= 0) begin
+          node.kind = ACL_KIND_CUT;
+          node.field_a = ilx_acl_field_e'(field_a);
+          node.lsb_a = 7'(lsb_a);
+          node.nbits_a = 3'(nbits_a);
+          node.field_b = ilx_acl_field_e'(field_b);
+          node.lsb_b = 7'(lsb_b);
+          node.nbits_b = 3'(nbits_b);
+          node.child_base = CUT_PTR_W'(base);
+          for (int i = 0; i < (1 << (nbits_a + nbits_b)); i++) begin
+            acl_region child = region.copy();
+            child.fix(field_a, lsb_a, nbits_a, i >> nbits_b);
+            if (nbits_b > 0) child.fix(field_b, lsb_b, nbits_b, i & ((1 << nbits_b) - 1));
+            tbl.leaf_region.push_back(child);
+            tbl.leaf_row.push_back(base + i);
+            tbl.leaf_fill.push_back(0);
+          end
+          return node;
+        end
+      end
+      if (choice < 85) begin
         row = alloc_bucket();
         if (row >= 0) begin
           node.kind = ACL_KIND_LEAF;
@@ -192,19 +235,11 @@ module tb_acl_pipe;
           return node;
         end
       end
-      node.kind = (choice < 90) ? ACL_KIND_EMPTY : ACL_KIND_CUT;
+      node.kind = ACL_KIND_EMPTY;
       tbl.empty_region.push_back(region);
       return node;
     end
     if (deep || level == 0 || choice < 45 - 5 * level) begin
-      // cut: one or two fields, up to 6 bits in all
-      field_a = $urandom_range(NUM_FIELDS - 1, 0);
-      nbits_a = (level == 0) ? $urandom_range(3, 2) : $urandom_range(2, 1);
-      lsb_a   = pick_lsb(region, field_a, nbits_a);
-      field_b = (field_a + $urandom_range(NUM_FIELDS - 1, 1)) % NUM_FIELDS;
-      nbits_b = $urandom_range(1, 0);
-      lsb_b   = (nbits_b > 0) ? pick_lsb(region, field_b, nbits_b) : $urandom_range(127, 0);
-      if (lsb_b < 0) nbits_b = 0;
       base = (lsb_a >= 0) ? alloc_cut(level + 1, 1 << (nbits_a + nbits_b)) : -1;
       if (base >= 0) begin
         node.kind = ACL_KIND_CUT;
@@ -376,6 +411,105 @@ module tb_acl_pipe;
     return tbl;
   endfunction
 
+  // Destination with n leading ones, then a zero, then random bits.
+  function automatic logic [127:0] ones_dst(input int n);
+    logic [127:0] dst;
+    dst = {$urandom, $urandom, $urandom, $urandom};
+    dst = (dst & ~top_mask(n + 1, 128)) | top_mask(n, 128);
+    return dst;
+  endfunction
+
+  // Leading ones of a 6-bit dst chunk, from its most significant bit.
+  function automatic int chunk_ones(input int chunk);
+    int n = 0;
+    for (int i = 5; i >= 0; i--) begin
+      if (!chunk[i]) break;
+      n++;
+    end
+    return n;
+  endfunction
+
+  // Bucket `row` holding `rules` from bank 0, invalid rules in the rest.
+  function automatic void queue_bucket(input int row, input ilx_rule_t rules[$]);
+    for (int b = 0; b < int'(RULES_PER_BUCKET); b++) begin
+      ilx_rule_t rule;
+      rule = ilx_rule_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      rule.valid = 1'b0;
+      if (b < rules.size()) rule = rules[b];
+      queue_rule(b, row, rule);
+    end
+  endfunction
+
+  // Leading-ones example: 40 IPv6 rules, rule i matches destinations that
+  // start with i ones then a zero, all else wild. Six levels cut dst bits
+  // 0..35 (MSB first), 6 per level; the all-ones child goes on, every other
+  // child is a leaf of one rule; the level-5 cut names 64 buckets directly,
+  // the last holding rules 36..39.
+  function automatic acl_table compile_ones_table(input int id);
+    acl_table tbl = new(id);
+    ilx_cut_node_t node;
+    ilx_rule_t one[$];
+    int rule_bucket[30];
+    int row;
+    int base;
+    for (int i = 0; i < 40; i++) begin
+      ilx_rule_t rule;
+      rule = '0;
+      rule.valid = 1'b1;
+      rule.af = 1'b1;
+      rule.af_care = 1'b1;
+      rule.dst_prefix = top_mask(i, 128);
+      rule.dst_len = 8'(i + 1);
+      rule.sport_hi = 16'hFFFF;
+      rule.dport_hi = 16'hFFFF;
+      rule.prio = PRIO_W'($urandom_range(4095, 0));
+      rule.action = ACTION_W'($urandom);
+      rule.rule_num = RULE_NUM_W'(i);
+      tbl.rules.push_back(rule);
+    end
+    for (int i = 0; i < 30; i++) begin
+      rule_bucket[i] = alloc_bucket();
+      one = '{tbl.rules[i]};
+      queue_bucket(rule_bucket[i], one);
+    end
+    row = alloc_cut(0, 1);
+    tbl.root.valid = 1'b1;
+    tbl.root.kind = ACL_KIND_CUT;
+    tbl.root.row = CUT_PTR_W'(row);
+    tbl.root.default_action = ACTION_W'($urandom);
+    for (int level = 0; level < int'(CUT_LEVELS); level++) begin
+      bit last = (level == int'(CUT_LEVELS) - 1);
+      base = last ? alloc_bucket_block(64) : alloc_cut(level + 1, 64);
+      node = '0;
+      node.kind = ACL_KIND_CUT;
+      node.field_a = ACL_FIELD_DST;
+      node.lsb_a = 7'(122 - 6 * level);
+      node.nbits_a = 3'd6;
+      node.field_b = ilx_acl_field_e'($urandom_range(6, 0));  // unused: nbits_b 0
+      node.lsb_b = 7'($urandom_range(127, 0));
+      node.child_base = CUT_PTR_W'(base);
+      queue_cut(level, row, node);
+      tbl.cut_rows[level].push_back(row);
+      for (int c = 0; c < 63; c++) begin
+        int rule_index = 6 * level + chunk_ones(c);
+        if (last) begin
+          one = '{tbl.rules[rule_index]};
+          queue_bucket(base + c, one);
+        end else begin
+          node = '0;
+          node.kind = ACL_KIND_LEAF;
+          node.child_base = CUT_PTR_W'(rule_bucket[rule_index]);
+          queue_cut(level + 1, base + c, node);
+          tbl.cut_rows[level+1].push_back(base + c);
+        end
+      end
+      if (last) queue_bucket(base + 63, tbl.rules[36:39]);
+      row = base + 63;
+    end
+    tbl.ones_keys = 1'b1;
+    return tbl;
+  endfunction
+
   function automatic acl_table empty_table(input int id, input bit valid);
     acl_table tbl = new(id);
     tbl.root = ilx_acl_root_t'($urandom);
@@ -443,9 +577,16 @@ module tb_acl_pipe;
             bucket = int'(node.child_base[RULE_ROW_W-1:0]);
             break;
           end
-          if (node.kind != ACL_KIND_CUT || level == int'(CUT_LEVELS) - 1) break;  // miss
+          if (node.kind != ACL_KIND_CUT) break;  // miss
           index = (CUT_PTR_W'(cut_bits(key, node.field_a, node.lsb_a, node.nbits_a)) << node.nbits_b
               ) | CUT_PTR_W'(cut_bits(key, node.field_b, node.lsb_b, node.nbits_b));
+          if (level == int'(CUT_LEVELS) - 1) begin
+            // a level-5 cut names its bucket: child_base | {bits_a, bits_b}
+            out = OUT_BUCKET;
+            bucket = int'(node.child_base[RULE_ROW_W-1:0] | index[RULE_ROW_W-1:0]);
+            level5_buckets++;
+            break;
+          end
           row = int'(node.child_base | index);
         end
       end
@@ -520,6 +661,10 @@ module tb_acl_pipe;
         key.tcp_flags = (key.tcp_flags & ~rule.tcp_flags_mask) |
                         (rule.tcp_flags & rule.tcp_flags_mask);
       end
+    end
+    if (table_id < int'(ACL_TABLES) && live[table_id].ones_keys && $urandom_range(2, 0) == 0) begin
+      key.af  = ($urandom_range(7, 0) != 0);
+      key.dst = ones_dst($urandom_range(48, 0));
     end
     return key;
   endfunction
@@ -724,6 +869,7 @@ module tb_acl_pipe;
   acl_table tbl_tie;
   acl_table tbl_empty;
   acl_table tbl_a2;
+  acl_table tbl_ones;
 
   initial begin
     int row;
@@ -752,14 +898,16 @@ module tb_acl_pipe;
     finish_test("invalid_tables");
 
     // Compile tables; write them while keys to unflipped tables run.
-    tbl_a = compile_cut_table(1, 600);
-    tbl_b = compile_cut_table(2, 600);
     tbl_leaf = compile_leaf_table(4, 1'b0);
     tbl_tie = compile_leaf_table(5, 1'b1);
+    tbl_ones = compile_ones_table(8);
+    bucket_reserve = 160;  // for the replacement of table 1 and the full-rate rows
+    tbl_a = compile_cut_table(1, 600);
+    tbl_b = compile_cut_table(2, 600);
     tbl_empty = empty_table(6, 1'b1);
     $display("table 1: %0d rules, %0d leaves; table 2: %0d rules, %0d leaves", tbl_a.rules.size(),
              tbl_a.leaf_row.size(), tbl_b.rules.size(), tbl_b.leaf_row.size());
-    key_tables   = '{1, 2, 4, 5, 6};
+    key_tables   = '{1, 2, 4, 5, 6, 8};
     keys_to_send = 3000;
     run_until_done(200000);
     check(!writes_pending(), "writes still queued");
@@ -772,17 +920,34 @@ module tb_acl_pipe;
     flip_root(tbl_leaf);
     flip_root(tbl_tie);
     flip_root(tbl_empty);
+    flip_root(tbl_ones);
 
     // Random lookups over all tables, mixed with empty and probe slots.
     checked_before = keys_checked;
-    key_tables = '{0, 1, 2, 4, 5, 6, 7, 20};
+    key_tables = '{0, 1, 2, 4, 5, 6, 7, 8, 20};
     keys_to_send = KEYS_PER_PHASE;
     run_until_done(10 * KEYS_PER_PHASE);
     drain();
     void'(events_match("lookup"));
     $display("lookups: %0d checked, %0d hits", keys_checked - checked_before, hits_seen);
     check(hits_seen > KEYS_PER_PHASE / 4, "too few hits to mean anything");
+    check(level5_buckets > 0, "no key reached a bucket through a level-5 cut");
     finish_test("random_lookup");
+
+    // Leading-ones example alone: every depth of the dst cut, level-5 buckets.
+    checked_before = keys_checked;
+    hits_seen = 0;
+    level5_buckets = 0;
+    key_tables = '{8};
+    keys_to_send = KEYS_PER_PHASE;
+    run_until_done(10 * KEYS_PER_PHASE);
+    drain();
+    void'(events_match("leading ones"));
+    $display("leading ones: %0d checked, %0d hits, %0d through the level-5 cut",
+             keys_checked - checked_before, hits_seen, level5_buckets);
+    check(hits_seen > KEYS_PER_PHASE / 2, "too few hits in the leading-ones table");
+    check(level5_buckets > KEYS_PER_PHASE / 20, "too few keys through the level-5 cut");
+    finish_test("level5_leading_ones");
 
     // Back-to-back keys: every slot a key, so writes wait for walks that end.
     key_percent   = 100;
@@ -805,8 +970,11 @@ module tb_acl_pipe;
     finish_test("full_rate");
 
     // Replace table 1 under traffic: new tree in fresh rows, then the flip.
+    bucket_reserve = 0;
     tbl_a2 = compile_cut_table(1, 600);
-    key_tables = '{1, 2};
+    $display("table 1 replaced: %0d rules, %0d leaves; %0d bucket rows used", tbl_a2.rules.size(),
+             tbl_a2.leaf_row.size(), bucket_next);
+    key_tables   = '{1, 2};
     keys_to_send = KEYS_PER_PHASE;
     run_until_done(100000);
     check(!writes_pending(), "replacement writes still queued");
