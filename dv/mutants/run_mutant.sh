@@ -1,7 +1,7 @@
 #!/bin/bash
 # Applies one mutant of mutants.tsv to a copy of the repository in $MUTANT_BUILD/<id>/ and
 # runs its test there (unit:<dv/unit dir>, mutants:<dv/mutants dir> or top:<dv test>);
-# prints "<id> KILLED|SURVIVED|BUILD_ERROR|TIMEOUT|BAD_MUTANT".
+# prints "<id> KILLED|SURVIVED|BUILD_ERROR|TIMEOUT|BAD_MUTANT <seconds>".
 # Lines were drawn once with: dv/mutants/candidates.sh | shuf -n 60 --random-source=<(yes 1)
 set -u
 id=$1
@@ -14,6 +14,7 @@ row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "$row" ] || { echo "$id BAD_MUTANT (not in the table)"; exit 2; }
 IFS=$'\t' read -r _ file line _ old new test _ <<< "$row"
 
+start=$(date +%s)
 rm -rf "$out" && mkdir -p "$out/src"
 git -C "$repo" archive HEAD | tar -x -C "$out/src"  # the committed tree
 
@@ -52,5 +53,5 @@ elif grep -qE "[0-9]+ passed, [1-9][0-9]* failed" "$out/test.log"; then
 else
   result=SURVIVED
 fi
-echo "$id $result" | tee "$out/result"
+echo "$id $result $(( $(date +%s) - start ))s" | tee "$out/result"
 [ $result = KILLED ]
