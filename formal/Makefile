@@ -1,10 +1,10 @@
-# SymbiYosys proofs of the allocator and the deferred-free lists: `make run`.
+# SymbiYosys proofs and covers of the allocator and the deferred-free lists: `make run`.
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BUILD_DIR ?= $(REPO_ROOT)/build/formal
 SBY ?= sby
 
 # <sby file>.<task>; each must end PASS (an undecided proof fails)
-PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count \
+PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count alloc_pool.cover \
           alloc_dfl.safety4 alloc_dfl.safety32 alloc_dfl.progress4
 
 proof_file = $(word 1,$(subst ., ,$(1)))

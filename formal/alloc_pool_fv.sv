@@ -1,5 +1,6 @@
-// Formal harness of ilx_alloc_pool: two superblocks, a fault-free map RAM and a
-// shadow of the allocated blocks (start word -> order), immediate assertions.
+// Formal harness of ilx_alloc_pool: two superblocks, a map RAM whose words can
+// turn unreadable, rebuilds, and a shadow of the allocated blocks (start word
+// -> order) and of the superblocks out of use; immediate assertions.
 module alloc_pool_fv
   import ilx_pkg::*;
   import ilx_alloc_pkg::*;
@@ -19,13 +20,18 @@ module alloc_pool_fv
     input logic [    ORDER_W-1:0] rel_order,
     input logic                   chk_valid,
     input logic [BLOCK_PTR_W-1:0] chk_base,
-    input logic [    ORDER_W-1:0] chk_order
+    input logic [    ORDER_W-1:0] chk_order,
+    input logic                   rebuild,
+    input logic                   fault_valid,  // the map word turns unreadable
+    input logic [$clog2(DEPTH/SB_WORDS)-1:0] fault_sb
 );
   localparam int unsigned NUM_SB = DEPTH / SB_WORDS;
   localparam int unsigned SB_W = $clog2(NUM_SB);
   localparam int unsigned MAP_CHECK_W = secded_check_w(MAP_DATA_W);
   localparam int unsigned OP_LAT = 9;
   localparam int unsigned ACCEPT_BOUND = 3 * (OP_LAT + 1);
+  // even weight: no Hsiao column, not a check bit, so uncorrectable
+  localparam logic [MAP_CHECK_W-1:0] UNCORR_SYNDROME = MAP_CHECK_W'(3);
 
   logic                          req_ready;
   logic                          rsp_valid;
@@ -35,6 +41,9 @@ module alloc_pool_fv
   logic                          chk_ready;
   logic                          chk_rsp_valid;
   logic                          chk_rsp_ok;
+  logic                          chk_rsp_ecc;
+  logic                          rebuild_busy;
+  logic [       MAP_CHECK_W-1:0] map_rsyndrome_q;
   logic                          map_ce;
   logic                          map_we;
   logic [              SB_W-1:0] map_addr;
@@ -54,6 +63,8 @@ module alloc_pool_fv
   ) u_pool (
       .clk            (clk),
       .rst_ni         (rst_ni),
+      .rebuild_i      (rebuild),
+      .rebuild_busy_o (rebuild_busy),
       .req_valid_i    (req_valid),
       .req_ready_o    (req_ready),
       .req_i          (req),
@@ -71,23 +82,31 @@ module alloc_pool_fv
       .chk_order_i    (chk_order),
       .chk_rsp_valid_o(chk_rsp_valid),
       .chk_rsp_ok_o   (chk_rsp_ok),
+      .chk_rsp_ecc_o  (chk_rsp_ecc),
       .map_ce_o       (map_ce),
       .map_we_o       (map_we),
       .map_addr_o     (map_addr),
       .map_wdata_o    (map_wdata),
       .map_rcode_i    ({{MAP_CHECK_W{1'b0}}, map_rdata_q}),
-      .map_rsyndrome_i('0),
+      .map_rsyndrome_i(map_rsyndrome_q),
       .free_words_o   (free_words),
       .init_done_o    (init_done),
       .busy_o         (busy),
       .ecc_o          (ecc)
   );
 
-  // Fault-free map RAM, contents arbitrary until the sweep writes them.
+  // Map RAM, contents arbitrary until the sweep writes them. A word hit by a
+  // fault reads with an uncorrectable syndrome until it is written again.
   logic [NUM_SB-1:0][MAP_DATA_W-1:0] mem;
+  logic [NUM_SB-1:0]                 bad_q;
   always_ff @(posedge clk) begin
     if (map_ce && map_we) mem[map_addr] <= map_wdata;
     if (map_ce && !map_we) map_rdata_q <= mem[map_addr];
+    if (map_ce && !map_we) map_rsyndrome_q <= bad_q[map_addr] ? UNCORR_SYNDROME : '0;
+    for (int sb = 0; sb < NUM_SB; sb++) begin
+      if (fault_valid && fault_sb == SB_W'(sb)) bad_q[sb] <= 1'b1;
+      else if (map_ce && map_we && map_addr == SB_W'(sb)) bad_q[sb] <= 1'b0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -114,11 +133,16 @@ module alloc_pool_fv
     pending_q <= pending;
   end
 
+  // The route engine rebuilds only while the pool is idle and nothing is
+  // queued for it, and queues nothing until the sweep ends.
   always_comb begin
     assume (rst_ni == !first_q);
     if (req_wait_q) assume (req_valid && req == req_q);
     if (rel_wait_q) assume (rel_valid && rel_base == rel_base_q && rel_order == rel_order_q);
     if (chk_wait_q) assume (chk_valid && chk_base == chk_base_q && chk_order == chk_order_q);
+    assume (req.op != 2'd3);
+    if (rebuild) assume (init_done && !busy);
+    if (rebuild || rebuild_busy) assume (!rel_valid && !chk_valid && !pending);
   end
 
   // ---------------------------------------------------------------------------
@@ -130,6 +154,10 @@ module alloc_pool_fv
   logic [      DEPTH-1:0][NUM_ORDERS-1:0] cover_s;  // blocks covering each word
   logic [            1:0]                 op_src;  // 0 port, 1 release, 2 check
   logic                                   op_alloc;
+  logic                                   op_claim;
+  logic [         NUM_SB-1:0]             dead_s;  // out of use: map word read unreadable
+  logic [         NUM_SB-1:0]             dead_now;  // with this cycle's event
+  logic                                   swept_q;  // a rebuild sweep ended last cycle
   logic [BLOCK_PTR_W-1:0]                 op_base;
   logic [    ORDER_W-1:0]                 op_order;
   logic                                   op_live;
@@ -175,12 +203,43 @@ module alloc_pool_fv
 
   logic port_fire;
   logic retry_fire;
+  logic pick_again;
   logic rel_fire;
   logic chk_fire;
+  logic sweep_start;
   assign port_fire = req_valid & req_ready;
   assign retry_fire = u_pool.grant[0] & u_pool.parked_q;
+  assign pick_again = u_pool.retry_go;  // alloc after an unreadable map word
   assign rel_fire = rel_valid & rel_ready;
   assign chk_fire = chk_valid & chk_ready;
+  assign sweep_start = u_pool.sweep_start;
+
+  always_comb begin
+    dead_now = dead_s;
+    if (ecc.valid && ecc.uncorr) dead_now[ecc.addr[SB_W-1:0]] = 1'b1;
+  end
+
+  function automatic logic valid_block(input logic [BLOCK_PTR_W-1:0] base,
+                                       input logic [ORDER_W-1:0] order);
+    return base < BLOCK_PTR_W'(DEPTH) && order <= ORDER_W'(MAX_ORDER) &&
+        (base & BLOCK_PTR_W'((1 << order) - 1)) == '0;
+  endfunction
+
+  function automatic logic block_dead(input logic [BLOCK_PTR_W-1:0] base,
+                                      input logic [ORDER_W-1:0] order);
+    return valid_block(base, order) && dead_s[base[SB_OFF_W+:SB_W]];
+  endfunction
+
+  // an aligned free block of the order in a superblock in use
+  logic [NUM_ORDERS-1:0] fit_in_use;
+  always_comb begin
+    for (int o = 0; o < NUM_ORDERS; o++) begin
+      fit_in_use[o] = 1'b0;
+      for (int i = 0; i < (DEPTH >> o); i++) begin
+        if (free_block[o][i] && !dead_s[(i<<o)/SB_WORDS]) fit_in_use[o] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,16 +250,21 @@ module alloc_pool_fv
         order_s[SCRATCH_BASE] <= ORDER_W'(SCRATCH_ORDER);
       end
       used_words <= SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0;
+      dead_s <= '0;
+      swept_q <= 1'b0;
       op_live <= 1'b0;
       op_age <= '0;
       op_src <= '0;
       op_alloc <= 1'b0;
+      op_claim <= 1'b0;
       op_base <= '0;
       op_order <= '0;
     end else begin
+      swept_q <= u_pool.stage_q == 4'd0 && u_pool.sweep_last && init_done;
+      dead_s <= dead_now;
       if (op_live) op_age <= op_age + 1'b1;
       if (op_live && op_age == 4'(OP_LAT)) op_live <= 1'b0;
-      if (port_fire || retry_fire || rel_fire || chk_fire) begin
+      if (port_fire || retry_fire || pick_again || rel_fire || chk_fire) begin
         op_live <= 1'b1;
         op_age <= 4'd1;  // cycles since the accept
       end
@@ -208,18 +272,21 @@ module alloc_pool_fv
       if (port_fire || retry_fire) begin
         op_src <= 2'd0;
         op_alloc <= (port_fire ? req.op : u_pool.port_req_q.op) == ALLOC_OP_ALLOC;
+        op_claim <= (port_fire ? req.op : u_pool.port_req_q.op) == ALLOC_OP_CLAIM;
         op_base <= port_fire ? req.base : u_pool.port_req_q.base;
         op_order <= port_fire ? req.order : u_pool.port_req_q.order;
       end
       if (rel_fire) begin
         op_src <= 2'd1;
         op_alloc <= 1'b0;
+        op_claim <= 1'b0;
         op_base <= rel_base;
         op_order <= rel_order;
       end
       if (chk_fire) begin
         op_src <= 2'd2;
         op_alloc <= 1'b0;
+        op_claim <= 1'b0;
         op_base <= chk_base;
         op_order <= chk_order;
       end
@@ -228,14 +295,29 @@ module alloc_pool_fv
           start_s[rsp.base] <= 1'b1;
           order_s[rsp.base] <= op_order;
           used_words <= used_words + (1 << op_order);
+        end else if (op_claim) begin
+          start_s[op_base] <= 1'b1;
+          order_s[op_base] <= op_order;
+          used_words <= used_words + (1 << op_order);
         end else begin
           start_s[op_base] <= 1'b0;
           used_words <= used_words - (1 << op_order);
         end
       end
-      if (rel_done && shadow_exact(op_base, op_order)) begin
+      if (rel_done && shadow_exact(op_base, op_order) && !block_dead(op_base, op_order)) begin
         start_s[op_base] <= 1'b0;
         used_words <= used_words - (1 << op_order);
+      end
+      // rebuild: back to the map after reset
+      if (sweep_start) begin
+        start_s <= '0;
+        order_s <= '0;
+        if (SCRATCH_EN) begin
+          start_s[SCRATCH_BASE] <= 1'b1;
+          order_s[SCRATCH_BASE] <= ORDER_W'(SCRATCH_ORDER);
+        end
+        used_words <= SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0;
+        dead_s <= '0;
       end
     end
   end
@@ -265,6 +347,8 @@ module alloc_pool_fv
   int unsigned chk_wait_cycles;
   int unsigned rel_passed;
   int unsigned chk_passed;
+  int unsigned rel_retried;  // picks again meanwhile: each took a superblock out of use
+  int unsigned chk_retried;
   logic        rel_waiting;
   logic        chk_waiting;
   assign rel_waiting = rel_valid & ~rel_ready & init_done;
@@ -276,7 +360,11 @@ module alloc_pool_fv
       chk_wait_cycles <= 0;
       rel_passed <= 0;
       chk_passed <= 0;
+      rel_retried <= 0;
+      chk_retried <= 0;
     end else begin
+      rel_retried <= !rel_waiting ? 0 : rel_retried + 32'(pick_again);
+      chk_retried <= !chk_waiting ? 0 : chk_retried + 32'(pick_again);
       rel_wait_cycles <= rel_waiting ? rel_wait_cycles + 1 : 0;
       chk_wait_cycles <= chk_waiting ? chk_wait_cycles + 1 : 0;
       rel_passed <= !rel_waiting ? 0 : rel_passed + 32'(port_fire || retry_fire || chk_fire);
@@ -285,44 +373,128 @@ module alloc_pool_fv
   end
 
   // Cycles a source can have waited: the rest of the operation in flight when
-  // it started waiting (up to OP_LAT), then OP_LAT + 1 per operation let pass.
+  // it started waiting (up to OP_LAT), then OP_LAT + 1 per operation let pass
+  // or alloc picking again.
   function automatic logic wait_ok(input int unsigned waited, input int unsigned passed);
     if (op_live && passed == 0) return waited + 1 <= 32'(op_age);
     if (op_live) return waited <= OP_LAT + (OP_LAT + 1) * (passed - 1) + 32'(op_age);
     return waited <= OP_LAT + (OP_LAT + 1) * passed;
   endfunction
 
+`ifdef COVER
+  // Reachability of the new paths (the assumptions leave them open).
+  logic op_retried_q;
+  logic rebuilt_dead_q;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_retried_q   <= 1'b0;
+      rebuilt_dead_q <= 1'b0;
+    end else begin
+      if (port_fire || retry_fire || rel_fire || chk_fire) op_retried_q <= 1'b0;
+      if (pick_again) op_retried_q <= 1'b1;
+      if (sweep_start) rebuilt_dead_q <= dead_s != '0;
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      c_alloc_after_pick_again : cover (rsp_valid && op_alloc && rsp.status == ALLOC_OK && op_retried_q);
+      c_free_ecc : cover (rsp_valid && !op_alloc && !op_claim && rsp.status == ALLOC_ECC);
+      c_claim_ok : cover (rsp_valid && op_claim && rsp.status == ALLOC_OK);
+      c_claim_bad : cover (rsp_valid && op_claim && rsp.status == ALLOC_BAD_BLOCK);
+      c_release_dropped : cover (rel_done && block_dead(op_base, op_order));
+      c_check_ecc : cover (chk_rsp_valid && chk_rsp_ecc);
+      c_rebuild_after_error : cover (swept_q && rebuilt_dead_q);
+    end
+  end
+`endif
+
+  logic retry_coming;
+  assign retry_coming = u_pool.retry_q | (op_live && op_alloc && u_pool.stage_q >= 4'd7 &&
+                                          u_pool.read_q && u_pool.uncorr_q);
+
+  logic rebuild_q;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) rebuild_q <= 1'b0;
+    else rebuild_q <= rebuild;
+  end
+
   always_comb begin
 `ifndef COUNT  // the counting run checks conservation only
     if (rst_ni) begin
-      // never handed out twice: aligned, inside the pool, no overlap
+      // never handed out twice: aligned, inside the pool, no overlap, and
+      // never in a superblock out of use
       if (rsp_valid && op_alloc && rsp.status == ALLOC_OK) begin
         a_alloc_aligned :
         assert (op_order <= ORDER_W'(MAX_ORDER) && rsp.base < BLOCK_PTR_W'(DEPTH) &&
                 (rsp.base & BLOCK_PTR_W'((1 << op_order) - 1)) == '0);
         a_alloc_no_overlap : assert (shadow_block_free(rsp.base, op_order));
+        a_alloc_in_use : assert (!dead_s[rsp.base[SB_OFF_W+:SB_W]]);
       end
-      // out of memory only when no aligned free block is left, and not while
-      // deferred blocks of the pool are queued
+      // an alloc reads only a superblock in use
+      if (u_pool.stage_q == 4'd4 && op_alloc && map_ce) begin
+        a_pick_in_use : assert (!map_we && !dead_now[map_addr]);
+      end
+      // out of memory only when no aligned free block is left in a superblock
+      // in use, and not while deferred blocks of the pool are queued
       if (rsp_valid && op_alloc && rsp.status != ALLOC_OK) begin
-        a_oom_no_fit : assert (op_order > ORDER_W'(MAX_ORDER) || !fit[op_order]);
+        a_oom_no_fit : assert (op_order > ORDER_W'(MAX_ORDER) || !fit_in_use[op_order]);
         a_oom_status : assert (rsp.status == ALLOC_OOM);
         if (op_order <= ORDER_W'(MAX_ORDER)) a_oom_not_pending : assert (!pending_q);
       end
-      // exact frees: accepted exactly when the block is allocated; so every
-      // allocated block can be freed, once
-      if (rsp_valid && !op_alloc) begin
-        a_free_exact : assert ((rsp.status == ALLOC_OK) == shadow_exact(op_base, op_order));
-        if (rsp.status != ALLOC_OK) begin
+      // exact frees: accepted exactly when the block is allocated and its
+      // superblock in use; ALLOC_ECC exactly when that superblock is out of use
+      if (rsp_valid && !op_alloc && !op_claim) begin
+        a_free_exact :
+        assert ((rsp.status == ALLOC_OK) == (shadow_exact(op_base, op_order) &&
+                                             !block_dead(op_base, op_order)));
+        a_free_ecc : assert ((rsp.status == ALLOC_ECC) == block_dead(op_base, op_order));
+        if (rsp.status != ALLOC_OK && rsp.status != ALLOC_ECC) begin
           a_free_status : assert (rsp.status == ALLOC_BAD_BLOCK);
-          // a bad free changes nothing (map, counter and shadow below agree)
-          a_bad_free_no_write : assert (!map_we);
         end
+        // a refused free changes nothing (map, counter and shadow below agree)
+        if (rsp.status != ALLOC_OK) a_bad_free_no_write : assert (!map_we);
       end
-      if (rel_done) a_release_exact : assert (u_pool.ok_q == shadow_exact(op_base, op_order));
+      // claims: exactly the named block, only when every word of it is free
+      if (rsp_valid && op_claim) begin
+        a_claim_free :
+        assert ((rsp.status == ALLOC_OK) == (valid_block(op_base, op_order) &&
+                                             shadow_block_free(op_base, op_order) &&
+                                             !block_dead(op_base, op_order)));
+        a_claim_ecc : assert ((rsp.status == ALLOC_ECC) == block_dead(op_base, op_order));
+        if (rsp.status != ALLOC_OK && rsp.status != ALLOC_ECC) begin
+          a_claim_status : assert (rsp.status == ALLOC_BAD_BLOCK);
+        end
+        if (rsp.status != ALLOC_OK) a_bad_claim_no_write : assert (!map_we);
+      end
+      if (rel_done) begin
+        a_release_exact :
+        assert (u_pool.ok_q == (shadow_exact(op_base, op_order) && !block_dead(op_base, op_order)));
+        if (!u_pool.ok_q) a_release_no_write : assert (!map_we);
+      end
       if (chk_rsp_valid) begin
-        a_check_exact : assert (chk_rsp_ok == shadow_exact(op_base, op_order));
+        a_check_exact :
+        assert (chk_rsp_ok == (shadow_exact(op_base, op_order) && !block_dead(op_base, op_order)));
+        a_check_ecc : assert (chk_rsp_ecc == block_dead(op_base, op_order));
         a_check_no_write : assert (!map_we);
+      end
+      // superblocks out of use: exactly those read unreadable since the last
+      // sweep; written by nothing but a sweep
+      a_out_of_use : assert (u_pool.out_of_use_q == dead_now);
+      if (map_ce && map_we && u_pool.stage_q != 4'd0) begin
+        a_no_write_out_of_use : assert (!dead_now[map_addr]);
+      end
+      // rebuild: busy from the next cycle; the map after it is the reset map
+      if (rebuild_q) a_rebuild_busy : assert (rebuild_busy);
+      if (swept_q) begin
+        // a_rebuild_map: every map word and summary as after reset
+        for (int sb = 0; sb < NUM_SB; sb++) begin
+          assert (mem[sb] == init_word(sb, SCRATCH_EN, SCRATCH_BASE, ORDER_W'(SCRATCH_ORDER)) &&
+                  u_pool.summary_q[sb] == largest_free_order(
+                      init_word(sb, SCRATCH_EN, SCRATCH_BASE, ORDER_W'(SCRATCH_ORDER)).occ));
+        end
+        a_rebuild_state :
+        assert (u_pool.out_of_use_q == '0 &&
+                32'(free_words) == DEPTH - (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0) && init_done);
       end
       // responses come from the operation in flight, at fixed latency
       a_rsp_latency : assert (!rsp_valid || (op_live && op_src == 2'd0 && op_age == 4'(OP_LAT)));
@@ -331,81 +503,133 @@ module alloc_pool_fv
       assert (!chk_rsp_valid || (op_live && op_src == 2'd2 && op_age == 4'(OP_LAT)));
       a_op_done :
       assert (!(op_live && op_age == 4'(OP_LAT)) || rsp_valid || rel_done || chk_rsp_valid ||
-              u_pool.park_q);
-      a_one_op : assert (!(op_live && (port_fire || retry_fire || rel_fire || chk_fire)));
-      // progress: a waiting release or check is taken within the bound
-      a_rel_accept_bound : assert (rel_wait_cycles <= ACCEPT_BOUND);
-      a_chk_accept_bound : assert (chk_wait_cycles <= ACCEPT_BOUND);
+              u_pool.park_q || u_pool.retry_set);
+      a_one_op : assert (!(op_live && (port_fire || retry_fire || pick_again || rel_fire ||
+                                       chk_fire)));
+      // progress: a waiting release or check is taken within the bound (each
+      // pick again takes a superblock out of use, so at most NUM_SB of them)
+      a_rel_accept_bound : assert (rel_wait_cycles <= ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB);
+      a_chk_accept_bound : assert (chk_wait_cycles <= ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB);
+      // a pick again still to come counts its superblock already
+      assert (rel_retried <= NUM_SB && chk_retried <= NUM_SB);
+      assert (64'(rel_retried) + 64'(retry_coming) <= 64'($countones(dead_now)));
+      assert (64'(chk_retried) + 64'(retry_coming) <= 64'($countones(dead_now)));
       a_rel_passed : assert (rel_passed <= 2 && (rel_passed < 2 || u_pool.rr_last_q == 2'd0));
       a_chk_passed : assert (chk_passed <= 2 && (chk_passed < 2 || u_pool.rr_last_q == 2'd1));
       assert (rel_passed == 0 || u_pool.rr_last_q != 2'd1);
       assert (chk_passed == 0 || u_pool.rr_last_q != 2'd2);
       assert (!op_live || u_pool.rr_last_q == op_src);
-      if (rel_wait_cycles != 0) assert (wait_ok(rel_wait_cycles, rel_passed));
-      if (chk_wait_cycles != 0) assert (wait_ok(chk_wait_cycles, chk_passed));
+      if (rel_wait_cycles != 0) assert (wait_ok(rel_wait_cycles, rel_passed + rel_retried));
+      if (chk_wait_cycles != 0) assert (wait_ok(chk_wait_cycles, chk_passed + chk_retried));
     end
     // invariants: the operation tracked here is the one in the pool
     if (rst_ni) begin
       assert (u_pool.stage_q <= 4'd10);  // ST_WRITE
       assert (u_pool.rr_last_q <= 2'd2);
-      assert (init_done == (u_pool.stage_q != 4'd0));
+      if (!init_done) assert (u_pool.stage_q == 4'd0 && !u_pool.rebuild_pend_q && !u_pool.retry_q);
       assert (op_live == (u_pool.stage_q >= 4'd2));
       if (op_live) begin
         assert (32'(u_pool.stage_q) == 32'(op_age) + 1);
-        assert (u_pool.op_src_q == op_src && u_pool.op_base_q == op_base &&
-                u_pool.op_order_q == op_order && (u_pool.op_kind_q == 2'd0) == op_alloc);
       end
+      if (op_live || u_pool.retry_q) begin
+        assert (u_pool.op_src_q == op_src && u_pool.op_base_q == op_base &&
+                u_pool.op_order_q == op_order && (u_pool.op_kind_q == 2'd0) == op_alloc &&
+                (u_pool.op_kind_q == 2'd3) == op_claim);
+      end
+      assert (!(op_alloc && op_claim));
       assert (!u_pool.parked_q || u_pool.port_req_q.op == ALLOC_OP_ALLOC);
-      if (op_live && op_src == 2'd0) begin
+      if ((op_live || u_pool.retry_q) && op_src == 2'd0) begin
         assert ((u_pool.port_req_q.op == ALLOC_OP_ALLOC) == op_alloc &&
+                (u_pool.port_req_q.op == ALLOC_OP_CLAIM) == op_claim &&
+                u_pool.port_req_q.op != 2'd3 &&
                 u_pool.port_req_q.order == op_order && u_pool.port_req_q.base == op_base);
       end
       assert (!(u_pool.parked_q && op_live && op_src == 2'd0));
-      // releases free, checks check, the port allocates or frees
+      // pick again: right after the alloc's write stage, nothing else waits in
+      if (u_pool.retry_q) begin
+        assert (u_pool.stage_q == 4'd1 && init_done && !u_pool.parked_q && op_src == 2'd0 &&
+                op_alloc && !u_pool.rebuild_pend_q);
+      end
+      // a rebuild waits one cycle in idle, then sweeps
+      if (u_pool.rebuild_pend_q) begin
+        assert (u_pool.stage_q == 4'd1 && !u_pool.parked_q && !u_pool.retry_q);
+      end
+      // one event per unreadable read, in the stage after the correction
+      assert (ecc.valid == (u_pool.stage_q == 4'd7 && u_pool.read_q && u_pool.uncorr_q));
+      if (ecc.valid) assert (ecc.uncorr && ecc.addr == ECC_ADDR_W'(u_pool.sb_q));
+      // releases free, checks check, the port allocates, frees or claims
       if (op_live) begin
         assert (op_src <= 2'd2);
         assert (u_pool.op_kind_q == ((op_src == 2'd1) ? 2'd1 : (op_src == 2'd2) ? 2'd2 :
-                                     op_alloc ? 2'd0 : 2'd1));
+                                     op_alloc ? 2'd0 : op_claim ? 2'd3 : 2'd1));
       end
     end
     // invariants: each stage register holds what its stage computed
     if (rst_ni && op_live) begin
-      if (u_pool.stage_q >= 4'd2) begin
+      if (u_pool.stage_q >= 4'd2 && u_pool.stage_q != 4'd7) begin
         for (int o = 0; o < NUM_ORDERS; o++) begin
-          assert (u_pool.group_hit_q[o][0] == (u_pool.summary_q[0] == ORDER_W'(o) ||
-                                               u_pool.summary_q[1] == ORDER_W'(o)));
-          assert (u_pool.order_any_q[o] == u_pool.group_hit_q[o][0]);
+          assert (u_pool.group_hit_q[o][0] == (u_pool.summary_pad[0] == ORDER_W'(o) ||
+                                               u_pool.summary_pad[1] == ORDER_W'(o)));
         end
       end
+      for (int o = 0; o < NUM_ORDERS; o++) begin
+        assert (u_pool.order_any_q[o] == u_pool.group_hit_q[o][0]);
+      end
       if (u_pool.stage_q >= 4'd3 && !op_alloc) begin
-        assert (u_pool.sb_q == op_base[SB_OFF_W+:SB_W] && u_pool.read_q == u_pool.base_valid &&
+        assert (u_pool.sb_q == op_base[SB_OFF_W+:SB_W] &&
+                u_pool.read_q == (u_pool.base_valid && !u_pool.dead_q) &&
                 u_pool.win_mask_q == block_mask(op_base[SB_OFF_W-1:0], op_order));
+        assert (u_pool.dead_q == (u_pool.base_valid && u_pool.out_of_use_q[u_pool.sb_q] &&
+                                  !(u_pool.stage_q >= 4'd7 && u_pool.read_q && u_pool.uncorr_q)));
+      end
+      // a superblock read is in use until this read finds it unreadable
+      if (u_pool.stage_q >= 4'd4 && u_pool.read_q) begin
+        if (u_pool.stage_q <= 4'd6) assert (!u_pool.out_of_use_q[u_pool.sb_q]);
+        else assert (u_pool.out_of_use_q[u_pool.sb_q] == u_pool.uncorr_q);
       end
       if (u_pool.stage_q >= 4'd3 && op_alloc) begin
-        assert (u_pool.found_q == |u_pool.order_cand);
+        assert (!u_pool.dead_q);
+        // within an operation free blocks only go out of use, never come back
+        if (u_pool.stage_q <= 4'd7) assert (u_pool.found_q == |u_pool.order_cand);
+        else if (!u_pool.found_q) assert (!(|u_pool.order_cand));
         if (u_pool.found_q) begin
-          assert (u_pool.pick_order_q <= ORDER_W'(MAX_ORDER) &&
-                  u_pool.order_first[u_pool.pick_order_q]);
+          assert (u_pool.pick_order_q <= ORDER_W'(MAX_ORDER) && u_pool.pick_order_q >= op_order);
+          if (u_pool.stage_q <= 4'd7) assert (u_pool.order_first[u_pool.pick_order_q]);
         end
       end
       if (u_pool.stage_q >= 4'd4 && op_alloc) begin
         assert (u_pool.read_q == u_pool.found_q);
-        if (u_pool.read_q) assert (u_pool.summary_q[u_pool.sb_q] == u_pool.pick_order_q);
+        if (u_pool.read_q) begin
+          assert (u_pool.summary_q[u_pool.sb_q] == u_pool.pick_order_q);
+          if (u_pool.stage_q <= 4'd6) assert (!u_pool.out_of_use_q[u_pool.sb_q]);
+          else assert (u_pool.out_of_use_q[u_pool.sb_q] == u_pool.uncorr_q);
+        end
       end
-      if (u_pool.stage_q == 4'd5 && u_pool.read_q) assert (map_rdata_q == mem[u_pool.sb_q]);
+      if (u_pool.stage_q == 4'd5 && u_pool.read_q) begin
+        assert (map_rdata_q == mem[u_pool.sb_q] &&
+                (map_rsyndrome_q == '0 || map_rsyndrome_q == UNCORR_SYNDROME));
+      end
       if (u_pool.stage_q >= 4'd6 && u_pool.read_q) begin
-        assert (u_pool.code_q[MAP_DATA_W-1:0] == mem[u_pool.sb_q] && u_pool.syndrome_q == '0);
+        assert (u_pool.code_q[MAP_DATA_W-1:0] == mem[u_pool.sb_q] &&
+                (u_pool.syndrome_q == '0 || u_pool.syndrome_q == UNCORR_SYNDROME));
       end
       if (u_pool.stage_q >= 4'd7) begin
         assert (u_pool.map_q == (u_pool.read_q ? mem[u_pool.sb_q] : '0) && !u_pool.corr_q &&
-                !u_pool.uncorr_q);
+                u_pool.uncorr_q == (u_pool.read_q && u_pool.syndrome_q == UNCORR_SYNDROME));
       end
       if (u_pool.stage_q >= 4'd8 && op_alloc) begin
         assert (u_pool.avail_q == u_pool.avail_d && u_pool.pref_q == u_pool.pref_d);
+        assert (!u_pool.ecc_fail_q);
       end
       if (u_pool.stage_q >= 4'd8 && !op_alloc) begin
-        assert (u_pool.ok_q == (u_pool.read_q &&
-                                exact_block(u_pool.map_q, op_base[SB_OFF_W-1:0], op_order)));
+        if (op_claim) begin
+          assert (u_pool.ok_q == (u_pool.read_q && !u_pool.uncorr_q &&
+                                  (u_pool.map_q.occ & u_pool.win_mask_q) == '0));
+        end else begin
+          assert (u_pool.ok_q == (u_pool.read_q && !u_pool.uncorr_q &&
+                                  exact_block(u_pool.map_q, op_base[SB_OFF_W-1:0], op_order)));
+        end
+        assert (u_pool.ecc_fail_q == (u_pool.dead_q || (u_pool.read_q && u_pool.uncorr_q)));
       end
       if (u_pool.stage_q >= 4'd9 && op_alloc) begin
         assert (u_pool.onehot_q == first_onehot64(u_pool.sel_vec) &&
@@ -413,8 +637,8 @@ module alloc_pool_fv
       end
       if (u_pool.stage_q == 4'd10 && op_alloc) begin
         assert (u_pool.ok_q == u_pool.alloc_ok && u_pool.write_q == u_pool.alloc_ok);
-        assert (u_pool.park_q == (!u_pool.alloc_ok && op_order <= ORDER_W'(MAX_ORDER) &&
-                                  op_src == 2'd0 && pending_q));
+        assert (u_pool.park_q == (!u_pool.alloc_ok && !(u_pool.read_q && u_pool.uncorr_q) &&
+                                  op_order <= ORDER_W'(MAX_ORDER) && op_src == 2'd0 && pending_q));
         if (u_pool.alloc_ok) begin
           assert (u_pool.new_map_q.occ == (u_pool.map_q.occ | u_pool.place_mask) &&
                   u_pool.new_map_q.start == (u_pool.map_q.start | u_pool.place_start) &&
@@ -425,16 +649,21 @@ module alloc_pool_fv
       end
       if (u_pool.stage_q == 4'd10 && !op_alloc) begin
         assert (!u_pool.park_q && u_pool.rsp_base_q == '0);
-        if (op_src != 2'd2 && u_pool.ok_q) begin
+        if (op_src != 2'd2 && u_pool.ok_q && !op_claim) begin
           assert (u_pool.write_q && u_pool.new_map_q.occ == (u_pool.map_q.occ & ~u_pool.win_mask_q)
                   && u_pool.new_map_q.start == (u_pool.map_q.start & ~u_pool.win_mask_q));
+        end else if (op_claim && u_pool.ok_q) begin
+          assert (u_pool.write_q && u_pool.new_map_q.occ == (u_pool.map_q.occ | u_pool.win_mask_q)
+                  && u_pool.new_map_q.start == (u_pool.map_q.start |
+                                                (SB_WORDS'(1) << op_base[SB_OFF_W-1:0])));
         end else begin
           assert (!u_pool.write_q && u_pool.new_map_q == u_pool.map_q);
         end
       end
     end
-    // invariants of the sweep: words below the sweep pointer are initialized,
-    // nothing is allocated but the scratch block
+    // invariants of the sweep (reset or rebuild): words below the sweep pointer
+    // are initialized, nothing is allocated but the scratch block, nothing is
+    // out of use
     if (rst_ni && u_pool.stage_q == 4'd0) begin
       for (int sb = 0; sb < NUM_SB; sb++) begin
         if (sb < 32'(u_pool.sweep_sb_q)) begin
@@ -452,7 +681,8 @@ module alloc_pool_fv
       end
       assert (32'(free_words) == DEPTH - (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0));
       assert (used_words == (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0));
-      assert (!u_pool.parked_q);
+      assert (!u_pool.parked_q && !u_pool.retry_q && !u_pool.rebuild_pend_q);
+      assert (u_pool.out_of_use_q == '0 && dead_s == '0);
     end
 `endif
     if (rst_ni && init_done) begin
@@ -463,16 +693,21 @@ module alloc_pool_fv
       a_used_words : assert (used_words == 32'(occ_count));
 `endif
 `ifndef COUNT
-      // invariants: map words and summaries agree with the shadow
+      // invariants: map words and summaries agree with the shadow (outside a
+      // rebuild sweep)
+      if (u_pool.stage_q != 4'd0) begin
+        for (int w = 0; w < DEPTH; w++) begin
+          assert (mem[w/SB_WORDS][w%SB_WORDS] == occ_s[w]);
+          assert (mem[w/SB_WORDS][SB_WORDS+w%SB_WORDS] == start_s[w]);
+        end
+        for (int s = 0; s < NUM_SB; s++) begin
+          assert (u_pool.summary_q[s] == largest_free_order(mem[s][SB_WORDS-1:0]));
+        end
+      end
       for (int w = 0; w < DEPTH; w++) begin
-        assert (mem[w/SB_WORDS][w%SB_WORDS] == occ_s[w]);
-        assert (mem[w/SB_WORDS][SB_WORDS+w%SB_WORDS] == start_s[w]);
         assert ((cover_s[w] & (cover_s[w] - 1'b1)) == '0);  // at most one block
         assert (!start_s[w] || (order_s[w] <= ORDER_W'(MAX_ORDER) &&
                                 (w & ((1 << order_s[w]) - 1)) == 0));  // aligned block
-      end
-      for (int s = 0; s < NUM_SB; s++) begin
-        assert (u_pool.summary_q[s] == largest_free_order(mem[s][SB_WORDS-1:0]));
       end
 `endif
     end

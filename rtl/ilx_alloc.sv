@@ -28,6 +28,10 @@ module ilx_alloc
     input  ilx_dfl_entry_t                       commit_alloc_dfl_i,
     output logic                                 alloc_commit_dfl_rsp_valid_o,
     output ilx_alloc_status_e                    alloc_commit_dfl_rsp_o,
+    // ROUTE_RECLAIM: pools 0..11 sweep their maps again (pulse while they are
+    // idle and the LPM list is empty); busy from the next cycle to the end
+    input  logic                                 upd_alloc_rebuild_i,
+    output logic                                 alloc_upd_rebuild_busy_o,
     // reclamation condition
     input  logic              [     EPOCH_W-1:0] commit_alloc_epoch_i,
     input  logic                                 key_alloc_older_inflight_i,
@@ -115,6 +119,12 @@ module ilx_alloc
   logic                   chk_ready      [NUM_POOLS];
   logic                   chk_rsp_valid  [NUM_POOLS];
   logic                   chk_rsp_ok     [NUM_POOLS];
+  logic                   chk_rsp_ecc    [NUM_POOLS];
+  logic                   rebuild        [NUM_POOLS];
+  // ACL pools are never rebuilt: their busy bits stay 0 and are not read
+  // verilator lint_off UNUSEDSIGNAL
+  logic [  NUM_POOLS-1:0] rebuild_busy;
+  // verilator lint_on UNUSEDSIGNAL
   logic                   pending        [NUM_POOLS];
   logic [  NUM_POOLS-1:0] pool_init_done;
   logic [  NUM_POOLS-1:0] pool_busy;
@@ -171,6 +181,8 @@ module ilx_alloc
     ) u_pool (
         .clk            (clk),
         .rst_ni         (rst_ni),
+        .rebuild_i      (rebuild[p]),
+        .rebuild_busy_o (rebuild_busy[p]),
         .req_valid_i    (req_valid_i[p]),
         .req_ready_o    (req_ready_o[p]),
         .req_i          (req_i[p]),
@@ -188,6 +200,7 @@ module ilx_alloc
         .chk_order_i    (chk_entry_q.order),
         .chk_rsp_valid_o(chk_rsp_valid[p]),
         .chk_rsp_ok_o   (chk_rsp_ok[p]),
+        .chk_rsp_ecc_o  (chk_rsp_ecc[p]),
         .map_ce_o       (map_ce),
         .map_we_o       (map_we),
         .map_addr_o     (map_addr),
@@ -201,13 +214,16 @@ module ilx_alloc
     );
 
     // Releases come from the LPM list for route pools, the ACL list for the rest.
+    // Only route pools are rebuilt.
     if (p < NUM_LPM_POOLS) begin : g_lpm_rel
+      assign rebuild[p] = upd_alloc_rebuild_i;
       assign rel_valid[p] = lpm_pop_valid & (lpm_head.pool == POOL_W'(p));
       assign rel_base[p] = lpm_head.base;
       assign rel_order[p] = lpm_head.order;
       assign pending_inc = upd_alloc_dfl_valid_i & alloc_upd_dfl_ready_o &
           (upd_alloc_dfl_i.pool == POOL_W'(p));
     end else begin : g_acl_rel
+      assign rebuild[p]   = 1'b0;
       assign rel_valid[p] = acl_pop_valid & (acl_head.pool == POOL_W'(p));
       assign rel_base[p]  = acl_head.base;
       assign rel_order[p] = acl_head.order;
@@ -248,6 +264,7 @@ module ilx_alloc
   // ---------------------------------------------------------------------------
   logic              chk_done;
   logic              chk_ok;
+  logic              chk_ecc;
   logic              dfl_rsp_valid_q;
   ilx_alloc_status_e dfl_rsp_q;
 
@@ -257,10 +274,12 @@ module ilx_alloc
   always_comb begin
     chk_done = chk_busy_q & ~chk_pool_ok_q;
     chk_ok   = 1'b0;
+    chk_ecc  = 1'b0;
     for (int p = 0; p < NUM_POOLS; p++) begin
       if (chk_rsp_valid[p]) begin
         chk_done = 1'b1;
         chk_ok   = chk_rsp_ok[p];
+        chk_ecc  = chk_rsp_ecc[p];
       end
     end
   end
@@ -294,7 +313,7 @@ module ilx_alloc
       dfl_rsp_q <= ALLOC_OK;
     end else begin
       dfl_rsp_valid_q <= chk_done;
-      if (chk_done) dfl_rsp_q <= chk_ok ? ALLOC_OK : ALLOC_BAD_BLOCK;
+      if (chk_done) dfl_rsp_q <= chk_ok ? ALLOC_OK : chk_ecc ? ALLOC_ECC : ALLOC_BAD_BLOCK;
     end
   end
 
@@ -305,6 +324,7 @@ module ilx_alloc
   // Status
   // ---------------------------------------------------------------------------
   assign alloc_init_done_o = &pool_init_done;
+  assign alloc_upd_rebuild_busy_o = |rebuild_busy[NUM_LPM_POOLS-1:0];
   assign alloc_busy_o = (lpm_count != '0) | (acl_count != '0) | chk_busy_q | (|pool_busy);
 
 endmodule

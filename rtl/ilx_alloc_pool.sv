@@ -1,6 +1,6 @@
 // Buddy allocator of one pool: a map word per 64-word superblock in an external
-// SECDED RAM, a flop summary (largest free aligned order) per superblock,
-// best-fit alloc and exact-block free, one operation at a time in fixed cycles.
+// SECDED RAM, a flop summary (largest free aligned order) and an out-of-use flag
+// per superblock; best-fit alloc, exact-block free, claim, map rebuild.
 module ilx_alloc_pool
   import ilx_pkg::*;
   import ilx_alloc_pkg::*;
@@ -17,6 +17,9 @@ module ilx_alloc_pool
 ) (
     input logic clk,
     input logic rst_ni,
+    // map rebuild: sweep the map again as after reset (pulse, pool idle)
+    input logic rebuild_i,
+    output logic rebuild_busy_o,
     // request port: one operation outstanding
     input logic req_valid_i,
     output logic req_ready_o,
@@ -37,6 +40,7 @@ module ilx_alloc_pool
     input logic [ORDER_W-1:0] chk_order_i,
     output logic chk_rsp_valid_o,
     output logic chk_rsp_ok_o,
+    output logic chk_rsp_ecc_o,  // superblock out of use
     // map RAM (ilx_ram_sp_ecc): read data one cycle after ce & !we
     output logic map_ce_o,
     output logic map_we_o,
@@ -68,14 +72,14 @@ module ilx_alloc_pool
       FREE_WORDS_W'(DEPTH - (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0));
 
   typedef enum logic [3:0] {
-    ST_SWEEP,       // init: clear map words, set summaries
+    ST_SWEEP,       // init and rebuild: clear map words, set summaries
     ST_IDLE,
-    ST_PICK_GROUP,  // alloc: best order and group; free: superblock from base
+    ST_PICK_GROUP,  // alloc: best order and group; others: superblock from base
     ST_PICK_SB,     // alloc: superblock inside the group
     ST_READ,        // map address to the RAM
     ST_CAPTURE,     // RAM code word and syndrome
     ST_CORRECT,     // SECDED correction
-    ST_EVAL,        // alloc: free block vectors; free: exact-block check
+    ST_EVAL,        // alloc: free block vectors; free: exact-block check; claim: all free
     ST_SELECT,      // alloc: first preferred block
     ST_PLACE,       // new map word
     ST_WRITE        // map write-back, summary, counter, response
@@ -90,14 +94,18 @@ module ilx_alloc_pool
   typedef enum logic [1:0] {
     KIND_ALLOC = 2'd0,
     KIND_FREE  = 2'd1,
-    KIND_CHECK = 2'd2
+    KIND_CHECK = 2'd2,
+    KIND_CLAIM = 2'd3
   } kind_e;
 
-  stage_e               stage_q;
-  logic   [   SB_W-1:0] sweep_sb_q;
-  logic                 init_done_q;
-  logic   [ORDER_W-1:0] summary_q   [NUM_SB];
-  logic   [ORDER_W-1:0] summary_pad [SB_PAD];
+  stage_e stage_q;
+  logic [SB_W-1:0] sweep_sb_q;
+  logic init_done_q;
+  logic [ORDER_W-1:0] summary_q[NUM_SB];
+  logic [ORDER_W-1:0] summary_pad[SB_PAD];
+  logic [NUM_SB-1:0] out_of_use_q;  // map word found unreadable: no alloc, free or claim
+  logic rebuild_pend_q;
+  logic retry_q;  // alloc met an unreadable map word: pick again
   logic [NUM_ORDERS-1:0][NUM_GROUPS-1:0] group_hit_d, group_hit_q;
   logic           [  NUM_ORDERS-1:0] order_any_d;
   logic           [  NUM_ORDERS-1:0] order_any_q;
@@ -116,6 +124,8 @@ module ilx_alloc_pool
   logic           [ GROUP_IDX_W-1:0] group_q;
   logic           [        SB_W-1:0] sb_q;
   logic                              read_q;  // the map word is read
+  logic                              dead_q;  // the base's superblock is out of use
+  logic                              ecc_fail_q;  // free, claim, check: answer ALLOC_ECC
   logic           [  MAP_CODE_W-1:0] code_q;
   logic           [ MAP_CHECK_W-1:0] syndrome_q;
   ilx_map_word_t                     map_q;
@@ -141,12 +151,19 @@ module ilx_alloc_pool
   logic           [             2:0] want;
   logic           [             2:0] grant;
   logic                              accept;
+  logic                              retry_go;
   logic                              idle;
+  logic                              hold_new;
+  logic                              sweep_start;
 
   assign idle = (stage_q == ST_IDLE) & init_done_q;
-  assign want[SRC_PORT] = parked_q ? wake_q : req_valid_i;
-  assign want[SRC_REL] = rel_valid_i;
-  assign want[SRC_CHK] = chk_valid_i;
+  // A retry and a rebuild go before new work; a parked alloc may still finish.
+  assign hold_new = retry_q | rebuild_i | rebuild_pend_q;
+  assign want[SRC_PORT] = parked_q ? wake_q : req_valid_i & ~hold_new;
+  assign want[SRC_REL] = rel_valid_i & ~hold_new;
+  assign want[SRC_CHK] = chk_valid_i & ~hold_new;
+  assign retry_go = idle & retry_q;
+  assign sweep_start = idle & rebuild_pend_q & ~parked_q & ~retry_q;
 
   function automatic logic [1:0] next_src(input logic [1:0] src);
     return (src == 2'd2) ? 2'd0 : src + 2'd1;
@@ -178,8 +195,12 @@ module ilx_alloc_pool
   assign port_req = parked_q ? port_req_q : req_i;
 
   always_comb begin
-    acc_src   = SRC_PORT;
-    acc_kind  = (port_req.op == ALLOC_OP_ALLOC) ? KIND_ALLOC : KIND_FREE;
+    acc_src = SRC_PORT;
+    unique case (port_req.op)
+      ALLOC_OP_ALLOC: acc_kind = KIND_ALLOC;
+      ALLOC_OP_CLAIM: acc_kind = KIND_CLAIM;
+      default:        acc_kind = KIND_FREE;
+    endcase
     acc_order = port_req.order;
     acc_base  = port_req.base;
     if (grant[SRC_REL]) begin
@@ -215,7 +236,14 @@ module ilx_alloc_pool
             init_done_q <= 1'b1;
           end
         end
-        ST_IDLE:       if (accept) stage_q <= ST_PICK_GROUP;
+        ST_IDLE: begin
+          if (sweep_start) begin
+            stage_q <= ST_SWEEP;
+            sweep_sb_q <= '0;
+          end else if (accept || retry_go) begin
+            stage_q <= ST_PICK_GROUP;
+          end
+        end
         ST_PICK_GROUP: stage_q <= ST_PICK_SB;
         ST_PICK_SB:    stage_q <= ST_READ;
         ST_READ:       stage_q <= ST_CAPTURE;
@@ -273,12 +301,24 @@ module ilx_alloc_pool
     end
   end
 
+  // Rebuild waits for the operation in flight (the pulse comes while idle).
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_pend_q <= 1'b0;
+    end else if (rebuild_i) begin
+      rebuild_pend_q <= 1'b1;
+    end else if (sweep_start) begin
+      rebuild_pend_q <= 1'b0;
+    end
+  end
+  assign rebuild_busy_o = rebuild_pend_q | ((stage_q == ST_SWEEP) & init_done_q);
+
   // ---------------------------------------------------------------------------
-  // Best-fit pick
+  // Best-fit pick; a superblock out of use reads as having no free block
   // ---------------------------------------------------------------------------
   for (genvar s = 0; s < SB_PAD; s++) begin : g_summary_pad
     if (s < NUM_SB) begin : g_real
-      assign summary_pad[s] = summary_q[s];
+      assign summary_pad[s] = out_of_use_q[s] ? ORDER_NONE : summary_q[s];
     end else begin : g_pad
       assign summary_pad[s] = ORDER_NONE;
     end
@@ -315,6 +355,7 @@ module ilx_alloc_pool
   logic [          63:0] sb_first;
   logic [   GROUP_W-1:0] sb_in_group;
   logic                  base_valid;
+  logic                  base_dead;
 
   always_comb begin
     for (int o = 0; o < NUM_ORDERS; o++) begin
@@ -333,9 +374,17 @@ module ilx_alloc_pool
     sb_in_group = GROUP_W'(encode64(sb_first));
   end
 
-  // free or check: base inside the pool and aligned to its order
+  // free, claim or check: base inside the pool and aligned to its order
   assign base_valid = (op_base_q < BLOCK_PTR_W'(DEPTH)) & (op_order_q <= ORDER_W'(MAX_ORDER)) &
       ((op_base_q[SB_OFF_W-1:0] & SB_OFF_W'((7'd1 << op_order_q) - 7'd1)) == '0);
+
+  always_comb begin
+    base_dead = 1'b0;
+    for (int s = 0; s < NUM_SB; s++) begin
+      if (op_base_q[SB_OFF_W+:SB_W] == SB_W'(s)) base_dead = out_of_use_q[s];
+    end
+    base_dead = base_dead & base_valid;
+  end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,6 +393,7 @@ module ilx_alloc_pool
       group_q <= '0;
       sb_q <= '0;
       read_q <= 1'b0;
+      dead_q <= 1'b0;
       win_mask_q <= '0;
     end else begin
       if (stage_q == ST_PICK_GROUP) begin
@@ -351,9 +401,11 @@ module ilx_alloc_pool
         pick_order_q <= ORDER_W'(encode64(64'(order_first)));
         group_q <= GROUP_IDX_W'(encode64(group_first));
         win_mask_q <= block_mask(op_base_q[SB_OFF_W-1:0], op_order_q);
+        dead_q <= 1'b0;
         if (op_kind_q != KIND_ALLOC) begin
           sb_q   <= op_base_q[SB_OFF_W+:SB_W];
-          read_q <= base_valid;
+          read_q <= base_valid & ~base_dead;  // out of use: no read, nothing changes
+          dead_q <= base_dead;
         end
       end
       if (stage_q == ST_PICK_SB && op_kind_q == KIND_ALLOC) begin
@@ -403,8 +455,8 @@ module ilx_alloc_pool
   end
 
   // One event per map read that found an error. An uncorrectable map word
-  // fails the operation (OOM for alloc, BAD_BLOCK for free) and takes the
-  // superblock out of service (summary none) until the next reset sweep.
+  // takes the superblock out of use until the next sweep (reset or rebuild):
+  // an alloc picks again, a free, claim or check answers ALLOC_ECC.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_q <= '0;
@@ -419,6 +471,18 @@ module ilx_alloc_pool
     end
   end
   assign ecc_o = ecc_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_use_q <= '0;
+    end else if (sweep_start) begin
+      out_of_use_q <= '0;
+    end else if (stage_q == ST_CORRECT && read_q && cor_uncorr) begin
+      for (int s = 0; s < NUM_SB; s++) begin
+        if (sb_q == SB_W'(s)) out_of_use_q[s] <= 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Block choice and new map word
@@ -468,6 +532,7 @@ module ilx_alloc_pool
       onehot_q <= '0;
       sel_any_q <= 1'b0;
       ok_q <= 1'b0;
+      ecc_fail_q <= 1'b0;
       new_map_q <= '0;
       write_q <= 1'b0;
       park_q <= 1'b0;
@@ -476,7 +541,9 @@ module ilx_alloc_pool
       if (stage_q == ST_EVAL) begin
         avail_q <= avail_d;
         pref_q <= pref_d;
-        ok_q <= ~read_fail & exact_block(map_q, op_base_q[SB_OFF_W-1:0], op_order_q);
+        ecc_fail_q <= (op_kind_q != KIND_ALLOC) & (dead_q | (read_q & uncorr_q));
+        if (op_kind_q == KIND_CLAIM) ok_q <= ~read_fail & ((map_q.occ & win_mask_q) == '0);
+        else ok_q <= ~read_fail & exact_block(map_q, op_base_q[SB_OFF_W-1:0], op_order_q);
       end
       if (stage_q == ST_SELECT) begin
         onehot_q  <= first_onehot64(sel_vec);
@@ -502,6 +569,13 @@ module ilx_alloc_pool
             new_map_q.start <= map_q.start & ~win_mask_q;
           end
           write_q <= ok_q | (read_q & ~uncorr_q & corr_q);
+        end else if (op_kind_q == KIND_CLAIM) begin
+          // free words carry no start bit, so only the base's is set
+          if (ok_q) begin
+            new_map_q.occ   <= map_q.occ | win_mask_q;
+            new_map_q.start <= map_q.start | (SB_WORDS'(1) << op_base_q[SB_OFF_W-1:0]);
+          end
+          write_q <= ok_q | (read_q & ~uncorr_q & corr_q);
         end else begin
           write_q <= read_q & ~uncorr_q & corr_q;  // scrub a corrected word
         end
@@ -513,6 +587,7 @@ module ilx_alloc_pool
   // Write-back, summaries, free-word counter, responses
   // ---------------------------------------------------------------------------
   logic                    write_stage;
+  logic                    retry_set;
   logic                    summary_we;
   logic [        SB_W-1:0] summary_waddr;
   logic [     ORDER_W-1:0] summary_wdata;
@@ -520,6 +595,18 @@ module ilx_alloc_pool
 
   assign write_stage = stage_q == ST_WRITE;
   assign block_words = FREE_WORDS_W'(1) << op_order_q;
+  // bounded: each retry takes one more superblock out of use
+  assign retry_set   = write_stage & (op_kind_q == KIND_ALLOC) & read_q & uncorr_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_q <= 1'b0;
+    end else if (retry_set) begin
+      retry_q <= 1'b1;
+    end else if (retry_go) begin
+      retry_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     summary_we = 1'b0;
@@ -530,9 +617,8 @@ module ilx_alloc_pool
       summary_waddr = sweep_sb_q;
       summary_wdata = (SCRATCH_EN && sweep_sb_q == SB_W'(SCRATCH_SB)) ? SCRATCH_SUMMARY :
           ORDER_W'(MAX_ORDER);
-    end else if (write_stage && read_q) begin
-      summary_we = 1'b1;
-      if (uncorr_q) summary_wdata = ORDER_NONE;
+    end else if (write_stage && read_q && !uncorr_q) begin
+      summary_we = 1'b1;  // an unreadable word's summary is masked by its flag
     end
   end
 
@@ -549,7 +635,9 @@ module ilx_alloc_pool
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       free_words_q <= FREE_WORDS_INIT;
-    end else if (write_stage && ok_q && op_kind_q == KIND_ALLOC) begin
+    end else if (sweep_start) begin
+      free_words_q <= FREE_WORDS_INIT;
+    end else if (write_stage && ok_q && (op_kind_q == KIND_ALLOC || op_kind_q == KIND_CLAIM)) begin
       free_words_q <= free_words_q - block_words;
     end else if (write_stage && ok_q && op_kind_q == KIND_FREE) begin
       free_words_q <= free_words_q + block_words;
@@ -574,15 +662,17 @@ module ilx_alloc_pool
     end
   end
 
-  assign rsp_valid_o = write_stage & (op_src_q == SRC_PORT) & ~park_q;
-  assign rsp_o.status = ok_q ? ALLOC_OK : (op_kind_q == KIND_ALLOC) ? ALLOC_OOM : ALLOC_BAD_BLOCK;
+  assign rsp_valid_o = write_stage & (op_src_q == SRC_PORT) & ~park_q & ~retry_set;
+  assign rsp_o.status = ok_q ? ALLOC_OK : ecc_fail_q ? ALLOC_ECC :
+      (op_kind_q == KIND_ALLOC) ? ALLOC_OOM : ALLOC_BAD_BLOCK;
   assign rsp_o.base = rsp_base_q;
   assign rel_done_o = write_stage & (op_src_q == SRC_REL);
   assign chk_rsp_valid_o = write_stage & (op_src_q == SRC_CHK);
   assign chk_rsp_ok_o = ok_q;
+  assign chk_rsp_ecc_o = ecc_fail_q;
 
   assign free_words_o = free_words_q;
   assign init_done_o = init_done_q;
-  assign busy_o = (stage_q != ST_IDLE && stage_q != ST_SWEEP) | parked_q;
+  assign busy_o = (stage_q != ST_IDLE && stage_q != ST_SWEEP) | parked_q | retry_q | rebuild_busy_o;
 
 endmodule

@@ -13,9 +13,12 @@ module ilx_alloc_chk
     input logic                         commit_alloc_dfl_valid_i,
     input logic                         alloc_commit_dfl_ready_o,
     input logic                         alloc_commit_dfl_rsp_valid_o,
+    input logic                         upd_alloc_rebuild_i,
+    input logic                         alloc_upd_rebuild_busy_o,
     input logic           [EPOCH_W-1:0] commit_alloc_epoch_i,
     input logic                         key_alloc_older_inflight_i,
     input logic                         alloc_busy_o,
+    input ilx_ecc_evt_t                 alloc_regs_ecc_o            [NUM_POOLS],
     input logic                         lpm_pop_valid,
     input logic                         lpm_pop_ready,
     input logic           [EPOCH_W-1:0] lpm_head_epoch,
@@ -50,22 +53,37 @@ module ilx_alloc_chk
   assign acl_releasable = (acl_count != '0) &&
       (commit_alloc_epoch_i != acl_head_epoch || !key_alloc_older_inflight_i);
 
-  // Progress: a releasable head leaves within the bound.
+  // Progress: a releasable head leaves within the bound, plus one operation
+  // time per unreadable map word met meanwhile (an alloc that meets one picks
+  // again).
   int unsigned lpm_wait;
   int unsigned acl_wait;
+  int unsigned lpm_uncorr;
+  int unsigned acl_uncorr;
+  int unsigned uncorr_now;
+  always_comb begin
+    uncorr_now = 0;
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      uncorr_now += 32'(alloc_regs_ecc_o[p].valid && alloc_regs_ecc_o[p].uncorr);
+    end
+  end
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      lpm_wait <= 0;
-      acl_wait <= 0;
+      lpm_wait   <= 0;
+      acl_wait   <= 0;
+      lpm_uncorr <= 0;
+      acl_uncorr <= 0;
     end else begin
-      lpm_wait <= (lpm_releasable && !lpm_pop) ? lpm_wait + 1 : 0;
-      acl_wait <= (acl_releasable && !acl_pop) ? acl_wait + 1 : 0;
+      lpm_wait   <= (lpm_releasable && !lpm_pop) ? lpm_wait + 1 : 0;
+      acl_wait   <= (acl_releasable && !acl_pop) ? acl_wait + 1 : 0;
+      lpm_uncorr <= (lpm_releasable && !lpm_pop) ? lpm_uncorr + uncorr_now : 0;
+      acl_uncorr <= (acl_releasable && !acl_pop) ? acl_uncorr + uncorr_now : 0;
     end
   end
   a_lpm_release_bound :
-  assert property (lpm_wait <= RELEASE_BOUND);
+  assert property (lpm_wait <= RELEASE_BOUND + OP_PERIOD * lpm_uncorr);
   a_acl_release_bound :
-  assert property (acl_wait <= RELEASE_BOUND);
+  assert property (acl_wait <= RELEASE_BOUND + OP_PERIOD * acl_uncorr);
 
   // Room reporting and list flow control.
   a_dfl_space :
@@ -95,6 +113,17 @@ module ilx_alloc_chk
   m_commit_held :
   assert property (commit_alloc_dfl_valid_i && !alloc_commit_dfl_ready_o |=>
       commit_alloc_dfl_valid_i);
+  // Rebuild: a pulse, with nothing left in the LPM list and none pushed.
+  m_rebuild_list_empty :
+  assert property (upd_alloc_rebuild_i |-> lpm_count == '0 && !upd_alloc_dfl_valid_i);
+  m_rebuild_pulse :
+  assert property (upd_alloc_rebuild_i |=> !upd_alloc_rebuild_i);
+  m_rebuild_no_push :
+  assert property (alloc_upd_rebuild_busy_o |-> !upd_alloc_dfl_valid_i);
+  a_rebuild_busy :
+  assert property (upd_alloc_rebuild_i |=> alloc_upd_rebuild_busy_o);
+  a_rebuild_busy_all :
+  assert property (alloc_upd_rebuild_busy_o |-> alloc_busy_o);
 endmodule
 
 bind ilx_alloc ilx_alloc_chk u_ilx_alloc_chk (
@@ -107,9 +136,12 @@ bind ilx_alloc ilx_alloc_chk u_ilx_alloc_chk (
     .commit_alloc_dfl_valid_i    (commit_alloc_dfl_valid_i),
     .alloc_commit_dfl_ready_o    (alloc_commit_dfl_ready_o),
     .alloc_commit_dfl_rsp_valid_o(alloc_commit_dfl_rsp_valid_o),
+    .upd_alloc_rebuild_i         (upd_alloc_rebuild_i),
+    .alloc_upd_rebuild_busy_o    (alloc_upd_rebuild_busy_o),
     .commit_alloc_epoch_i        (commit_alloc_epoch_i),
     .key_alloc_older_inflight_i  (key_alloc_older_inflight_i),
     .alloc_busy_o                (alloc_busy_o),
+    .alloc_regs_ecc_o            (alloc_regs_ecc_o),
     .lpm_pop_valid               (lpm_pop_valid),
     .lpm_pop_ready               (lpm_pop_ready),
     .lpm_head_epoch              (lpm_head.epoch),

@@ -1,5 +1,6 @@
 // Assertions for ilx_alloc_pool against a shadow of the allocated blocks: no
-// block handed out twice, none lost, exact frees only, bad frees change nothing.
+// block handed out twice, none lost, exact frees only, claims of free blocks
+// only, superblocks out of use left alone, a rebuild leaves the reset map.
 `ifndef SYNTHESIS
 // The shadow works in integer word addresses; narrower port fields widen into
 // them and index the per-word arrays.
@@ -15,38 +16,48 @@ module ilx_alloc_pool_chk
     parameter int unsigned SCRATCH_BASE  = 0,
     parameter int unsigned SCRATCH_ORDER = 0
 ) (
-    input logic                              clk,
-    input logic                              rst_ni,
-    input logic                              req_valid_i,
-    input logic                              req_ready_o,
-    input ilx_alloc_req_t                    req_i,
-    input logic                              rsp_valid_o,
-    input ilx_alloc_rsp_t                    rsp_o,
-    input logic                              pending_i,
-    input logic                              rel_valid_i,
-    input logic                              rel_ready_o,
-    input logic           [ BLOCK_PTR_W-1:0] rel_base_i,
-    input logic           [     ORDER_W-1:0] rel_order_i,
-    input logic                              rel_done_o,
-    input logic                              chk_valid_i,
-    input logic                              chk_ready_o,
-    input logic           [ BLOCK_PTR_W-1:0] chk_base_i,
-    input logic           [     ORDER_W-1:0] chk_order_i,
-    input logic                              chk_rsp_valid_o,
-    input logic                              chk_rsp_ok_o,
-    input logic                              map_we_o,
-    input logic           [  MAP_DATA_W-1:0] map_wdata_o,
-    input logic           [FREE_WORDS_W-1:0] free_words_o,
-    input logic                              init_done_o,
-    input logic                              ecc_valid,
-    input logic                              ecc_uncorr,
-    input logic           [             5:0] ecc_ram_id,
-    input logic           [  ECC_ADDR_W-1:0] ecc_addr,
+    input logic clk,
+    input logic rst_ni,
+    input logic rebuild_i,
+    input logic rebuild_busy_o,
+    input logic req_valid_i,
+    input logic req_ready_o,
+    input ilx_alloc_req_t req_i,
+    input logic rsp_valid_o,
+    input ilx_alloc_rsp_t rsp_o,
+    input logic pending_i,
+    input logic rel_valid_i,
+    input logic rel_ready_o,
+    input logic [BLOCK_PTR_W-1:0] rel_base_i,
+    input logic [ORDER_W-1:0] rel_order_i,
+    input logic rel_done_o,
+    input logic chk_valid_i,
+    input logic chk_ready_o,
+    input logic [BLOCK_PTR_W-1:0] chk_base_i,
+    input logic [ORDER_W-1:0] chk_order_i,
+    input logic chk_rsp_valid_o,
+    input logic chk_rsp_ok_o,
+    input logic chk_rsp_ecc_o,
+    input logic map_ce_o,
+    input logic map_we_o,
+    input logic [$clog2(DEPTH/SB_WORDS)-1:0] map_addr_o,
+    input logic [MAP_DATA_W-1:0] map_wdata_o,
+    input logic [FREE_WORDS_W-1:0] free_words_o,
+    input logic init_done_o,
+    input logic busy_o,
+    input logic ecc_valid,
+    input logic ecc_uncorr,
+    input logic [5:0] ecc_ram_id,
+    input logic [ECC_ADDR_W-1:0] ecc_addr,
     // internal
-    input logic                              accept,
-    input logic                              ok_q,
-    input logic                              park_q,
-    input ilx_map_word_t                     map_q
+    input logic ok_q,
+    input logic park_q,
+    input ilx_map_word_t map_q,
+    input logic sweeping,
+    input logic sweep_start,
+    input logic retry_set,
+    input logic alloc_op,  // operation in flight is an alloc
+    input logic [DEPTH/SB_WORDS-1:0] out_of_use_q
 );
   localparam int unsigned NUM_SB = DEPTH / SB_WORDS;
   localparam int unsigned SB_W = $clog2(NUM_SB);
@@ -66,26 +77,39 @@ module ilx_alloc_pool_chk
   // ---------------------------------------------------------------------------
   // Shadow: start word -> order of each allocated block, per-word occupancy
   // ---------------------------------------------------------------------------
-  logic                          occ_s                                                   [DEPTH];
-  logic                          start_s                                                 [DEPTH];
-  logic        [    ORDER_W-1:0] order_s                                                 [DEPTH];
-  logic        [     NUM_SB-1:0] dead_s;  // out of service after an uncorrectable read
+  logic                          occ_s                                             [DEPTH];
+  logic                          start_s                                           [DEPTH];
+  logic        [    ORDER_W-1:0] order_s                                           [DEPTH];
+  logic        [     NUM_SB-1:0] dead_s;  // out of use after an uncorrectable read
   int unsigned                   used_s;
   logic        [BLOCK_PTR_W-1:0] op_base;  // the port's request
   logic        [    ORDER_W-1:0] op_order;
   logic        [BLOCK_PTR_W-1:0] rel_base;  // the release or check in flight
   logic        [    ORDER_W-1:0] rel_order;
-  logic                          op_uncorr;  // this operation read an uncorrectable word
   logic                          rel_fire;
 
   assign rel_fire = rel_valid_i & rel_ready_o;
 
   // The port's operation kind, held from accept to response.
-  logic req_op_alloc;
+  ilx_alloc_op_e req_op;
+  logic          req_op_alloc;
+  logic          req_op_claim;
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) req_op_alloc <= 1'b0;
-    else if (req_valid_i && req_ready_o) req_op_alloc <= req_i.op == ALLOC_OP_ALLOC;
+    if (!rst_ni) req_op <= ALLOC_OP_ALLOC;
+    else if (req_valid_i && req_ready_o) req_op <= req_i.op;
   end
+  assign req_op_alloc = req_op == ALLOC_OP_ALLOC;
+  assign req_op_claim = req_op == ALLOC_OP_CLAIM;
+
+  // An aligned block inside the pool.
+  function automatic bit valid_block(int unsigned base, int unsigned order);
+    return order <= MAX_ORDER && base < DEPTH && (base & ((1 << order) - 1)) == 0;
+  endfunction
+
+  // The block's superblock is out of use (its map word was unreadable).
+  function automatic bit block_dead(int unsigned base, int unsigned order);
+    return valid_block(base, order) && dead_s[base/SB_WORDS];
+  endfunction
 
 
   function automatic bit shadow_exact(int unsigned base, int unsigned order);
@@ -126,7 +150,6 @@ module ilx_alloc_pool_chk
       op_order  <= '0;
       rel_base  <= '0;
       rel_order <= '0;
-      op_uncorr <= 1'b0;
     end else begin
       // the port's request is held over a parked retry; a release or check
       // runs in between
@@ -142,16 +165,17 @@ module ilx_alloc_pool_chk
         rel_base  <= chk_base_i;
         rel_order <= chk_order_i;
       end
-      if (accept) op_uncorr <= 1'b0;
-      if (ecc_valid && ecc_uncorr) begin
-        dead_s[ecc_addr[SB_W-1:0]] <= 1'b1;
-        op_uncorr <= 1'b1;
-      end
+      if (ecc_valid && ecc_uncorr) dead_s[ecc_addr[SB_W-1:0]] <= 1'b1;
       if (rsp_valid_o && rsp_o.status == ALLOC_OK) begin
         if (req_op_alloc) begin
           for (int unsigned w = 0; w < (1 << op_order); w++) occ_s[rsp_o.base+w] <= 1'b1;
           start_s[rsp_o.base] <= 1'b1;
           order_s[rsp_o.base] <= op_order;
+          used_s <= used_s + (1 << op_order);
+        end else if (req_op_claim) begin
+          for (int unsigned w = 0; w < (1 << op_order); w++) occ_s[op_base+w] <= 1'b1;
+          start_s[op_base] <= 1'b1;
+          order_s[op_base] <= op_order;
           used_s <= used_s + (1 << op_order);
         end else begin
           for (int unsigned w = 0; w < (1 << op_order); w++) occ_s[op_base+w] <= 1'b0;
@@ -164,6 +188,22 @@ module ilx_alloc_pool_chk
         start_s[rel_base] <= 1'b0;
         used_s <= used_s - (1 << rel_order);
       end
+      // rebuild: the map starts again from the reset map (nothing is in flight)
+      if (sweep_start) begin
+        for (int unsigned w = 0; w < DEPTH; w++) begin
+          occ_s[w]   <= 1'b0;
+          start_s[w] <= 1'b0;
+        end
+        dead_s <= '0;
+        used_s <= 0;
+        if (SCRATCH_EN) begin
+          for (int unsigned w = SCRATCH_BASE; w < SCRATCH_BASE + (1 << SCRATCH_ORDER); w++) begin
+            occ_s[w] <= 1'b1;
+          end
+          start_s[SCRATCH_BASE] <= 1'b1;
+          order_s[SCRATCH_BASE] <= ORDER_W'(SCRATCH_ORDER);
+        end
+      end
     end
   end
 
@@ -172,12 +212,18 @@ module ilx_alloc_pool_chk
   // ---------------------------------------------------------------------------
   logic alloc_ok_rsp;
   logic alloc_oom_rsp;
+  logic free_rsp;
   logic free_ok_rsp;
   logic free_bad_rsp;
+  logic claim_rsp;
+  logic claim_ok_rsp;
   assign alloc_ok_rsp  = rsp_valid_o & req_op_alloc & (rsp_o.status == ALLOC_OK);
   assign alloc_oom_rsp = rsp_valid_o & req_op_alloc & (rsp_o.status != ALLOC_OK);
-  assign free_ok_rsp   = rsp_valid_o & ~req_op_alloc & (rsp_o.status == ALLOC_OK);
-  assign free_bad_rsp  = rsp_valid_o & ~req_op_alloc & (rsp_o.status != ALLOC_OK);
+  assign free_rsp      = rsp_valid_o & ~req_op_alloc & ~req_op_claim;
+  assign free_ok_rsp   = free_rsp & (rsp_o.status == ALLOC_OK);
+  assign free_bad_rsp  = free_rsp & (rsp_o.status != ALLOC_OK);
+  assign claim_rsp     = rsp_valid_o & req_op_claim;
+  assign claim_ok_rsp  = claim_rsp & (rsp_o.status == ALLOC_OK);
 
   // Never handed out twice: an allocated block is aligned, inside the pool,
   // in service and overlaps no allocated block.
@@ -191,32 +237,118 @@ module ilx_alloc_pool_chk
   // Never lost: free words plus allocated words is the pool.
   a_conservation :
   assert property (32'(free_words_o) + used_s + RESERVED == DEPTH);
-  // Out of memory only when no aligned free block of the order is left (or
-  // the map word read was uncorrectable), and never with deferred blocks of
-  // the pool still queued.
+  // Out of memory only when no aligned free block of the order is left in a
+  // superblock in use (an unreadable map word makes the alloc pick again), and
+  // never with deferred blocks of the pool still queued.
   a_oom_no_fit :
-  assert property (alloc_oom_rsp |-> !shadow_fit(op_order) || op_uncorr);
+  assert property (alloc_oom_rsp |-> !shadow_fit(op_order));
+  a_oom_status :
+  assert property (alloc_oom_rsp |-> rsp_o.status == ALLOC_OOM);
   a_oom_not_pending :
-  assert property (alloc_oom_rsp && op_order <= MAX_ORDER && !op_uncorr |-> !$past(pending_i));
-  // Exact frees: a free is accepted exactly when it names an allocated block.
+  assert property (alloc_oom_rsp && op_order <= MAX_ORDER |-> !$past(pending_i));
+  // Exact frees: a free is accepted exactly when it names an allocated block
+  // in a superblock in use; one in a superblock out of use answers ALLOC_ECC.
   a_free_exact :
-  assert property (free_ok_rsp |-> shadow_exact(op_base, op_order));
+  assert property (free_ok_rsp |-> shadow_exact(
+      op_base, op_order
+  ) && !block_dead(
+      op_base, op_order
+  ));
   a_free_refused :
-  assert property (free_bad_rsp |-> !shadow_exact(op_base, op_order) || op_uncorr);
+  assert property (free_bad_rsp |-> (rsp_o.status == ALLOC_ECC) == block_dead(
+      op_base, op_order
+  ) && (rsp_o.status == ALLOC_ECC || !shadow_exact(
+      op_base, op_order
+  )));
   a_release_exact :
-  assert property (rel_done_o && ok_q |-> shadow_exact(rel_base, rel_order));
-  a_check_exact :
-  assert property (chk_rsp_valid_o |-> chk_rsp_ok_o == shadow_exact(
+  assert property (rel_done_o |-> ok_q == (shadow_exact(
       rel_base, rel_order
-  ) || op_uncorr);
-  // A refused free writes nothing but a scrub of the same word.
+  ) && !block_dead(
+      rel_base, rel_order
+  )));
+  a_check_exact :
+  assert property (chk_rsp_valid_o |-> chk_rsp_ok_o == (shadow_exact(
+      rel_base, rel_order
+  ) && !block_dead(
+      rel_base, rel_order
+  )) && chk_rsp_ecc_o == block_dead(
+      rel_base, rel_order
+  ));
+  // Claims: exactly the named block, only when all its words are free.
+  a_claim_free :
+  assert property (claim_ok_rsp |-> valid_block(
+      op_base, op_order
+  ) && shadow_free(
+      op_base, op_order
+  ) && !block_dead(
+      op_base, op_order
+  ));
+  a_claim_refused :
+  assert property (claim_rsp && !claim_ok_rsp |-> (rsp_o.status == ALLOC_ECC) == block_dead(
+      op_base, op_order
+  ) && (rsp_o.status == ALLOC_ECC || (rsp_o.status == ALLOC_BAD_BLOCK && !(valid_block(
+      op_base, op_order
+  ) && shadow_free(
+      op_base, op_order
+  )))));
+  // A refused free or claim writes nothing but a scrub of the same word; one
+  // in a superblock out of use writes nothing.
   a_bad_free_no_change :
-  assert property ((free_bad_rsp || (rel_done_o && !ok_q) || chk_rsp_valid_o) && map_we_o
-      |-> map_wdata_o == map_q);
+  assert property ((free_bad_rsp || (claim_rsp && !claim_ok_rsp) || (rel_done_o && !ok_q) ||
+                    chk_rsp_valid_o) && map_we_o |-> map_wdata_o == map_q);
+  a_ecc_no_write :
+  assert property ((rsp_valid_o && rsp_o.status == ALLOC_ECC) || (chk_rsp_valid_o && chk_rsp_ecc_o)
+      || (rel_done_o && block_dead(
+      rel_base, rel_order
+  )) |-> !map_we_o);
 
-  // Fixed latency, one operation at a time, responses one cycle long.
+  // Superblocks out of use: exactly those whose map word read unreadable since
+  // the last sweep; never picked by an alloc, never written but by a sweep.
+  logic [NUM_SB-1:0] dead_now;
+  always_comb begin
+    dead_now = dead_s;
+    if (ecc_valid && ecc_uncorr) dead_now[ecc_addr[SB_W-1:0]] = 1'b1;
+  end
+  a_out_of_use_flags :
+  assert property (out_of_use_q == dead_now);
+  a_pick_in_use :
+  assert property (map_ce_o && !map_we_o && alloc_op && !sweeping |-> !out_of_use_q[map_addr_o]);
+  a_no_write_out_of_use :
+  assert property (map_ce_o && map_we_o && !sweeping |-> !out_of_use_q[map_addr_o]);
+
+  // Sweeps (reset and rebuild) write the reset map to every superblock in
+  // order; a rebuild ends with that map, nothing out of use and a full count.
+  int unsigned sweep_idx;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) sweep_idx <= 0;
+    else if (sweep_start) sweep_idx <= 0;
+    else if (sweeping) sweep_idx <= sweep_idx + 1;
+  end
+  a_sweep_write :
+  assert property (sweeping |-> map_ce_o && map_we_o && 32'(map_addr_o) == sweep_idx &&
+      map_wdata_o == init_word(
+      sweep_idx, SCRATCH_EN, SCRATCH_BASE, ORDER_W'(SCRATCH_ORDER)
+  ));
+  a_sweep_whole :
+  assert property (sweeping && !$past(sweeping) |-> sweep_idx == 0);
+  a_sweep_end :
+  assert property (sweeping ##1 !sweeping |-> sweep_idx == NUM_SB);
+  a_rebuild_map :
+  assert property (rebuild_busy_o ##1 !rebuild_busy_o |-> out_of_use_q == '0 &&
+      32'(free_words_o) == DEPTH - RESERVED && used_s == 0 && $past(
+      sweeping
+  ));
+  a_rebuild_busy :
+  assert property (rebuild_i |=> rebuild_busy_o [* (NUM_SB + 1)] ##1 !rebuild_busy_o);
+  a_rebuild_init :
+  assert property (rebuild_i |-> init_done_o);
+
+  // Fixed latency, one operation at a time, responses one cycle long; an alloc
+  // that met an unreadable map word picks again.
   a_rsp_latency :
-  assert property (req_valid_i && req_ready_o |-> ##OP_LAT(rsp_valid_o || park_q));
+  assert property (req_valid_i && req_ready_o |-> ##OP_LAT(rsp_valid_o || park_q || retry_set));
+  a_retry_alloc :
+  assert property (retry_set |-> alloc_op && out_of_use_q[map_addr_o] && !map_we_o);
   a_rel_latency :
   assert property (rel_fire |-> ##OP_LAT rel_done_o);
   a_chk_latency :
@@ -232,24 +364,41 @@ module ilx_alloc_pool_chk
   a_init_sticky :
   assert property (init_done_o |=> init_done_o);
 
-  // Progress: a waiting release or check is taken within the bound.
+  // Progress: a waiting release or check is taken within the bound, plus one
+  // operation time per alloc picking again meanwhile (each takes a superblock
+  // out of use, so at most NUM_SB of them).
   int unsigned rel_wait;
   int unsigned chk_wait;
+  int unsigned rel_retries;
+  int unsigned chk_retries;
+  logic        rel_waiting;
+  logic        chk_waiting;
+  assign rel_waiting = rel_valid_i & ~rel_ready_o & init_done_o;
+  assign chk_waiting = chk_valid_i & ~chk_ready_o & init_done_o;
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       rel_wait <= 0;
       chk_wait <= 0;
+      rel_retries <= 0;
+      chk_retries <= 0;
     end else begin
-      rel_wait <= (rel_valid_i && !rel_ready_o && init_done_o) ? rel_wait + 1 : 0;
-      chk_wait <= (chk_valid_i && !chk_ready_o && init_done_o) ? chk_wait + 1 : 0;
+      rel_wait <= rel_waiting ? rel_wait + 1 : 0;
+      chk_wait <= chk_waiting ? chk_wait + 1 : 0;
+      rel_retries <= rel_waiting ? rel_retries + 32'(retry_set) : 0;
+      chk_retries <= chk_waiting ? chk_retries + 32'(retry_set) : 0;
     end
   end
   a_rel_accept_bound :
-  assert property (rel_wait <= ACCEPT_BOUND);
+  assert property (rel_wait <= ACCEPT_BOUND + OP_PERIOD * rel_retries);
   a_chk_accept_bound :
-  assert property (chk_wait <= ACCEPT_BOUND);
+  assert property (chk_wait <= ACCEPT_BOUND + OP_PERIOD * chk_retries);
 
-  // Requesters hold a request until it is taken.
+  // Requesters hold a request until it is taken; a rebuild comes while the
+  // pool is idle; no undefined opcode.
+  m_rebuild_idle :
+  assert property (rebuild_i |-> !busy_o && !rebuild_busy_o);
+  m_req_op :
+  assert property (req_valid_i |-> req_i.op != 2'd3);
   m_req_held :
   assert property (req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i));
   m_rel_held :
@@ -273,6 +422,8 @@ bind ilx_alloc_pool ilx_alloc_pool_chk #(
 ) u_ilx_alloc_pool_chk (
     .clk            (clk),
     .rst_ni         (rst_ni),
+    .rebuild_i      (rebuild_i),
+    .rebuild_busy_o (rebuild_busy_o),
     .req_valid_i    (req_valid_i),
     .req_ready_o    (req_ready_o),
     .req_i          (req_i),
@@ -290,17 +441,25 @@ bind ilx_alloc_pool ilx_alloc_pool_chk #(
     .chk_order_i    (chk_order_i),
     .chk_rsp_valid_o(chk_rsp_valid_o),
     .chk_rsp_ok_o   (chk_rsp_ok_o),
+    .chk_rsp_ecc_o  (chk_rsp_ecc_o),
+    .map_ce_o       (map_ce_o),
     .map_we_o       (map_we_o),
+    .map_addr_o     (map_addr_o),
     .map_wdata_o    (map_wdata_o),
     .free_words_o   (free_words_o),
     .init_done_o    (init_done_o),
+    .busy_o         (busy_o),
     .ecc_valid      (ecc_o.valid),
     .ecc_uncorr     (ecc_o.uncorr),
     .ecc_ram_id     (ecc_o.ram_id),
     .ecc_addr       (ecc_o.addr),
-    .accept         (accept),
     .ok_q           (ok_q),
     .park_q         (park_q),
-    .map_q          (map_q)
+    .map_q          (map_q),
+    .sweeping       (stage_q == ST_SWEEP),
+    .sweep_start    (sweep_start),
+    .retry_set      (retry_set),
+    .alloc_op       (op_kind_q == KIND_ALLOC),
+    .out_of_use_q   (out_of_use_q)
 );
 `endif

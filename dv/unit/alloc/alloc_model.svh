@@ -4,7 +4,7 @@ class alloc_pool_model;
   int unsigned depth;
   int          owner[];      // start word of the block holding the word, or -1
   int          order_of[];   // order of the block starting at the word, or -1
-  bit          dead_sb[];    // superblock out of service after an uncorrectable read
+  bit          dead_sb[];    // superblock out of use after an uncorrectable read
   int unsigned used_words;   // allocated words, reserved block excluded
   int unsigned reserved_words;
 
@@ -53,6 +53,11 @@ class alloc_pool_model;
     return 1'b0;
   endfunction
 
+  // An aligned block inside the pool.
+  function bit valid_block(int unsigned base, int unsigned order);
+    return order <= 6 && base < depth && base % (1 << order) == 0;
+  endfunction
+
   function bit is_block(int unsigned base, int unsigned order);
     if (base >= depth || order > 6) return 1'b0;
     return owner[base] == int'(base) && order_of[base] == int'(order);
@@ -63,7 +68,7 @@ class alloc_pool_model;
     if (order > 6) return "alloc OK for order > 6";
     if (base % (1 << order) != 0) return $sformatf("base %0d not aligned to order %0d", base, order);
     if (base + (1 << order) > depth) return $sformatf("block %0d/%0d past the pool", base, order);
-    if (dead_sb[base/64]) return $sformatf("block %0d in a superblock out of service", base);
+    if (dead_sb[base/64]) return $sformatf("block %0d in a superblock out of use", base);
     if (!block_free(base, order))
       return $sformatf("block %0d/%0d overlaps an allocated block at %0d", base, order,
                        first_owned(base, order));

@@ -101,7 +101,7 @@ task automatic test_bad_free();
   end_test("bad frees", e);
 endtask
 
-// Random traffic on one pool: allocs, frees, deferred frees, bad frees.
+// Random traffic on one pool: allocs, frees, deferred frees, claims, bad frees.
 task automatic random_pool(int unsigned p, int unsigned n_ops);
   ilx_alloc_status_e status;
   int unsigned base;
@@ -125,7 +125,8 @@ task automatic random_pool(int unsigned p, int unsigned n_ops);
       order = $urandom_range(7);
       base = base & ~((1 << (order % 7)) - 1);
       if ($urandom_range(3) == 0) base = base + 1;
-      if (!pending[p].exists(base)) pool_op(p, ALLOC_OP_FREE, order, base, status, base);
+      if ($urandom_range(1) == 0) pool_op(p, ALLOC_OP_CLAIM, order, base, status, base);
+      else if (!pending[p].exists(base)) pool_op(p, ALLOC_OP_FREE, order, base, status, base);
     end
     wait_cycles($urandom_range(3));
   end
@@ -291,7 +292,7 @@ task automatic test_reset_traffic();
 endtask
 
 // Map ECC: a single-bit error is corrected, logged and scrubbed; a double-bit
-// error fails the operation and takes the superblock out of service.
+// error takes the superblock out of use (ALLOC_ECC for frees, checks, claims).
 task automatic expect_ecc(int unsigned p, int unsigned count_before, int unsigned sb, bit uncorr);
   if (ecc_seen[p] != count_before + 1)
     error($sformatf("pool %0d: %0d ECC events, expected 1", p, ecc_seen[p] - count_before));
@@ -346,31 +347,47 @@ task automatic test_map_ecc();
   expect_ecc(p, seen, 1, 1'b0);
   keys_inflight.delete();
   quiesce();
-  // double-bit error in superblock 0
+  pool_op(p, ALLOC_OP_FREE, 5, 32, status, base);
+  if (status != ALLOC_OK) error("free 32/5 refused");
+  // double-bit error in superblock 0: the check that reads it answers
+  // ALLOC_ECC and logs; the superblock is out of use, so later frees and
+  // checks into it read nothing, log nothing and change nothing
   seen = ecc_seen[p];
   @(negedge clk);
   ilx_sram_fault_pkg::flip(path[0], 0, 3);
   ilx_sram_fault_pkg::flip(path[0], 0, 70);
   wait_cycles(2);
-  pool_op(p, ALLOC_OP_FREE, 5, 0, status, base);
-  if (status != ALLOC_BAD_BLOCK) error("free in an uncorrectable map word accepted");
+  acl_defer(p, 0, 5, status);
+  if (status != ALLOC_ECC) error("deferred free in an unreadable map word not ALLOC_ECC");
   wait_cycles(2);
   expect_ecc(p, seen, 0, 1'b1);
   seen = ecc_seen[p];
-  acl_defer(p, 32, 5, status);
-  if (status != ALLOC_BAD_BLOCK) error("deferred free in an uncorrectable map word accepted");
+  pool_op(p, ALLOC_OP_FREE, 5, 0, status, base);
+  if (status != ALLOC_ECC) error("free into a superblock out of use not ALLOC_ECC");
+  acl_defer(p, 0, 5, status);
+  if (status != ALLOC_ECC) error("deferred free into a superblock out of use not ALLOC_ECC");
+  pool_op(p, ALLOC_OP_CLAIM, 0, 16, status, base);
+  if (status != ALLOC_ECC) error("claim into a superblock out of use not ALLOC_ECC");
   wait_cycles(2);
-  expect_ecc(p, seen, 0, 1'b1);
-  // the superblock is out of service: fill the rest, none lands in it
+  if (ecc_seen[p] != seen) error("an operation read a superblock out of use");
+  // fill the rest: none lands in superblock 0, every alloc answers
   count = 0;
   do begin
     pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
     if (status == ALLOC_OK) count++;
   end while (status == ALLOC_OK);
   if (count != CUT_DEPTH / 64 - 2)
-    error($sformatf("%0d order-6 blocks with superblock 0 out of service", count));
+    error($sformatf("%0d order-6 blocks with superblock 0 out of use", count));
   do pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base); while (status == ALLOC_OK);
   quiesce();
+  // FREE_WORDS still counts the 32 free words of superblock 0 (documented)
+  if (free_words[p] != 32) error($sformatf("free words %0d with superblock 0 out of use, expected 32",
+                                           free_words[p]));
+  // a rebuild pulse leaves ACL pools alone
+  rebuild_pulse();
+  quiesce();
+  pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base);
+  if (status != ALLOC_OOM) error("rebuild gave an ACL pool its superblock back");
   allow_ecc[p] = 1'b0;
   // reset sweeps the map clean
   reset_dut();
@@ -381,6 +398,251 @@ task automatic test_map_ecc();
   end_test("map ECC", e);
 endtask
 
+// Rebuild pulse: busy from the next cycle for one sweep of the largest route
+// pool; init_done stays high; route pools start again from the reset map.
+task automatic rebuild_pulse();
+  int unsigned cycles = 0;
+  if (lpm_fifo.size() != 0) error("rebuild with the LPM list not empty");
+  @(negedge clk);
+  upd_rebuild = 1'b1;
+  @(posedge clk);
+  for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+    model_pool_reset(p);
+    pending[p].delete();
+  end
+  @(negedge clk);
+  upd_rebuild = 1'b0;
+  while (cycles < TIMEOUT) begin
+    @(posedge clk);
+    if (!init_done) error("init_done low during a rebuild");
+    if (!rebuild_busy) break;
+    cycles++;
+  end
+  if (cycles != RESULT_DEPTH / 64 + 1)
+    error($sformatf("rebuild busy for %0d cycles, expected %0d", cycles, RESULT_DEPTH / 64 + 1));
+endtask
+
+// Claims: exactly the aligned block named, only when all its words are free.
+task automatic test_claim();
+  int unsigned e = errors;
+  int unsigned p = 3;
+  int unsigned base;
+  int unsigned words;
+  ilx_alloc_status_e status;
+  start_test("claim");
+  reset_dut();
+  wait_init();
+  quiesce();
+  for (int unsigned order = 0; order <= 6; order++) begin
+    int unsigned claim_base;
+    claim_base = 128 * order;  // superblocks 0, 2, .. 12: all free
+    quiesce();  // the counter follows the last response
+    words = free_words[p];
+    pool_op(p, ALLOC_OP_CLAIM, order, claim_base, status, base);
+    if (status != ALLOC_OK) error($sformatf("claim %0d/%0d refused", claim_base, order));
+    quiesce();
+    if (free_words[p] != words - (1 << order)) error("claim did not take its words");
+    pool_op(p, ALLOC_OP_CLAIM, order, claim_base, status, base);  // again: occupied
+    if (status != ALLOC_BAD_BLOCK) error($sformatf("claim %0d/%0d twice", claim_base, order));
+    if (order > 0) begin
+      pool_op(p, ALLOC_OP_CLAIM, order - 1, claim_base + (1 << (order - 1)), status, base);
+      if (status != ALLOC_BAD_BLOCK) error("claim of the upper half of a claimed block");
+      pool_op(p, ALLOC_OP_CLAIM, order, claim_base + 1, status, base);  // misaligned
+      if (status != ALLOC_BAD_BLOCK) error("misaligned claim accepted");
+    end
+    if (order < 6) begin
+      pool_op(p, ALLOC_OP_CLAIM, order + 1, claim_base, status, base);  // covers it
+      if (status != ALLOC_BAD_BLOCK) error("claim over a claimed block accepted");
+      // its buddy is free: claim it, then free both exactly
+      pool_op(p, ALLOC_OP_CLAIM, order, claim_base + (1 << order), status, base);
+      if (status != ALLOC_OK) error("claim of the free buddy refused");
+      pool_op(p, ALLOC_OP_FREE, order + 1, claim_base, status, base);
+      if (status != ALLOC_BAD_BLOCK) error("free of two claimed buddies as one block");
+      pool_op(p, ALLOC_OP_FREE, order, claim_base + (1 << order), status, base);
+      if (status != ALLOC_OK) error("free of a claimed block refused");
+    end
+  end
+  pool_op(p, ALLOC_OP_CLAIM, 7, 0, status, base);
+  if (status != ALLOC_BAD_BLOCK) error("claim of order 7 accepted");
+  pool_op(p, ALLOC_OP_CLAIM, 0, NODE_DEPTH, status, base);
+  if (status != ALLOC_BAD_BLOCK) error("claim past the pool accepted");
+  pool_op(p, ALLOC_OP_CLAIM, 6, NODE_DEPTH - 64, status, base);  // the scratch block
+  if (status != ALLOC_BAD_BLOCK) error("claim of the scratch block accepted");
+  pool_op(p, ALLOC_OP_CLAIM, 5, NODE_DEPTH - 32, status, base);
+  if (status != ALLOC_BAD_BLOCK) error("claim inside the scratch block accepted");
+  // allocs work around the claimed blocks (the model checks every answer)
+  do pool_op(p, ALLOC_OP_ALLOC, 2, 0, status, base); while (status == ALLOC_OK);
+  do pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base); while (status == ALLOC_OK);
+  quiesce();
+  if (free_words[p] != 0) error("free words left after filling around claims");
+  for (int unsigned order = 0; order <= 6; order++) begin
+    pool_op(p, ALLOC_OP_FREE, order, 128 * order, status, base);
+    if (status != ALLOC_OK) error($sformatf("free of claimed %0d/%0d refused", 128 * order, order));
+  end
+  while (pick_block(p, base, words)) pool_op(p, ALLOC_OP_FREE, words, base, status, base);
+  quiesce();
+  end_test("claim", e);
+endtask
+
+// Rebuild while ACL pools run requests and deferred frees; a route request
+// raised during the sweep waits for it.
+task automatic test_rebuild();
+  int unsigned e = errors;
+  int unsigned base;
+  int unsigned order;
+  ilx_alloc_status_e status;
+  start_test("rebuild");
+  quiesce();
+  for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+    for (int i = 0; i < 12; i++) pool_op(p, ALLOC_OP_ALLOC, rand_order(), 0, status, base);
+  end
+  key_churn = 1'b1;
+  fork
+    begin
+      for (int p = NUM_LPM_POOLS; p < NUM_POOLS; p++) begin
+        fork
+          automatic int unsigned pool = p;
+          random_pool(pool, 60);
+        join_none
+      end
+      wait fork;
+    end
+    begin
+      wait_cycles(150);
+      rebuild_pulse();
+    end
+    begin
+      // route alloc issued right after the pulse: held until the sweep ends
+      wait_cycles(152);
+      @(negedge clk);
+      if (!rebuild_busy) error("rebuild not busy after the pulse");
+      pool_op(POOL_RESULT, ALLOC_OP_ALLOC, 3, 0, status, base);
+      if (status != ALLOC_OK || rebuild_busy) error("route alloc answered during the rebuild");
+      pool_op(POOL_RESULT, ALLOC_OP_FREE, 3, base, status, base);
+    end
+  join
+  quiesce();
+  key_churn = 1'b0;
+  // route pools are empty again; claim a few blocks, as a rebuild walk does
+  for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+    pool_op(p, ALLOC_OP_CLAIM, 6, 0, status, base);
+    if (status != ALLOC_OK) error($sformatf("pool %0d: claim 0/6 after rebuild refused", p));
+    pool_op(p, ALLOC_OP_CLAIM, 1, 66, status, base);
+    if (status != ALLOC_OK) error($sformatf("pool %0d: claim 66/1 after rebuild refused", p));
+  end
+  quiesce();
+  for (int p = 0; p < NUM_POOLS; p++) begin
+    while (pick_block(p, base, order)) pool_op(p, ALLOC_OP_FREE, order, base, status, base);
+  end
+  quiesce();
+  end_test("rebuild", e);
+endtask
+
+// Route pool (result bank, 96 superblocks): a double-bit error in a map word;
+// allocs never land in that superblock and always answer; frees, claims and
+// releases into it change nothing; a rebuild gives it back.
+task automatic test_map_ecc_route();
+  int unsigned e = errors;
+  int unsigned p = POOL_RESULT;
+  int unsigned base;
+  int unsigned victim;
+  int unsigned bad_sb;
+  int unsigned seen;
+  int unsigned count;
+  int unsigned in_bad;
+  int unsigned words;
+  string path[$];
+  ilx_alloc_status_e status;
+  start_test("map ECC in a route pool");
+  reset_dut();
+  wait_init();
+  path = ilx_sram_fault_pkg::find_ram("dut.g_pool[11].u_map");
+  if (path.size() != 1) begin
+    error("map RAM of the result pool not found among the macro models");
+    end_test("map ECC in a route pool", e);
+    return;
+  end
+  allow_ecc[p] = 1'b1;
+  // fill the scratch superblock's free half, so the first order-0 block lands
+  // in superblock 0
+  pool_op(p, ALLOC_OP_ALLOC, 5, 0, status, base);
+  pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, victim);
+  bad_sb = victim / 64;
+  if (bad_sb != 0) error($sformatf("first order-0 block at %0d, expected superblock 0", victim));
+  // the next order-0 alloc picks the same superblock (best fit), reads it
+  // unreadable, takes it out of use and allocates elsewhere
+  seen = ecc_seen[p];
+  @(negedge clk);
+  ilx_sram_fault_pkg::flip(path[0], bad_sb, 5);
+  ilx_sram_fault_pkg::flip(path[0], bad_sb, 77);
+  wait_cycles(2);
+  pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base);
+  if (status != ALLOC_OK || base / 64 == bad_sb)
+    error($sformatf("alloc after the map error: %s at %0d (superblock %0d out of use)",
+                    status.name(), base, bad_sb));
+  expect_ecc(p, seen, bad_sb, 1'b1);
+  if (!model[p].dead_sb[bad_sb]) error("superblock not taken out of use");
+  seen = ecc_seen[p];
+  quiesce();
+  words = free_words[p];
+  pool_op(p, ALLOC_OP_FREE, 0, victim, status, base);
+  if (status != ALLOC_ECC) error("free into a superblock out of use not ALLOC_ECC");
+  pool_op(p, ALLOC_OP_CLAIM, 2, bad_sb * 64 + 8, status, base);
+  if (status != ALLOC_ECC) error("claim into a superblock out of use not ALLOC_ECC");
+  lpm_defer(p, victim, 0);  // released later, dropped: nothing changes
+  quiesce();
+  if (ecc_seen[p] != seen) error("an operation read a superblock out of use");
+  if (free_words[p] != words) error("free words changed by frees into a superblock out of use");
+  // a free and a claim that read another unreadable word: ALLOC_ECC, logged
+  pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, victim);
+  @(negedge clk);
+  ilx_sram_fault_pkg::flip(path[0], victim / 64, 100);
+  ilx_sram_fault_pkg::flip(path[0], victim / 64, 101);
+  wait_cycles(2);
+  seen = ecc_seen[p];
+  pool_op(p, ALLOC_OP_FREE, 6, victim, status, base);
+  if (status != ALLOC_ECC) error("free reading an unreadable map word not ALLOC_ECC");
+  expect_ecc(p, seen, victim / 64, 1'b1);
+  pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, victim);
+  @(negedge clk);
+  ilx_sram_fault_pkg::flip(path[0], victim / 64 + 1, 0);
+  ilx_sram_fault_pkg::flip(path[0], victim / 64 + 1, 1);
+  wait_cycles(2);
+  seen = ecc_seen[p];
+  pool_op(p, ALLOC_OP_CLAIM, 6, victim + 64, status, base);
+  if (status != ALLOC_ECC) error("claim reading an unreadable map word not ALLOC_ECC");
+  expect_ecc(p, seen, victim / 64 + 1, 1'b1);
+  // fill: order 6, then order 0; every alloc answers, none in a dead superblock
+  count = 0;
+  do begin
+    pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
+    if (status == ALLOC_OK) count++;
+  end while (status == ALLOC_OK && count < RESULT_DEPTH / 64);
+  do pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base); while (status == ALLOC_OK);
+  quiesce();
+  // rebuild: every superblock in use again, the map as after reset
+  rebuild_pulse();
+  quiesce();
+  count = 0;
+  in_bad = 0;
+  do begin
+    pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
+    if (status == ALLOC_OK) begin
+      count++;
+      if (base / 64 == bad_sb) in_bad++;
+    end
+  end while (status == ALLOC_OK && count < RESULT_DEPTH / 64);
+  if (count != RESULT_DEPTH / 64 - 1)
+    error($sformatf("%0d order-6 blocks after the rebuild, expected %0d", count,
+                    RESULT_DEPTH / 64 - 1));
+  if (in_bad != 1) error("the superblock out of use did not come back after the rebuild");
+  quiesce();
+  allow_ecc[p] = 1'b0;
+  while (pick_block(p, base, words)) pool_op(p, ALLOC_OP_FREE, words, base, status, base);
+  quiesce();
+  end_test("map ECC in a route pool", e);
+endtask
+
 task automatic run_tests();
   test_sweep();
   test_exhaust();
@@ -389,5 +651,8 @@ task automatic run_tests();
   test_lists_full();
   test_random(300);
   test_reset_traffic();
+  test_claim();
+  test_rebuild();
   test_map_ecc();
+  test_map_ecc_route();
 endtask

@@ -1,5 +1,6 @@
-// Unit test of ilx_alloc: random and directed alloc/free/deferred traffic on all
-// 19 pools against a per-word reference model and an epoch-tagged key model.
+// Unit test of ilx_alloc: random and directed alloc/free/claim/deferred traffic
+// and map rebuilds on all 19 pools against a per-word reference model and an
+// epoch-tagged key model.
 module tb_alloc;
   import ilx_pkg::*;
 
@@ -36,6 +37,8 @@ module tb_alloc;
   ilx_dfl_entry_t          commit_dfl;
   logic                    commit_dfl_rsp_valid;
   ilx_alloc_status_e       commit_dfl_rsp;
+  logic                    upd_rebuild;
+  logic                    rebuild_busy;
   logic [     EPOCH_W-1:0] epoch;
   logic                    older_inflight;
   logic [FREE_WORDS_W-1:0] free_words      [NUM_POOLS];
@@ -65,6 +68,8 @@ module tb_alloc;
       .commit_alloc_dfl_i          (commit_dfl),
       .alloc_commit_dfl_rsp_valid_o(commit_dfl_rsp_valid),
       .alloc_commit_dfl_rsp_o      (commit_dfl_rsp),
+      .upd_alloc_rebuild_i         (upd_rebuild),
+      .alloc_upd_rebuild_busy_o    (rebuild_busy),
       .commit_alloc_epoch_i        (epoch),
       .key_alloc_older_inflight_i  (older_inflight),
       .alloc_regs_free_words_o     (free_words),
@@ -77,6 +82,7 @@ module tb_alloc;
   // Bookkeeping
   // ---------------------------------------------------------------------------
   int unsigned      errors = 0;
+  int unsigned      test_errors = 0;  // errors of the running test
   int unsigned      tests_passed = 0;
   int unsigned      tests_failed = 0;
   alloc_pool_model  model          [NUM_POOLS];
@@ -104,14 +110,20 @@ module tb_alloc;
 
   function automatic void error(string msg);
     errors++;
-    if (errors <= 20) $display("%t ERROR: %s", $time, msg);
+    test_errors++;
+    if (test_errors <= 10) $display("%t ERROR: %s", $time, msg);
+  endfunction
+
+  // One pool back to its state after init: empty map, scratch reserved.
+  function automatic void model_pool_reset(int unsigned p);
+    model[p].reset();
+    if (p < POOL_RESULT) model[p].reserve(NODE_DEPTH - 64, NODE_SCRATCH_ORDER);
+    if (p == POOL_RESULT) model[p].reserve(RESULT_DEPTH - 32, RESULT_SCRATCH_ORDER);
   endfunction
 
   function automatic void model_reset();
     for (int p = 0; p < NUM_POOLS; p++) begin
-      model[p].reset();
-      if (p < POOL_RESULT) model[p].reserve(NODE_DEPTH - 64, NODE_SCRATCH_ORDER);
-      if (p == POOL_RESULT) model[p].reserve(RESULT_DEPTH - 32, RESULT_SCRATCH_ORDER);
+      model_pool_reset(p);
       pending[p].delete();
       allow_ecc[p] = 1'b0;
       ecc_seen[p] = 0;
@@ -163,9 +175,11 @@ module tb_alloc;
     if (older_than(entry.epoch))
       error($sformatf("%s list released %p while a key older than epoch %0d is in flight", list,
                       entry, entry.epoch));
-    if (model[entry.pool].is_block(entry.base, entry.order)) begin
+    // a release into a superblock out of use is dropped: the block stays
+    if (model[entry.pool].dead_sb[entry.base/64]) begin
+    end else if (model[entry.pool].is_block(entry.base, entry.order)) begin
       model[entry.pool].release_block(entry.base, entry.order);
-    end else if (!model[entry.pool].dead_sb[entry.base/64]) begin
+    end else begin
       error($sformatf("%s list released %p, not an allocated block", list, entry));
     end
     pending[entry.pool].delete(entry.base);
@@ -264,38 +278,49 @@ module tb_alloc;
     check_rsp(p, op, order, base, status, rsp_base, uncorr_seen[p] && !uncorr_before);
   endtask
 
+  // Expected answer of a free or claim from the model: ALLOC_ECC when the
+  // block's superblock is out of use (also when this operation found it so).
+  function automatic ilx_alloc_status_e expect_status(int unsigned p, ilx_alloc_op_e op,
+                                                      int unsigned order, int unsigned base);
+    if (!model[p].valid_block(base, order)) return ALLOC_BAD_BLOCK;
+    if (model[p].dead_sb[base/64]) return ALLOC_ECC;
+    if (op == ALLOC_OP_CLAIM) return model[p].block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
+    return (model[p].is_block(base, order) && !pending[p].exists(base)) ? ALLOC_OK :
+        ALLOC_BAD_BLOCK;
+  endfunction
+
   function automatic void check_rsp(int unsigned p, ilx_alloc_op_e op, int unsigned order,
                                     int unsigned base, ilx_alloc_status_e status,
                                     int unsigned rsp_base, bit uncorr_now);
     string msg;
+    ilx_alloc_status_e expect_st;
     if (op == ALLOC_OP_ALLOC) begin
       if (status == ALLOC_OK) begin
         msg = model[p].take(rsp_base, order);
         if (msg != "") error($sformatf("pool %0d alloc order %0d: %s", p, order, msg));
       end else if (status == ALLOC_OOM) begin
-        if (model[p].has_fit(order) && !uncorr_now)
+        // an unreadable map word makes the alloc pick again, so no exemption
+        if (model[p].has_fit(order))
           error($sformatf("pool %0d alloc order %0d: OOM with a free block", p, order));
-        if (pending[p].size() != 0 && order <= 6 && !uncorr_now)
+        if (pending[p].size() != 0 && order <= 6)
           error($sformatf("pool %0d alloc order %0d: OOM with %0d deferred blocks queued", p,
                           order, pending[p].size()));
       end else begin
         error($sformatf("pool %0d alloc: status %s", p, status.name()));
       end
     end else begin
-      if (status == ALLOC_OK) begin
-        if (!model[p].is_block(base, order) || pending[p].exists(base))
-          error($sformatf("pool %0d free %0d/%0d accepted, not an allocated block", p, base,
-                          order));
-        else model[p].release_block(base, order);
-      end else if (status == ALLOC_BAD_BLOCK) begin
-        if (model[p].is_block(base, order) && !pending[p].exists(base) && !uncorr_now &&
-            !model[p].dead_sb[base/64])
-          error($sformatf("pool %0d free %0d/%0d: BAD_BLOCK for an allocated block", p, base,
-                          order));
-      end else begin
-        error($sformatf("pool %0d free: status %s", p, status.name()));
+      expect_st = expect_status(p, op, order, base);
+      if (status != expect_st) begin
+        error($sformatf("pool %0d %s %0d/%0d: %s, expected %s", p, op.name(), base, order,
+                        status.name(), expect_st.name()));
+      end else if (status == ALLOC_OK && op == ALLOC_OP_CLAIM) begin
+        msg = model[p].take(base, order);
+        if (msg != "") error($sformatf("pool %0d claim %0d/%0d: %s", p, base, order, msg));
+      end else if (status == ALLOC_OK) begin
+        model[p].release_block(base, order);
       end
     end
+    if (uncorr_now && !allow_ecc[p]) error($sformatf("pool %0d: unexpected uncorrectable read", p));
   endfunction
 
   task automatic lpm_defer(input int unsigned p, input int unsigned base, input int unsigned order);
@@ -322,6 +347,7 @@ module tb_alloc;
                            output ilx_alloc_status_e status);
     int unsigned cycles;
     bit expect_ok;
+    ilx_alloc_status_e expect_st;
     commit_port.get();
     outstanding++;
     @(negedge clk);
@@ -337,6 +363,8 @@ module tb_alloc;
     commit_dfl_valid = 1'b0;
     expect_ok = p >= POOL_CUT0 && p <= POOL_RULE && model[p].is_block(base, order) &&
         !pending[p].exists(base) && !model[p].dead_sb[base/64];
+    expect_st = !(p >= POOL_CUT0 && p <= POOL_RULE) ? ALLOC_BAD_BLOCK :
+        expect_status(p, ALLOC_OP_FREE, order, base);
     if (expect_ok) pending[p][base] = 1'b1;
     cycles = 0;
     while (!abort_traffic) begin
@@ -350,10 +378,14 @@ module tb_alloc;
       commit_port.put();
       return;
     end
+    // the check may itself find the map word unreadable (model updated by now)
+    if (p >= POOL_CUT0 && p <= POOL_RULE && model[p].valid_block(base, order) &&
+        model[p].dead_sb[base/64])
+      expect_st = ALLOC_ECC;
     if (cycles >= TIMEOUT) error("ACL deferred free: no response");
-    else if ((status == ALLOC_OK) != expect_ok)
+    else if (status != expect_st)
       error($sformatf("ACL deferred free pool %0d %0d/%0d: %s, expected %s", p, base, order,
-                      status.name(), expect_ok ? "OK" : "BAD_BLOCK"));
+                      status.name(), expect_st.name()));
     if (status != ALLOC_OK) pending[p].delete(base);
     commit_port.put();
   endtask
@@ -415,6 +447,7 @@ module tb_alloc;
     @(negedge clk);
     rst_n = 1'b0;
     for (int p = 0; p < NUM_POOLS; p++) req_valid[p] = 1'b0;
+    upd_rebuild = 1'b0;
     upd_dfl_valid = 1'b0;
     commit_dfl_valid = 1'b0;
     wait_cycles(3);
@@ -436,6 +469,7 @@ module tb_alloc;
   endtask
 
   task automatic start_test(string name);
+    test_errors = 0;
     $display("%t --- %s", $time, name);
   endtask
 
@@ -462,6 +496,7 @@ module tb_alloc;
     end
     upd_dfl_valid = 1'b0;
     upd_dfl = '0;
+    upd_rebuild = 1'b0;
     commit_dfl_valid = 1'b0;
     commit_dfl = '0;
     epoch = '0;
