@@ -291,6 +291,8 @@ module ilx_top
       .commit_alloc_dfl_i          (commit_alloc_dfl),
       .alloc_commit_dfl_rsp_valid_o(alloc_commit_dfl_rsp_valid),
       .alloc_commit_dfl_rsp_o      (alloc_commit_dfl_rsp),
+      .upd_alloc_rebuild_i         (upd_alloc_rebuild),
+      .alloc_upd_rebuild_busy_o    (alloc_upd_rebuild_busy),
       .commit_alloc_epoch_i        (commit_epoch),
       .key_alloc_older_inflight_i  (key_older_inflight),
       .alloc_regs_free_words_o     (alloc_regs_free_words),
