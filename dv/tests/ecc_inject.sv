@@ -388,13 +388,44 @@ package ecc_inject_pkg;
       return found;
     endfunction
 
+    // Records popped from each log since its filter was last emptied, in log order. A word
+    // may log again only after 16 other records have entered the filter behind it.
+    ecc_record_t logged[2][$];
+
+    task clear_filters();
+      ecc_filter_clear(1, 1);
+      logged[0].delete();
+      logged[1].delete();
+    endtask
+
+    function void check_filter(ecc_record_t r, bit uncorr_log, string what);
+      for (int i = logged[uncorr_log].size() - 1; i >= 0; i--) begin
+        if (logged[uncorr_log][i].ram_id == r.ram_id && logged[uncorr_log][i].addr == r.addr) begin
+          if (logged[uncorr_log].size() - i <= 16)
+            tb_error($sformatf(
+                     "%s: %s logged again %0d records after its last record (filter of 16)",
+                     what,
+                     record_str(
+                         r
+                     ),
+                     logged[uncorr_log].size() - i - 1
+                     ));
+          break;
+        end
+      end
+      logged[uncorr_log].push_back(r);
+    endfunction
+
     // Pops every record of one log; each must name one of `sites`.
     task drain_log(ecc_site_t sites[$], bit uncorr_log, string what, bit need_one = 1);
       ecc_record_t recs[$];
       int unsigned held;
       bit overflow;
       ecc_drain(uncorr_log, recs);
-      foreach (recs[i]) void'(match_record(recs[i], sites, uncorr_log, what));
+      foreach (recs[i]) begin
+        void'(match_record(recs[i], sites, uncorr_log, what));
+        check_filter(recs[i], uncorr_log, what);
+      end
       if (recs.size() == 0 && need_one)
         tb_error($sformatf("%s: no record in the %s log", what, uncorr_log ? "UE" : "CE"));
       ecc_status(uncorr_log, held, overflow);
@@ -431,7 +462,7 @@ package ecc_inject_pkg;
       ilx_key_t k;
       acl_answer_t ans;
       string why;
-      ecc_filter_clear(1, 1);
+      clear_filters();
       node_path(0, 0, 64'h0A01_0280_0000_0000, addrs, vw);
       rams.push_back(route_ram(MEM_VRF));
       sites.push_back(site(RAM_ID_VRF, vw, route_ctx(0, 0)));
@@ -477,7 +508,13 @@ package ecc_inject_pkg;
       // More words than the log holds: empty it a few times so every site gets in.
       for (int i = 0; i < 8; i++) begin
         env.wait_cycles(400);
-        drain_log(sites, 0, "single-bit flips");
+        if (i == 0) begin
+          // The words keep erring and the log is full: an ECC log is not empty.
+          env.apb.rd(REG_IRQ_STATUS, irq);
+          if (!irq[0]) tb_error("IRQ_STATUS[0] clear with records in the ECC log");
+          if (irq[1]) tb_error("IRQ_STATUS[1] set by correctable errors");
+        end
+        drain_log(sites, 0, "single-bit flips", i == 0);
       end
       read_counts(c1, u1);
       tb_metric("ecc_single_flipped_words", rams.size(), "info");
@@ -488,9 +525,6 @@ package ecc_inject_pkg;
       if (held != 0 || overflow)
         tb_error($sformatf("UE log holds %0d (overflow %0d) after single-bit flips", held, overflow
                  ));
-      env.apb.rd(REG_IRQ_STATUS, irq);
-      if (!irq[0]) tb_error("IRQ_STATUS[0] clear with records in the ECC log");
-      if (irq[1]) tb_error("IRQ_STATUS[1] set by correctable errors");
       // Flip back, let the log drain of new events, then empty it.
       foreach (rams[i]) flip_bits(rams[i], sites[i].addr, '{(i * 7) % 36});
       env.wait_cycles(200);
@@ -519,7 +553,7 @@ package ecc_inject_pkg;
             $sformatf(
             "ECC_CE_STATUS holds %0d, overflow %0d with no new events after the W1C", held, overflow
             ));
-      ecc_filter_clear(1, 1);
+      clear_filters();
     endtask
 
     // Lost words per bank for the subtree under (vrf, af, level, path): every array of the
@@ -573,7 +607,7 @@ package ecc_inject_pkg;
       int unsigned total_lost;
       logic [31:0] u0, u1, c0, irq;
       ilx_cmd c;
-      ecc_filter_clear(1, 1);
+      clear_filters();
       node_path(0, 0, 64'h0A01_0280_0000_0000, addrs, vw);
       subtree_words(0, 0, 2, 64'h0A01_0280_0000_0000, lost);
       total_lost = 0;
@@ -637,7 +671,7 @@ package ecc_inject_pkg;
       ilx_cmd c;
       int unsigned lost[NUM_LPM_POOLS];
       int unsigned total;
-      ecc_filter_clear(1, 1);
+      clear_filters();
       // Result word of the /64.
       rw = result_word(0, 1, 64, 64'h2001_0DB8_0001_0001);
       tb_info($sformatf("result word of 2001:db8:1:1::/64 at %0d", rw));
@@ -737,7 +771,7 @@ package ecc_inject_pkg;
       string ram;
       logic [31:0] c0, u0, c1, u1;
       ecc_site_t sites[$];
-      ecc_filter_clear(1, 1);
+      clear_filters();
       // Command FIFO: a burst of inserts queues behind the route engine; a bit of every
       // entry is flipped while they wait, and each command still does what it was sent for.
       ram = find_one("u_cmd_fifo", "", -1);
@@ -799,7 +833,7 @@ package ecc_inject_pkg;
       logic [31:0] fw0, fw1;
       ilx_status_e st;
       int unsigned base;
-      ecc_filter_clear(1, 1);
+      clear_filters();
       ram = find_one("u_alloc", "", POOL_CUT0 + 5);
       if (ram == "") begin
         tb_error("level-5 cut-pool map is not a macro in this build");
@@ -852,6 +886,7 @@ package ecc_inject_pkg;
       lost = 0;
       foreach (words[p]) live += words[p];
       foreach (lost_total[p]) lost += lost_total[p];
+      expect_free_words_lpm(lost_total, "before ROUTE_RECLAIM");
       c = env.host.packet('{ilx_cmd_host::header(OP_ROUTE_RECLAIM, 1, '0)}, '{1}, 1);
       acl.wait_cmd(c);
       if (c.status != ST_OK) tb_error($sformatf("ROUTE_RECLAIM: %s", c.status.name()));
@@ -1008,7 +1043,7 @@ package ecc_inject_pkg;
       deep = path3[5];
       root_site = site(RAM_ID_NODE0, root, route_ctx(0, 0));
       deep_site = site(RAM_ID_NODE0 + 5, deep, route_ctx(3, 1));
-      ecc_filter_clear(1, 1);
+      clear_filters();
       expect_records(0, '{}, "before any flip");
       expect_records(1, '{}, "before any flip");
 
@@ -1072,7 +1107,7 @@ package ecc_inject_pkg;
       env.apb.wr(REG_IRQ_STATUS, 32'h2);
 
       // Corrected log overflow: 20 VRF entries with a single-bit error.
-      ecc_filter_clear(1, 1);
+      clear_filters();
       for (int v = FIRST_VPN; v < FIRST_VPN + NUM_VPN; v++) begin
         vw = {VRF_W'(v), 1'b0};
         flip_bits(route_ram(MEM_VRF), vw, '{v % 36});
@@ -1109,7 +1144,7 @@ package ecc_inject_pkg;
 
       // Uncorrectable log overflow: the same 20 entries with double-bit errors; two IPv6
       // entries with single-bit errors go to the corrected log, which does not overflow.
-      ecc_filter_clear(1, 1);
+      clear_filters();
       bad_entry.delete();
       foreach (vpn_sites[i]) bad_entry[vpn_sites[i].addr] = 1;
       due = DUE_NONE;
@@ -1249,7 +1284,7 @@ package ecc_inject_pkg;
       alloc_ok(0, bad, b0);
       alloc_ok(0, bad, base);
       s0 = b0 / SUPERBLOCK;
-      ecc_filter_clear(1, 1);
+      clear_filters();
       read_counts(c0, u0);
       flip_bits(ram, s0, '{3, 70});
       free_expect(0, ST_ECC_ERROR, "free into a superblock with a bad map word");
