@@ -375,8 +375,9 @@ package ilx_route_tb_pkg;
 
     // Sends ROUTE_RECLAIM under saturating lookups with the output always ready, then the
     // commands of behind_reclaim(); checks completion, data and order, intake (63 in every
-    // 64 cycles), and FREE_WORDS against the layout model once all is done.
-    task reclaim_checked(string where);
+    // 64 cycles), and FREE_WORDS against the layout model once all is done. A table whose
+    // VRF entry is unreadable (unreadable_table) is not walked: its words count as free.
+    task reclaim_checked(string where, int unreadable_table = -1);
       ilx_cmd after[$];
       int unsigned w[NUM_LPM_POOLS];
       int unsigned fw[NUM_POOLS];
@@ -386,7 +387,7 @@ package ilx_route_tb_pkg;
       ilx_cmd c;
       logic [31:0] ep;
       env.quiesce();
-      layout_words(w);
+      layout_words(w, unreadable_table, 1);
       want = sum_words(w);
       env.keys.gap_pct = 0;
       env.sink.stall_pct = 0;
@@ -432,7 +433,24 @@ package ilx_route_tb_pkg;
             ));
       env.keys.gap_pct   = gap;
       env.sink.stall_pct = stall;
-      env.check_free_words({where, ": after ROUTE_RECLAIM"});
+      if (unreadable_table < 0) env.check_free_words({where, ": after ROUTE_RECLAIM"});
+      else begin
+        env.quiesce();
+        layout_words(w, unreadable_table, 1);
+        env.read_free_words(fw);
+        for (int p = 0; p < NUM_LPM_POOLS; p++)
+        if (fw[p] != init_free_words(p) - w[p])
+          tb_error($sformatf(
+                   "%s: after ROUTE_RECLAIM FREE_WORDS[%0d] = %0d, expected %0d (table %0h not walked)",
+                   where,
+                   p,
+                   fw[p],
+                   init_free_words(
+                       p
+                   ) - w[p],
+                   unreadable_table
+                   ));
+      end
     endtask
 
     // FREE_WORDS of the route pools equal init - live words - held[p].

@@ -262,6 +262,17 @@ class ilx_mem_mon;
     if (v.root_valid) walk_node(t, 0, int'(v.root_ptr));
   endfunction
 
+  // Table t can no longer be walked by any key (its VRF entry was made unreadable long
+  // enough ago): its words are no longer reachable.
+  function void forget(logic [12:0] t);
+    if (!tries.exists(t)) return;
+    foreach (tries[t].bank[i]) begin
+      banks[tries[t].bank[i]].reach_now[tries[t].addr[i]] = 0;
+      banks[tries[t].bank[i]].reach_until.delete(tries[t].addr[i]);
+    end
+    tries.delete(t);
+  endfunction
+
   // Codeword of one logical write: columns of one tile row written at the same time.
   function void flush_writes();
     time now = $time;

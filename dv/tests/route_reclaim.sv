@@ -10,7 +10,8 @@ package route_reclaim_pkg;
   typedef enum {
     BAD_ROOT,  // root node word of the damaged table
     BAD_DEEP,  // a level-1 node word under the root
-    BAD_VRF    // the table's VRF entry
+    BAD_VRF,  // the table's VRF entry
+    BAD_VRF_FIRST  // the VRF entry, reclaimed before the flush (the trie is not walked)
   } bad_word_e;
 
   class route_reclaim_test extends ilx_route_ecc_test;
@@ -164,18 +165,31 @@ package route_reclaim_pkg;
         tb_error($sformatf(
                  "%s through the bad word: %s, expected ECC_ERROR", c.describe(), c.status.name()));
       expect_ue_records('{ram_id}, '{word}, int'(bad_t), "bad word in place");
-      // Repair: flush; the words under the bad word stay held.
-      flush_expect(BAD_VRF_ID, 0, 1, 20'h2F2F2, ST_OK);
-      end_damage();
-      expect_route_free(held, "after the flush");
-      env.read_free_words(fw);
-      tb_metric("reclaim_held_words", sum_words(held), "info");
-      if (fw[3] >= w_bad[3])
-        tb_error($sformatf(
-                 "bank 3 has %0d free words after the flush; the reload needs %0d", fw[3], w_bad[3]
-                 ));
-      // The reclaim gives them back; route commands queued behind it wait for it.
-      reclaim_checked("reclaim after the flush");
+      if (where_bad == BAD_VRF_FIRST) begin
+        // Reclaim first: the unreadable table is not walked, its words become free and its
+        // keys still get lpm_ecc; the flush then frees nothing more.
+        env.mem.forget(bad_t);  // keys of the table stop at its VRF entry
+        reclaim_checked("reclaim with an unreadable VRF entry", int'(bad_t));
+        for (int i = 0; i < 100; i++)
+        env.keys.gen.push_under(BAD_VRF_ID, 0, 24, group_route(1, i % GROUPS, i % 33), 1);
+        env.wait_cycles(1000);
+        flush_expect(BAD_VRF_ID, 0, 1, 20'h2F2F2, ST_OK);
+        end_damage();
+        env.check_free_words("flushed after the reclaim");
+      end else begin
+        // Repair: flush; the words under the bad word stay held.
+        flush_expect(BAD_VRF_ID, 0, 1, 20'h2F2F2, ST_OK);
+        end_damage();
+        expect_route_free(held, "after the flush");
+        env.read_free_words(fw);
+        tb_metric("reclaim_held_words", sum_words(held), "info");
+        if (fw[3] >= w_bad[3])
+          tb_error(
+              $sformatf(
+              "bank 3 has %0d free words after the flush; the reload needs %0d", fw[3], w_bad[3]));
+        // The reclaim gives them back; route commands queued behind it wait for it.
+        reclaim_checked("reclaim after the flush");
+      end
       // Reload the flushed table: it fits now.
       env.keys.gap_pct = 90;
       begin
@@ -198,4 +212,5 @@ package route_reclaim_pkg;
   route_reclaim_test route_reclaim_root_inst = new("route_reclaim_root", BAD_ROOT);
   route_reclaim_test route_reclaim_deep_inst = new("route_reclaim_deep", BAD_DEEP);
   route_reclaim_test route_reclaim_vrf_inst = new("route_reclaim_vrf", BAD_VRF);
+  route_reclaim_test route_reclaim_vrf_first_inst = new("route_reclaim_vrf_first", BAD_VRF_FIRST);
 endpackage
