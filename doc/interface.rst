@@ -179,8 +179,9 @@ bits    field    meaning
 23:8    tag      of the command
 55:24   epoch    route commands and ACL_FLIP: the epoch after their visible
                  write; otherwise the epoch when the command completed
-87:56   data     ACL_ALLOC: base of the block; ROUTE_RECLAIM: words held by
-                 the live tries (node and result banks); otherwise 0
+87:56   data     ACL_ALLOC: base of the block; ROUTE_RECLAIM: words of the
+                 arrays it marked allocated (node and result banks; arrays in a
+                 reserved delete block are not counted); otherwise 0
 255:88  --       0
 ======= ======== ============================================================
 
@@ -224,7 +225,7 @@ Route commands
   VRF entry is unreadable is not walked (its keys get ``lpm_ecc`` until a
   ROUTE_FLUSH of that table); below an unreadable node word nothing is walked.
   Lookups run at full rate throughout; later route commands wait for it. It
-  completes OK with ``data`` = words held by the live tries, and its epoch
+  completes OK with ``data`` = words of the arrays it marked, and its epoch
   field is the epoch at completion (it makes no visible write). FREE_WORDS of
   pools 0..11 are exact again after it.
 * Allocator map errors: an allocation that reads an unreadable map word takes
