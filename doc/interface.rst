@@ -163,7 +163,7 @@ code opcode            body fields (tdata bits)
                        bank [149:147]; beat 1: rule[251:0] at [255:4]
 8    ACL_FLIP          root [62:32] (valid [62], kind [61:60], row [59:48],
                        default_action [47:32]), table [68:63]
-9    ROUTE_RECLAIM     no body
+9    ROUTE_RECLAIM     no body (body bits ignored)
 ==== ================= ==========================================================
 
 All other body bits are 0. ACL pools: 0..5 the cut bank of that level, 6 the
@@ -371,7 +371,9 @@ Every read of a SECDED-protected RAM that finds an error is counted
 to two 16-record FIFOs, one for corrected and one for uncorrectable errors,
 so corrected errors never crowd out an uncorrectable one. Sources are served
 round robin, one record per cycle; each source holds one record waiting, and
-an uncorrectable event replaces a corrected one waiting there.
+an uncorrectable event replaces a corrected one waiting there. An event that
+finds its source's record waiting is counted only; it sets the overflow bit
+of its log unless it is for the same word as the waiting record.
 
 Each log has a filter of the (RAM id, address) of its last 16 logged records:
 an event that matches one is counted but not logged again, so a word read by
