@@ -943,7 +943,8 @@ package ecc_inject_pkg;
   // The two logs (interface specification, ECC log): a corrected error in VRF 0's IPv4 root
   // node, read by every key of that table, logs once until the corrected filter is cleared;
   // a double-bit error in a bank-5 node of VRF 3 IPv6 while the corrected one repeats logs
-  // once in the uncorrectable log with that table; each log overflows on its own.
+  // once in the uncorrectable log with that table; each log overflows on its own; records
+  // of route-command, flush-walk and ROUTE_RECLAIM reads name the table they work on.
   class ecc_log_test extends ecc_inject_test;
     localparam int unsigned FIRST_VPN = 10;
     localparam int unsigned NUM_VPN = 20;  // more distinct words than a log holds
@@ -1006,6 +1007,61 @@ package ecc_inject_pkg;
     static function logic [63:0] vpn_prefix(int unsigned v);
       return {8'(v), 8'h01, 48'h0};
     endfunction
+
+    // Records of update reads name the command's table (a probe) or the walked one (a flush
+    // walk, ROUTE_RECLAIM). No key reads these tables (their routes go in through the host
+    // only, and keys use other VRFs), so each record comes from the update.
+    task phase_update_reads();
+      int unsigned path5[$], path6[$];
+      int unsigned vw;
+      ilx_cmd c;
+      ecc_site_t probe_site, walk_site, reclaim_site;
+      clear_filters();
+      c = env.host.insert(5, 1, 20, 64'h2001_0000_0000_0000, 20'h51);
+      env.expect_status(c, ST_OK);
+      c = env.host.insert(5, 1, 32, 64'h2001_0DB8_0000_0000, 20'h52);
+      env.expect_status(c, ST_OK);
+      c = env.host.insert(6, 0, 8, 64'h0B00_0000_0000_0000, 20'h61);
+      env.expect_status(c, ST_OK);
+      c = env.host.insert(6, 0, 16, 64'h0B0B_0000_0000_0000, 20'h62);
+      env.expect_status(c, ST_OK);
+      env.quiesce();
+      expect_records(0, '{}, "before the update reads");
+      node_path(5, 1, 64'h2001_0DB8_0000_0000, path5, vw);
+      node_path(6, 0, 64'h0B0B_0000_0000_0000, path6, vw);
+      if (path5.size() < 2 || path6.size() < 2) begin
+        tb_error($sformatf(
+                 "update-read tables too shallow: %0d and %0d nodes", path5.size(), path6.size()));
+        return;
+      end
+      // A route command's probe reads the root of (5, IPv6).
+      probe_site = site(RAM_ID_NODE0, path5[0], route_ctx(5, 1));
+      flip_bits(route_ram(0), path5[0], '{40});
+      c = env.host.insert(5, 1, 40, 64'h2001_0DB8_0100_0000, 20'h53);
+      env.expect_status(c, ST_OK);
+      env.wait_cycles(100);
+      flip_bits(route_ram(0), path5[0], '{40});
+      expect_records(0, '{probe_site}, "route command read of the (5, IPv6) root");
+      // The flush walk of (5, IPv6) reads its level-1 node.
+      node_path(5, 1, 64'h2001_0DB8_0000_0000, path5, vw);
+      walk_site = site(RAM_ID_NODE0 + 1, path5[1], route_ctx(5, 1));
+      flip_bits(route_ram(1), path5[1], '{41});
+      c = env.host.flush(5, 1, 0, 20'h0);
+      env.expect_status(c, ST_OK);
+      env.quiesce();  // the walk has freed the old trie
+      flip_bits(route_ram(1), path5[1], '{41});  // before the freed block is written again
+      expect_records(0, '{walk_site}, "flush walk of (5, IPv6)");
+      // ROUTE_RECLAIM walks (6, IPv4) and reads its level-1 node.
+      reclaim_site = site(RAM_ID_NODE0 + 1, path6[1], route_ctx(6, 0));
+      flip_bits(route_ram(1), path6[1], '{42});
+      c = env.host.packet('{ilx_cmd_host::header(OP_ROUTE_RECLAIM, 1, '0)}, '{1}, 1);
+      acl.wait_cmd(c);
+      if (c.status != ST_OK) tb_error($sformatf("ROUTE_RECLAIM: %s", c.status.name()));
+      env.wait_cycles(100);
+      flip_bits(route_ram(1), path6[1], '{42});
+      expect_records(0, '{reclaim_site}, "ROUTE_RECLAIM walk of (6, IPv4)");
+      expect_records(1, '{}, "update reads, corrected only");
+    endtask
 
     virtual task run();
       int unsigned path0[$], path3[$];
@@ -1142,8 +1198,10 @@ package ecc_inject_pkg;
       env.apb.rd(REG_IRQ_STATUS, irq);
       if (irq[1]) tb_error("IRQ_STATUS[1] set by corrected errors");
 
-      // Uncorrectable log overflow: the same 20 entries with double-bit errors; two IPv6
-      // entries with single-bit errors go to the corrected log, which does not overflow.
+      // Uncorrectable log overflow: the same 20 entries with double-bit errors. A corrected
+      // error in one word of another source (the (0, IPv4) root) logs once meanwhile: its
+      // log neither fills nor overflows (an event meeting its source's waiting record sets
+      // the overflow bit only for another word).
       clear_filters();
       bad_entry.delete();
       foreach (vpn_sites[i]) bad_entry[vpn_sites[i].addr] = 1;
@@ -1153,17 +1211,12 @@ package ecc_inject_pkg;
         flip_bits(route_ram(MEM_VRF), vpn_sites[i].addr, '{3, 20});
         push_keys(VRF_W'(vpn_sites[i].addr >> 1), 0, 16, vpn_prefix(vpn_sites[i].addr >> 1), 20);
       end
-      for (int v = FIRST_VPN; v < FIRST_VPN + 2; v++) begin
-        vw = {VRF_W'(v), 1'b1};
-        flip_bits(route_ram(MEM_VRF), vw, '{7});
-        ce_sites.push_back(site(RAM_ID_VRF, vw, route_ctx(v, 1)));
-      end
-      // Keys of the corrected entries in runs of their own: an uncorrectable event replaces
-      // a corrected one waiting at the same source.
-      for (int v = FIRST_VPN; v < FIRST_VPN + 2; v++) push_keys(VRF_W'(v), 1, 0, '0, 40);
+      ce_sites.push_back(root_site);
+      flip_bits(route_ram(0), root, '{17});
+      push_keys(0, 0, 8, 64'h0A00_0000_0000_0000, 100);
       env.wait_cycles(2000);
       foreach (vpn_sites[i]) flip_bits(route_ram(MEM_VRF), vpn_sites[i].addr, '{3, 20});
-      foreach (ce_sites[i]) flip_bits(route_ram(MEM_VRF), ce_sites[i].addr, '{7});
+      flip_bits(route_ram(0), root, '{17});
       end_due();
       bad_entry.delete();
       env.wait_cycles(300);
@@ -1194,6 +1247,7 @@ package ecc_inject_pkg;
       if (!irq[1]) tb_error("IRQ_STATUS[1] clear after uncorrectable errors");
       if (irq[0]) tb_error("IRQ_STATUS[0] set with both logs empty");
       env.apb.wr(REG_IRQ_STATUS, 32'h2);
+      phase_update_reads();
       tb_metric("ecc_due_results_checked", n_due_checked, "info");
     endtask
   endclass
