@@ -2,14 +2,16 @@ Ilex-LPM code coverage
 ======================
 
 ``make coverage`` measures line and branch coverage of the RTL and fails if either total
-is under 90 %.
+is under 90 %, or if a test-plan cover point (below) is not hit and not listed as a known
+miss.
 
 How
 ---
 
 - Verilator ``--coverage-line --coverage-user`` builds of every unit test (``dv/unit/*``,
   each Makefile's own builds and runs) and of the top-level suite (``make -C dv run``: the
-  reduced ``small`` build and the 4-rule ACL build; the full-size build is not used).
+  reduced builds its runs name, such as ``small`` and the 4-rule ACL build; the full-size
+  build is not used).
 - Each simulator run writes its own data file; ``verilator_coverage`` merges them into an
   lcov info file and an annotated source tree (``build/coverage/``).
 - Counted: ``rtl/*.sv``. Not counted: ``rtl/checkers/``, ``dv/``, SRAM models.
@@ -18,9 +20,241 @@ How
   instance of a module.
 - Exclusions: ``dv/coverage/exclusions.txt``, one ``file:line`` each with its reason. The
   script drops every point on an excluded line.
-- Cover points: ``--coverage-user`` is on, but the tests hold no ``cover`` properties or
-  covergroups yet, so no cover-point figure exists.
+- Cover points: the ``cover property`` statements of ``dv/tb/ilx_tb_cover.sv`` (user
+  points, ``--coverage-user``), summed over every top-level run. The script lists hit /
+  total and each miss; a miss fails the target unless ``dv/coverage/cover_known_misses.txt``
+  names it with a reason.
 - Three jobs at a time: the top-level suite takes two, unit tests one, then three.
+
+Test plan
+---------
+
+``ilx_tb_cover`` is bound into the testbench top and sees only the ``ilx_top`` ports. It
+keeps its own port-level state: the keys in flight (results are matched to them in order),
+commands by tag until their completion, the route set and per-node child counts as the
+completions change them, the ACL cut nodes and roots the host wrote, the epochs that
+completions carry, and the ECC log and FREE_WORDS reads of the host. A point counts each
+cycle its condition holds. Unit tests do not count here.
+
+An epoch that no completion carries is the move-out write of a delete built in the reserved
+block (the only visible write without a completion); it is judged 1,024 cycles after a
+later epoch's completion.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_delete_output_stalled``   ROUTE_DELETE completes OK while the output has been      route_stall_delete
+                               stalled (result valid, ready low) for 64 cycles or more
+``cp_grow64_looked_up``        ROUTE_INSERT OK gives a node its 64th child (route set   route_grow64
+                               kept from the completions) while a key in flight walks
+                               through that node
+``cp_delete_last_prefix``      ROUTE_DELETE OK leaves its (vrf, af) with no route of    route_cases_v4,
+                               length 1 or more                                         route_cases_v6,
+                                                                                        route_grow64,
+                                                                                        route_reclaim_root
+``cp_acl_oom_partway``         ACL_ALLOC completes OUT_OF_MEMORY after an ACL_ALLOC OK  acl_exhaust
+                               since the last ACL_FLIP
+``cp_acl_oom_freed``           ACL_FREE OK after that, before the next flip (the host   acl_exhaust
+                               frees what it allocated)
+``cp_node_ue_lookup``          result with lpm_ecc and route_hit: only an uncorrectable ecc_inject
+                               node word leaves a route answer beside lpm_ecc
+``cp_node_ue_logged``          uncorrectable-log record of a node bank (RAM id 1..11)   ecc_inject, ecc_log
+                               read
+============================== ======================================================== ============================
+
+Commands (first beat accepted with the code)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_cmd_route_insert``        ROUTE_INSERT                                             route_*
+``cp_cmd_route_delete``        ROUTE_DELETE                                             route_*
+``cp_cmd_route_flush``         ROUTE_FLUSH                                              route_flush_walk,
+                                                                                        route_churn, ecc_inject
+``cp_cmd_acl_alloc``           ACL_ALLOC                                                acl_*
+``cp_cmd_acl_free``            ACL_FREE                                                 acl_replace, acl_exhaust
+``cp_cmd_acl_write_node``      ACL_WRITE_NODE                                           acl_*
+``cp_cmd_acl_write_rule``      ACL_WRITE_RULE (two beats)                               acl_*
+``cp_cmd_acl_flip``            ACL_FLIP                                                 acl_*
+``cp_cmd_route_reclaim``       ROUTE_RECLAIM                                            route_reclaim_root,
+                                                                                        route_reclaim_deep,
+                                                                                        route_reclaim_vrf,
+                                                                                        route_map_ecc
+``cp_cmd_unknown_code``        a packet starting with code 0 or 10..14                  cmd_hostile
+``cp_cmd_stray_continuation``  a packet starting with the continuation code 0xF         cmd_hostile
+============================== ======================================================== ============================
+
+Completion statuses (any opcode)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_cpl_ok``                  OK                                                       route_*, acl_*
+``cp_cpl_replaced``            REPLACED                                                 route_cases_v4, route_churn
+``cp_cpl_not_found``           NOT_FOUND                                                route_cases_v4, route_churn
+``cp_cpl_out_of_memory``       OUT_OF_MEMORY                                            route_exhaust, acl_exhaust
+``cp_cpl_bad_length``          BAD_LENGTH                                               cmd_hostile
+``cp_cpl_bad_vrf``             BAD_VRF                                                  cmd_hostile
+``cp_cpl_bad_command``         BAD_COMMAND                                              cmd_hostile, acl_node_range
+``cp_cpl_ecc_error``           ECC_ERROR                                                ecc_inject, ecc_acl_map,
+                                                                                        route_reclaim_root
+``cp_cpl_bad_block``           BAD_BLOCK                                                cmd_hostile
+============================== ======================================================== ============================
+
+Command outcomes
+~~~~~~~~~~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_insert_ok``               ROUTE_INSERT OK                                          route_*
+``cp_insert_replaced``         ROUTE_INSERT REPLACED (next-hop change)                  route_cases_v4, route_churn
+``cp_insert_oom``              ROUTE_INSERT OUT_OF_MEMORY                               route_exhaust
+``cp_insert_bad_length``       ROUTE_INSERT BAD_LENGTH                                  cmd_hostile
+``cp_insert_bad_vrf``          ROUTE_INSERT BAD_VRF                                     cmd_hostile
+``cp_insert_ecc_error``        ROUTE_INSERT ECC_ERROR                                   ecc_inject
+``cp_delete_ok``               ROUTE_DELETE OK                                          route_*
+``cp_delete_not_found``        ROUTE_DELETE NOT_FOUND                                   route_cases_v4, route_churn
+``cp_delete_ecc_error``        ROUTE_DELETE ECC_ERROR                                   ecc_inject
+``cp_default_insert``          ROUTE_INSERT of length 0 (VRF default) OK or REPLACED    route_cases_v4,
+                                                                                        route_cases_v6
+``cp_flush_ok``                ROUTE_FLUSH OK                                           route_flush_walk
+``cp_acl_alloc_ok``            ACL_ALLOC OK                                             acl_*
+``cp_acl_alloc_oom``           ACL_ALLOC OUT_OF_MEMORY                                  acl_exhaust
+``cp_acl_free_ok``             ACL_FREE OK                                              acl_replace
+``cp_acl_free_bad_block``      ACL_FREE BAD_BLOCK                                       cmd_hostile
+``cp_acl_free_ecc_error``      ACL_FREE ECC_ERROR: free into a superblock whose map     ecc_acl_map
+                               word is unreadable
+``cp_acl_node_bad_command``    ACL_WRITE_NODE BAD_COMMAND (field out of range)          cmd_hostile, acl_node_range
+``cp_acl_flip_ok``             ACL_FLIP OK                                              acl_*
+``cp_bad_command_framing``     BAD_COMMAND of anything but ACL_WRITE_NODE (framing,     cmd_hostile
+                               unknown code, ACL field)
+============================== ======================================================== ============================
+
+Reclaim, allocator map errors, scratch, level-5 cuts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_reclaim_ok``              ROUTE_RECLAIM OK with data (words held by the live       route_reclaim_root,
+                               tries) > 0                                               route_reclaim_deep,
+                                                                                        route_reclaim_vrf
+``cp_key_during_reclaim``      a key accepted while a ROUTE_RECLAIM is outstanding      route_reclaim_*
+``cp_full_rate_reclaim``       64-cycle window, a reclaim outstanding throughout, 63 or route_reclaim_*
+                               more keys accepted
+``cp_reclaim_after_route_ue``  ROUTE_RECLAIM OK after an uncorrectable route-table or   route_reclaim_*,
+                               route-map error was seen (lpm_ecc result, route          route_map_ecc
+                               ECC_ERROR, or UE record of RAM id 0..12 or 27..38)
+``cp_reclaim_returns_words``   a FREE_WORDS read of pool 0..11 after a reclaim is       route_reclaim_*,
+                               higher than the quiet read of the same pool before it    route_map_ecc
+                               (STATUS route idle, no other route command between)
+``cp_reclaim_after_map_ue``    ROUTE_RECLAIM OK after a route-pool map record (RAM id   route_map_ecc
+                               27..38) was read
+``cp_insert_after_map_ue``     ROUTE_INSERT OK after a route-pool map record was read   route_map_ecc
+                               (allocation went elsewhere)
+``cp_map_ue_route_logged``     uncorrectable record of a route-pool map (RAM id 27..38) route_map_ecc,
+                               read                                                     route_map_ecc_result
+``cp_map_ue_acl_logged``       uncorrectable record of an ACL-pool map (RAM id 39..45)  ecc_acl_map
+                               read
+``cp_delete_scratch``          an epoch that no completion carries: the move-out write  route_exhaust,
+                               of a delete built in the reserved block                  route_scratch_reuse
+``cp_delete_scratch_again``    a second such epoch after the first, without reset (the  route_scratch_reuse
+                               reserved block used again)
+``cp_acl_level5_cut_written``  ACL_WRITE_NODE OK of a level-5 node of kind cut          acl_deep_cut
+``cp_acl_level5_hit``          ACL hit of a key whose walk of the host-written tree     acl_deep_cut,
+                               ends at a level-5 cut                                    acl_deep_cut_rpb4
+============================== ======================================================== ============================
+
+ECC log (register reads)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_ce_log_nonempty``         ECC_CE_STATUS read with records held > 0                 ecc_inject, ecc_log
+``cp_ce_log_overflow``         ECC_CE_STATUS read with overflow set                     ecc_log
+``cp_ue_log_nonempty``         ECC_UE_STATUS read with records held > 0                 ecc_log
+``cp_ue_log_overflow``         ECC_UE_STATUS read with overflow set                     ecc_log
+``cp_ce_repeat_filtered``      ECC_CE_STATUS read, no overflow set or cleared since     ecc_log
+                               reset, and the last ECC_CORR_COUNT read at least 16
+                               above records held plus pops: repeats filtered
+``cp_ue_repeat_filtered``      the same for the uncorrectable log and ECC_UNCORR_COUNT  ecc_log
+``cp_ce_relogged_after_clear`` a corrected record (RAM id, address) read again after    ecc_log
+                               ECC_FILTER_CLEAR[0]
+``cp_ecc_ctx_route``           HEAD2 with table valid read for a record of RAM id 0..12 ecc_inject, ecc_log
+``cp_ecc_ctx_v6``              the same with af = 1                                     ecc_log
+``cp_ecc_ctx_none``            HEAD2 with table valid clear for a record of RAM id 13   ecc_inject, ecc_acl_map,
+                               or above                                                 route_map_ecc
+============================== ======================================================== ============================
+
+Traffic
+~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_key_during_route_cmd``    a key accepted while a route command is outstanding      route_*
+``cp_full_rate_route_churn``   64-cycle window, route commands outstanding throughout,  route_churn
+                               63 or more keys accepted
+``cp_key_during_acl_flip``     a key accepted while an ACL_FLIP is outstanding          acl_replace,
+                                                                                        acl_commit_churn
+``cp_full_rate_acl_flip``      64-cycle window with an ACL_FLIP outstanding in it and   acl_replace
+                               63 or more keys accepted
+``cp_no_credit_stall``         output stalled 64 cycles or more and a valid key refused route_stall_delete,
+                               8 cycles in a row (result FIFO full, no credit)          route_latency
+``cp_reset_keys_in_flight``    reset asserted after init with keys accepted and their   route_reset
+                               results not yet delivered
+``cp_reset_cmd_outstanding``   reset asserted after init with a command not yet         route_reset
+                               completed
+``cp_slot_ratio_16``           a route command completes at SLOT_RATIO 16 (CTRL) with   route_churn_r16
+                               32 or more keys in the last 64 cycles
+``cp_slot_ratio_64``           the same at 64                                           route_churn
+``cp_slot_ratio_256``          the same at 256                                          route_churn_r256
+============================== ======================================================== ============================
+
+Results (matched to their keys in order)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_v4_hit``                  IPv4 key, route_hit, route_len > 0                       route_*
+``cp_v6_hit``                  IPv6 key, route_hit, route_len > 0                       route_cases_v6, route_churn
+``cp_v4_hit_32``               IPv4 /32 match                                           route_cases_v4
+``cp_v6_hit_deep``             IPv6 match longer than /60 (level 10)                    route_cases_v6
+``cp_vpn_hit``                 route match in a VRF other than 0                        route_churn,
+                                                                                        route_stall_delete
+``cp_default_hit``             VRF default answer (route_hit, route_len 0, no error)    route_cases_v4,
+                                                                                        route_cases_v6
+``cp_route_miss``              no route and no default (route_hit 0, no error)          route_*
+``cp_acl_hit``                 acl_hit                                                  acl_*
+``cp_acl_miss``                no rule matched in a valid table (acl_hit 0, no acl_ecc, acl_replace
+                               no bad_acl_table)
+``cp_acl_hit_rpb4``            acl_hit in the 4-rules-per-bucket build                  acl_replace_rpb4,
+                                                                                        acl_deep_cut_rpb4
+``cp_lpm_ecc``                 lpm_ecc                                                  ecc_inject
+``cp_acl_ecc``                 acl_ecc                                                  ecc_inject
+``cp_bad_vrf``                 bad_vrf                                                  route_cases_v4,
+                                                                                        route_cases_v6, regs_access
+``cp_bad_acl_table``           bad_acl_table                                            route_*
+============================== ======================================================== ============================
+
+Registers
+~~~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_apb_error``               an APB access answered with pslverr                      regs_access
+``cp_irq_high``                irq_o high                                               regs_access, ecc_inject
+============================== ======================================================== ============================
+
 
 Exclusions
 ----------
@@ -28,56 +262,66 @@ Exclusions
 =============================== ============ ==============================================
 file                            lines        reason
 =============================== ============ ==============================================
-``ilx_pkg.sv``                  77-81,       constant functions: every call sets a
-                                540-541,     localparam, so they run at elaboration only
-                                543-544
-``ilx_alloc_pool.sv``           228          ``default`` of a case that lists every state
-``ilx_lpm_upd_ctrl.sv``         238          of its enum; the state flop is reset and only
-``ilx_lpm_upd_result_copy.sv``  67           loaded with listed states, so an unencoded
-``ilx_regs_framer.sv``          146          value needs a bit upset
+``ilx_pkg.sv``                  77-81        constant function ``secded_check_w``: every
+                                             call sets a localparam, so it runs at
+                                             elaboration only
+``ilx_lpm_upd_result_copy.sv``  67           ``default`` of a case that lists every state
+``ilx_regs_framer.sv``          146          of its enum; the state flop is reset and only
+                                             loaded with listed states, so an unencoded
+                                             value needs a bit upset
 =============================== ============ ==============================================
+
+The scratch-base functions of ``ilx_pkg.sv`` now run at simulation time and are counted.
+The case defaults once excluded in ``ilx_alloc_pool.sv`` and ``ilx_lpm_upd_ctrl.sv`` moved
+with this round's changes; their new lines are not excluded yet, so they count as misses.
 
 Figures
 -------
 
-``make coverage`` run of 19 December 2026 (exclusions applied; 29 minutes on three jobs of
-a shared machine): the top-level suite (24 runs, 21 passed; ``acl_commit_churn``,
-``ecc_inject`` and ``fit_layout`` failed, their data is still counted) and all nine unit
-tests, passing. Files without a point (type-only packages) are not listed.
+``make coverage`` run of 19 December 2026 on the working tree with this round's changes
+partly in (59 minutes on three jobs of a heavily shared machine): the top-level suite (34
+runs; 31 passed, ``acl_commit_churn``, ``ecc_inject`` and ``fit_layout`` failed as known,
+their data is still counted) and all nine unit tests, passing. Files without a point
+(type-only packages) are not listed.
+
+Lines 99.3% and cover points 95 of 95 meet their targets; branches at 88.3% do not, so the
+target fails. Of the 3,042 branches missed, 2,473 are in ``ilx_alloc_pool`` (counted per
+instance, 19 pools) and 318 in the node stages.
 
 ========================== ============= ======= =============== =======
 file                       lines         %       branches        %
 ========================== ============= ======= =============== =======
 ilx_acl_bucket.sv          81/81         100.0%  349/352         99.1%
-ilx_acl_cut_stage.sv       75/75         100.0%  759/816         93.0%
+ilx_acl_cut_stage.sv       79/79         100.0%  778/852         91.3%
 ilx_acl_pipe.sv            59/59         100.0%  98/98           100.0%
 ilx_acl_prio_sel.sv        8/8           100.0%  28/28           100.0%
-ilx_alloc.sv               43/48         89.6%   86/98           87.8%
+ilx_alloc.sv               61/66         92.4%   130/145         89.7%
 ilx_alloc_dfl.sv           14/14         100.0%  68/68           100.0%
-ilx_alloc_pool.sv          250/250       100.0%  8379/9044       92.6%
-ilx_commit.sv              136/138       98.6%   259/270         95.9%
+ilx_alloc_pool.sv          300/301       99.7%   13599/16072     84.6%
+ilx_commit.sv              159/169       94.1%   275/302         91.1%
 ilx_commit_stage.sv        19/19         100.0%  100/100         100.0%
 ilx_fifo.sv                36/36         100.0%  493/510         96.7%
 ilx_key.sv                 52/52         100.0%  12/12           100.0%
-ilx_lpm_node_stage.sv      107/107       100.0%  2417/2541       95.1%
-ilx_lpm_pipe.sv            7/7           100.0%  6/6             100.0%
-ilx_lpm_result_stage.sv    76/76         100.0%  174/174         100.0%
-ilx_lpm_upd.sv             32/32         100.0%  82/84           97.6%
-ilx_lpm_upd_ctrl.sv        295/295       100.0%  628/668         94.0%
+ilx_lpm_node_stage.sv      119/119       100.0%  3774/4092       92.2%
+ilx_lpm_pipe.sv            7/7           100.0%  8/8             100.0%
+ilx_lpm_result_stage.sv    84/84         100.0%  204/204         100.0%
+ilx_lpm_upd.sv             33/33         100.0%  111/111         100.0%
+ilx_lpm_upd_ctrl.sv        300/301       99.7%   645/680         94.9%
 ilx_lpm_upd_node_copy.sv   56/56         100.0%  123/126         97.6%
-ilx_lpm_upd_plan.sv        204/204       100.0%  425/426         99.8%
+ilx_lpm_upd_plan.sv        203/203       100.0%  423/424         99.8%
 ilx_lpm_upd_result_copy.sv 74/74         100.0%  160/162         98.8%
-ilx_lpm_upd_walk.sv        83/83         100.0%  189/190         99.5%
-ilx_lpm_vrf_stage.sv       77/77         100.0%  159/159         100.0%
-ilx_pkg.sv                 6/6           100.0%  0/0             100.0%
+ilx_lpm_upd_scratch.sv     13/13         100.0%  28/28           100.0%
+ilx_lpm_upd_walk.sv        127/127       100.0%  301/302         99.7%
+ilx_lpm_vrf_stage.sv       83/83         100.0%  177/177         100.0%
+ilx_pkg.sv                 10/10         100.0%  0/0             100.0%
 ilx_ram_1r1w.sv            6/6           100.0%  28/28           100.0%
-ilx_ram_sp_ecc.sv          6/6           100.0%  56/56           100.0%
+ilx_ram_sp_ecc.sv          6/6           100.0%  63/64           98.4%
 ilx_regs.sv                8/8           100.0%  0/0             100.0%
-ilx_regs_apb.sv            96/96         100.0%  186/186         100.0%
+ilx_regs_apb.sv            110/110       100.0%  264/321         82.2%
 ilx_regs_counters.sv       31/31         100.0%  64/64           100.0%
 ilx_regs_cpl_merge.sv      8/8           100.0%  4/4             100.0%
-ilx_regs_ecc_log.sv        79/79         100.0%  136/138         98.6%
-ilx_regs_framer.sv         123/123       100.0%  229/230         99.6%
+ilx_regs_ecc_log.sv        115/115       100.0%  182/184         98.9%
+ilx_regs_framer.sv         124/124       100.0%  231/232         99.6%
 ilx_regs_queue.sv          11/11         100.0%  108/120         90.0%
 ilx_regs_rr_arb.sv         22/22         100.0%  28/28           100.0%
 ilx_rst_sync.sv            3/3           100.0%  2/2             100.0%
@@ -85,5 +329,5 @@ ilx_secded_cor.sv          3/3           100.0%  0/0             100.0%
 ilx_secded_enc.sv          3/3           100.0%  0/0             100.0%
 ilx_secded_syn.sv          3/3           100.0%  0/0             100.0%
 ilx_top.sv                 14/14         100.0%  0/0             100.0%
-total                      2206/2213     99.7%   15835/16788     94.3%
+total                      2444/2461     99.3%   22858/25900     88.3%
 ========================== ============= ======= =============== =======
