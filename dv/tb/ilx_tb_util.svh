@@ -24,7 +24,6 @@ localparam logic [11:0] REG_PARAM_ACL_MEM = 12'h018;
 localparam logic [11:0] REG_CTRL = 12'h020;
 localparam logic [11:0] REG_STATUS = 12'h024;
 localparam logic [11:0] REG_EPOCH = 12'h028;
-localparam logic [11:0] REG_LOST_WORDS = 12'h02C;
 localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
 localparam logic [11:0] REG_IRQ_ENABLE = 12'h034;
 localparam logic [11:0] REG_ECC_CORR_COUNT = 12'h040;
@@ -40,12 +39,6 @@ localparam logic [11:0] REG_ECC_UE_HEAD0 = 12'h0B4;
 localparam logic [11:0] REG_ECC_UE_HEAD1 = 12'h0B8;
 localparam logic [11:0] REG_ECC_UE_HEAD2 = 12'h0BC;
 localparam logic [11:0] REG_ECC_UE_POP = 12'h0C0;
-// Names of the single-log map, kept until every test has moved to the two logs; 0x02C
-// (LOST_WORDS) is unmapped in the current map.
-localparam logic [11:0] REG_ECC_LOG_STATUS = 12'h048;
-localparam logic [11:0] REG_ECC_LOG_HEAD0 = 12'h04C;
-localparam logic [11:0] REG_ECC_LOG_HEAD1 = 12'h050;
-localparam logic [11:0] REG_ECC_LOG_POP = 12'h054;
 localparam logic [11:0] REG_KEY_COUNT = 12'h060;
 localparam logic [11:0] REG_RESULT_COUNT = 12'h064;
 localparam logic [11:0] REG_CMD_COUNT = 12'h068;
