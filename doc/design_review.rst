@@ -33,9 +33,9 @@ R5    major     Bank full; a delete of one entry from a       A delete-only scra
                 routes can never be withdrawn.                scratch and moves out once the old block is
                                                               released.
 R6    major     Double-bit error in a VRF entry or node       ROUTE_FLUSH (vrf, af) rewrites the VRF entry  lpm_upd unit test (flush with and without an
-                word: every later command touching it         without reading it, walks and frees what it   unreadable word); top ecc_inject (repair
-                aborts; only reset recovers.                  can read, counts the rest.                    passes; its LOST_WORDS check fails, see
-                                                                                                            README)
+                word: every later command touching it         without reading it and walks and frees what   unreadable word); top ecc_inject,
+                aborts; only reset recovers.                  it can read; what it cannot read is given     route_flush_walk; see S2 for the blocks
+                                                              back by ROUTE_RECLAIM (S2).                   left under unreadable words
 R7    major     ACL_FREE(2, base 10, order 1) inside an       The map holds block-start bits; a free must   alloc unit test (this exact case); formal
                 allocated 4-row block at 8 passes the         match an allocated block exactly, else        pool proof (exact frees); top cmd_hostile
                 occupancy check: rows handed out twice.       BAD_BLOCK.                                    (free of a block never allocated)
@@ -60,4 +60,41 @@ R12   major     At SLOT_RATIO 16 intake is 60/64; at 256 the  Targets hold at th
 R13   major     The bank 3 fit threshold leaves no headroom;  Result bank of 96K words; fit criterion at    top fit_layout (layout model of the
                 the result bank is near 87% of 64K.           most 85% per bank including scratch,          synthetic table): the fit does not hold, see
                                                               measured first.                               README
+====  ========  ============================================  ============================================  ============================================
+
+Second review
+-------------
+
+A later review of the plan worked five more cases through it, reading only the
+requirements and the plan. Each held for the plan as it stood; the table gives
+what the design does now and what shows it.
+
+====  ========  ============================================  ============================================  ============================================
+id    severity  failing case                                  fix                                           covered by
+====  ========  ============================================  ============================================  ============================================
+S1    critical  Result bank full, two level-0 deletes queued  Already in the design: scratch stays busy     lpm_upd unit test (scratch reuse: a later
+                with idle cycles: delete 2 rewrites scratch   from the move-out's visible write until the   delete waits for keys older than the
+                while a key that read the old root before     epoch moves on or no older key is in flight;  move-out); top route_scratch_reuse;
+                delete 1's move-out still has its scratch     a delete that needs scratch waits for it.     formal upd_scratch (k-induction): scratch
+                result read to do: a wrong next hop with no                                                 never handed out while an older key is in
+                error flag.                                                                                 flight
+S2    major     A double-bit error in VRF 0's IPv4 root; the  ROUTE_RECLAIM: waits for released blocks,     lpm_upd unit tests (reclaim after a flush,
+                flush cannot read below it, so most of node   re-sweeps the node and result maps and        over unreadable node words and VRF
+                bank 3 stays allocated until reset and the    marks every array the readable tries reach;   entries, refused claims); top
+                reload runs out of memory.                    the rest is free. LOST_WORDS dropped.         route_reclaim_root, _deep, _vrf,
+                                                                                                            _vrf_first, ecc_inject
+S3    major     Level-5 nodes could only be leaves: five      A level-5 cut names its bucket,               acl_pipe unit test (the 40-rule case and
+                cuts, 30 bits; 40 rules that need 36 bits     child_base | {bits_a, bits_b};                random level-5 trees); top acl_deep_cut,
+                to separate (leading ones) cannot load.       ACL_WRITE_NODE checks its rows against        acl_deep_cut_rpb4, acl_node_range
+                                                              RULE_ROWS.
+S4    critical  An uncorrectable allocator map word: using    The superblock goes out of use (best fit      alloc unit tests and pool proofs (an out-
+                it hands out live blocks; refusing it makes   skips it), the event is logged and the        of-use superblock is never picked); top
+                best fit pick the same superblock forever     allocation picks again; frees into it change  route_map_ecc, route_map_ecc_result,
+                and the route engine hangs.                   nothing (ACL_FREE: ECC_ERROR); ROUTE_RECLAIM  ecc_acl_map
+                                                              gives route superblocks back.
+S5    major     A corrected error read by every key fills     Route-table records carry the key's or        regs unit tests (filters, separate logs,
+                the 16-record log in 16 lookups; a later      command's vrf and af; corrected and           replacement in the holding register);
+                double-bit error in VRF 900 is dropped, and   uncorrectable errors have separate logs; a    lpm_pipe unit test (context of every
+                its record would not name the VRF to flush.   filter of the last 16 logged words per log    event); top ecc_log, ecc_inject
+                                                              logs a repeating word once until cleared.
 ====  ========  ============================================  ============================================  ============================================

@@ -15,7 +15,7 @@ ilx_key        intake, reserved-cycle ready, epoch tag, in-flight counts,
 ilx_lpm_pipe   VRF table, node banks 0..10, result bank, update ports, probe
                return, VRF sweep after reset
 ilx_lpm_upd    route commands: check, probe, plan, allocate, copy-on-write,
-               collapse, scratch deletes, flush walk, lost-words count
+               collapse, scratch deletes, flush walk, ROUTE_RECLAIM walk
 ilx_alloc      buddy allocator per pool, deferred-free lists, free-word
                counters, map sweep after reset, scratch reservation
 ilx_acl_pipe   table roots (flops), cut banks 0..5, rule banks, comparators,
@@ -23,7 +23,8 @@ ilx_acl_pipe   table roots (flops), cut banks 0..5, rule banks, comparators,
 ilx_commit     slot ratio, epoch, visible-write grant, ACL command order,
                staging queues, flips, ACL alloc and free
 ilx_regs       APB4 registers, command FIFO, framing, dispatch, completion
-               merge, ECC log, counters, irq
+               merge, ECC logs (corrected, uncorrectable) with filters,
+               counters, irq
 ilx_top        wiring, merge, result FIFO
 ============== ==============================================================
 
@@ -49,7 +50,8 @@ t+40       ``result_valid_o`` (FIFO bypass when empty)
 
 The ACL pipe runs in parallel, three cycles per cut level (its path has
 slack against the route pipe): root flops in t+2; cut level l read in
-t+3+3l, corrected in t+4+3l, child row formed in t+5+3l; bucket read t+21,
+t+3+3l, corrected in t+4+3l, child row formed in t+5+3l (at level 5 a cut
+forms the bucket, ``child_base | {bits_a, bits_b}``); bucket read t+21,
 corrected t+22, compared t+23, priority select t+24, registered t+25, then a
 delay line to t+39.
 
@@ -91,6 +93,11 @@ is valid.
 
 A write with ``visible`` set (VRF entry or node word) is the granted visible
 write; ``lpm_commit_vis_done`` pulses in the cycle it is performed.
+
+Node and result requests carry ``ctx`` = {vrf, af} of the table the access
+works for (the command's, or the walked table's); the stages put it, or the
+slot's {vrf, af} for keys and probes, into their ECC events beside the read
+(VRF entries: the address is the table).
 
 Epochs and the visible-write grant (V1, V2)
 -------------------------------------------
@@ -148,12 +155,34 @@ block is marked allocated: node banks ``NODE_DEPTH-64`` (order 6), result
 bank ``RESULT_DEPTH-32`` (order 5). Free-word counters exclude scratch. The
 route engine owns scratch and tracks its own release.
 
+Scratch blocks and ROUTE_RECLAIM
+--------------------------------
+
+``ilx_lpm_upd_scratch`` tracks each pool's delete-only block: busy from the
+move-out's visible write (or the push of an array superseded while in
+scratch) with that epoch, free once ``epoch != scratch_epoch ||
+!key_older_inflight``. A delete that needs scratch waits while it is busy.
+Under V2 the epoch moves on only when no older key is in flight, so a key that
+read the old word before the move-out retires before scratch is rewritten
+(``formal/upd_scratch``: k-induction).
+
+ROUTE_RECLAIM runs as a route command: it waits for the flush walk and for
+``alloc_upd_dfl_space == 32`` (nothing superseded still held), pulses
+``upd_alloc_rebuild``; ``ilx_alloc`` re-sweeps the maps of pools 0..11 as
+after reset (``alloc_upd_rebuild_busy`` high meanwhile); then the walk reads
+VRF entries 0 .. 2 x VRF_COUNT-1 through the VRF update port and, depth first
+through the node update ports, issues ``ALLOC_OP_CLAIM`` for the root, each
+node's result array and each child array. Unreadable words are skipped with
+everything below them; arrays in scratch are not claimed. One read per update
+slot: at 1/64 under saturating keys about 64 cycles per VRF entry or node.
+
 Commands and completions
 ------------------------
 
 ``ilx_regs`` frames beats, completes malformed packets BAD_COMMAND itself,
 and dispatches decoded commands into two class queues (route, ACL) so that a
-busy class does not hold the other. Completions from the route engine, the
+busy class does not hold the other. ROUTE_RECLAIM (code 9) is a route
+command. Completions from the route engine, the
 commit unit and the framer merge round robin into the completion FIFO: in
 order within a source.
 
