@@ -4,7 +4,8 @@ BUILD_DIR ?= $(REPO_ROOT)/build/formal
 SBY ?= sby
 
 # <sby file>.<task>; each must end PASS (an undecided proof fails)
-PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count alloc_pool.cover \
+PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count alloc_pool.count_errors \
+          alloc_pool.cover \
           alloc_dfl.safety4 alloc_dfl.safety32 alloc_dfl.progress4
 
 proof_file = $(word 1,$(subst ., ,$(1)))

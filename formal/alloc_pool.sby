@@ -2,12 +2,14 @@
 # rebuilds: exclusive ownership, exact frees, claims of free blocks only, no
 # pick or write of a superblock out of use, reset map after a rebuild, OOM only
 # when full, fixed latency, accept bound (k-induction); free-word conservation
-# (counting, bounded: 24 cycles from reset); reachability of the error and
-# rebuild paths (cover, 40 cycles).
+# (counting, bounded: 24 cycles from reset with alloc, free, release and check;
+# 18 cycles with claims, map errors and rebuilds too); reachability of the error
+# and rebuild paths (cover, 40 cycles).
 [tasks]
 scratch
 noscratch
 count
+count_errors
 cover
 
 [options]
@@ -17,6 +19,8 @@ noscratch: mode prove
 noscratch: depth 2
 count: mode bmc
 count: depth 24
+count_errors: mode bmc
+count_errors: depth 18
 cover: mode cover
 cover: depth 40
 
@@ -26,7 +30,8 @@ smtbmc yices
 [script]
 scratch: read_slang -D FORMAL --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
 noscratch: read_slang -D FORMAL --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
-count: read_slang -D FORMAL -D COUNT --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+count: read_slang -D FORMAL -D COUNT -D BASIC_OPS --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+count_errors: read_slang -D FORMAL -D COUNT --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
 cover: read_slang -D FORMAL -D COVER --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
 prep -top alloc_pool_fv
 

@@ -143,6 +143,9 @@ module alloc_pool_fv
     assume (req.op != 2'd3);
     if (rebuild) assume (init_done && !busy);
     if (rebuild || rebuild_busy) assume (!rel_valid && !chk_valid && !pending);
+`ifdef BASIC_OPS  // alloc, free, release and check only: no claim, map error or rebuild
+    assume (!fault_valid && !rebuild && req.op != ALLOC_OP_CLAIM);
+`endif
   end
 
   // ---------------------------------------------------------------------------
