@@ -91,7 +91,11 @@ package acl_commit_churn_pkg;
       make_rules(32, n_rules, rules);
       acl_keys.aim(1, rules);
       done = 0;
-      env.sink.stall_pct = 0;  // intake is measured with the output ready
+      // Intake is measured with the output ready: end the stall burst in progress and
+      // let the credits it held come back before the first window.
+      env.sink.stall_pct = 0;
+      env.sink.left = 0;
+      env.wait_cycles(env.sink.burst_max + 8);
       env.keys.start_measure();
       fork
         watch_intake();
