@@ -286,7 +286,8 @@ their data is still counted) and all nine unit tests, passing. Files without a p
 
 Lines 99.3% and cover points 95 of 95 meet their targets; branches at 88.3% do not, so the
 target fails. Of the 3,042 branches missed, 2,473 are in ``ilx_alloc_pool`` (counted per
-instance, 19 pools) and 318 in the node stages.
+instance, 19 pools) and 318 in the node stages. A later run of the top-level suite alone, on a tree
+with more of this round's tests in (34 runs, 22 minutes), also hit 95 of 95 cover points.
 
 ========================== ============= ======= =============== =======
 file                       lines         %       branches        %

@@ -78,10 +78,12 @@ awk -v rtl="$repo/rtl/" -v min="$min" '
 rc=${PIPESTATUS[0]}
 
 # Test-plan cover points (dv/tb/ilx_tb_cover.sv, user points of the top-level builds, summed
-# over runs): every point must be hit unless cover_known_misses.txt lists it with a reason.
+# by name over builds and runs): every point must be hit unless cover_known_misses.txt lists
+# it with a reason.
 verilator_coverage --write "$out/all.dat" $dats || exit 1
 tr '\001\002' '|=' < "$out/all.dat" | grep "|t=user|" | grep "|page=v_user/ilx_tb_cover|" |
-  sed -E "s/.*\|o=([^|]*)\|.*' ([0-9]+)$/\1 \2/" | sort > "$out/cover_points.txt"
+  sed -E "s/.*\|o=([^|]*)\|.*' ([0-9]+)$/\1 \2/" |
+  awk '{ n[$1] += $2 } END { for (p in n) print p, n[p] }' | sort > "$out/cover_points.txt"
 awk '
   FNR == NR { if ($0 !~ /^#/ && NF) { known[$1] = 1 } next }
   { total++; if ($2 > 0) hit++; else if ($1 in known) kmiss[$1] = 1; else { miss[$1] = 1; nmiss++ }

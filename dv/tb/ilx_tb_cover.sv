@@ -1,5 +1,5 @@
-// Test-plan cover points (doc/coverage.rst): a monitor of the ilx_top ports, bound into the
-// testbench top, with `cover property` per point; counted by Verilator --coverage-user.
+// Test-plan cover points (coverage notes, Test plan): a monitor of the ilx_top ports, bound
+// into the testbench top, one `cover property` per point; counted with --coverage-user.
 `timescale 1ps / 1ps
 `include "ilx_tb_defs.svh"
 
@@ -64,7 +64,6 @@ module ilx_tb_cover
     logic [LEN_W-1:0]    len;
     logic [PREFIX_W-1:0] prefix;
   } route_id_t;
-  typedef logic [5:0] ecc_rec_t;
 
   typedef struct {
     ilx_opcode_e       code;
