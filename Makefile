@@ -6,7 +6,7 @@ PLATFORM_DIR ?= /opt/orfs/flow/platforms/asap7
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
-STA ?= sta
+OPENROAD ?= openroad
 
 include syn/reduced.mk
 
@@ -106,7 +106,7 @@ test: $(TEST_RCS)
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed = 0 ]
 
-# --- synth: Yosys onto ASAP7 RVT cells, OpenSTA at the slow and fast corners --
+# --- synth: Yosys onto ASAP7 RVT cells, OpenROAD timing at the slow and fast corners --
 NLDM := $(PLATFORM_DIR)/lib/NLDM
 ORFS_SCRIPTS ?= $(PLATFORM_DIR)/../../scripts
 std_libs = $(NLDM)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
@@ -119,6 +119,9 @@ CORNER_LIB_BC := FF
 SYNTH_TOP ?= $(TOP)
 SYNTH_PARAMS ?=
 SYNTH_DIR ?= $(BUILD)/synth
+TIMING_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+               $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+               $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
 
 synth:
 	@mkdir -p $(SYNTH_DIR)
@@ -126,15 +129,12 @@ synth:
 	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(SYNTH_DIR) SYNTH_PARAMS="$(SYNTH_PARAMS)" \
 	  ABC_SCRIPT=$(ORFS_SCRIPTS)/abc_speed.script STD_LIBS="$(call std_libs,SS)" MACRO_LIBS="$(MACRO_LIBS)" RTL_FILES="$(RTL_SYNTH)" \
 	  $(YOSYS) -q -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl
-	@for corner in WC BC; do \
-	  echo "sta $$corner (log $(SYNTH_DIR)/sta_$$corner.log)"; \
-	  if [ $$corner = WC ]; then libs="$(call std_libs,SS)"; else libs="$(call std_libs,FF)"; fi; \
-	  STA_LIBS="$$libs $(MACRO_LIBS)" STA_NETLIST=$(SYNTH_DIR)/$(SYNTH_TOP).v \
-	    STA_TOP=$(SYNTH_TOP) STA_SDC=syn/constraints.sdc STA_CORNER=$$corner \
-	    STA_REPORT=$(SYNTH_DIR)/sta_$$corner.txt \
-	    $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta_$$corner.log 2>&1 || \
-	    { tail -20 $(SYNTH_DIR)/sta_$$corner.log; exit 1; }; \
-	done
+	@echo "timing WC, BC (log $(SYNTH_DIR)/timing.log)"
+	@TIMING_LEFS="$(TIMING_LEFS)" WC_LIBS="$(call std_libs,SS) $(MACRO_LIBS)" \
+	  BC_LIBS="$(call std_libs,FF) $(MACRO_LIBS)" STA_NETLIST=$(SYNTH_DIR)/$(SYNTH_TOP).v \
+	  STA_TOP=$(SYNTH_TOP) STA_SDC=syn/constraints.sdc STA_REPORT=$(SYNTH_DIR)/timing.txt \
+	  $(OPENROAD) -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_DIR)/timing.log 2>&1 || \
+	  { tail -20 $(SYNTH_DIR)/timing.log; exit 1; }
 	@{ echo "design: $(SYNTH_TOP) $(SYNTH_PARAMS)"; \
 	   echo "clock: clk 2500 ps, port delays 500 ps"; \
 	   awk '/=== design hierarchy ===/ {h = 1} h && $$NF == "cells" {print "cells: " $$1; exit}' \
@@ -142,9 +142,10 @@ synth:
 	   awk '/=== design hierarchy ===/ {h = 1} h && $$NF ~ /^fake/ {n += $$1} \
 	     END {if (h) print "macros: " n + 0}' $(SYNTH_DIR)/stat.txt; \
 	   awk '/Chip area for top module/ {print "area: " $$NF " um^2"; exit}' $(SYNTH_DIR)/stat.txt; \
-	   cat $(SYNTH_DIR)/sta_WC.txt $(SYNTH_DIR)/sta_BC.txt; } > $(SYNTH_DIR)/report.txt
+	   cat $(SYNTH_DIR)/timing.txt; } > $(SYNTH_DIR)/report.txt
 	@cat $(SYNTH_DIR)/report.txt
-	@for section in "cells:" "macros:" "area:" "setup WC:" "hold WC:" "setup BC:" "hold BC:"; do \
+	@for section in "cells:" "macros:" "area:" "setup WC after hold repair:" \
+	    "hold WC after hold repair:" "setup BC after hold repair:" "hold BC after hold repair:"; do \
 	  grep -q "^$$section" $(SYNTH_DIR)/report.txt || \
 	    { echo "synth report lacks '$$section'"; exit 1; }; \
 	done

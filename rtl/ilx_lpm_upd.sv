@@ -89,6 +89,7 @@ module ilx_lpm_upd
   logic              [        VRF_W-1:0] ctrl_walk_vrf;
   ilx_route_ctx_t                        ctrl_ctx;
   ilx_vrf_upd_req_t                      ctrl_vrf_req;
+  logic                                  ctrl_vrf_ack;
   logic                                  scratch_mark_valid;
   logic              [   LPM_POOL_W-1:0] scratch_mark_pool;
   logic              [      EPOCH_W-1:0] scratch_mark_epoch;
@@ -138,7 +139,7 @@ module ilx_lpm_upd
       .res_busy_i          (copy_res_busy),
       .res_err_i           (copy_res_err),
       .vis_vrf_req_o       (ctrl_vrf_req),
-      .vis_vrf_ack_i       (lpm_upd_vrf_ack_i),
+      .vis_vrf_ack_i       (ctrl_vrf_ack),
       .vis_node_req_o      (ctrl_vis_node_req),
       .vis_node_bank_o     (ctrl_vis_node_bank),
       .vis_node_ack_i      (ctrl_vis_node_ack),
@@ -205,6 +206,8 @@ module ilx_lpm_upd
   end
 
   ilx_result_upd_req_t copy_res_req;
+  ilx_result_upd_req_t res_port_q;
+  logic                res_port_valid_q;
   ilx_lpm_upd_result_copy u_result_copy (
       .clk       (clk),
       .rst_ni    (rst_ni),
@@ -214,14 +217,31 @@ module ilx_lpm_upd
       .busy_o    (copy_res_busy),
       .err_o     (copy_res_err),
       .req_o     (copy_res_req),
-      .ack_i     (lpm_upd_result_ack_i),
+      .ack_i     (lpm_upd_result_ack_i && res_port_valid_q),
       .rsp_i     (lpm_upd_result_rsp_i)
   );
 
-  // Route-table context of every bank access (named in ECC log records).
+  // Bank requests leave from flops, so that the bank's SECDED encoder and the
+  // macro fan-out have the whole access cycle. A port register loads when empty
+  // and empties on its ack; the source keeps its request until that ack.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_port_valid_q <= 1'b0;
+    end else if (!res_port_valid_q) begin
+      res_port_valid_q <= copy_res_req.valid;
+    end else if (lpm_upd_result_ack_i) begin
+      res_port_valid_q <= 1'b0;
+    end
+  end
+  always_ff @(posedge clk) begin
+    if (!res_port_valid_q) begin
+      res_port_q     <= copy_res_req;
+      res_port_q.ctx <= ctrl_ctx;  // route-table context, named in ECC log records
+    end
+  end
   always_comb begin
-    upd_lpm_result_req_o     = copy_res_req;
-    upd_lpm_result_req_o.ctx = ctrl_ctx;
+    upd_lpm_result_req_o       = res_port_q;
+    upd_lpm_result_req_o.valid = res_port_valid_q;
   end
 
   ilx_lpm_upd_walk #(
@@ -259,44 +279,97 @@ module ilx_lpm_upd
 
   // VRF port: the command's visible write, or a reclaim walk read. They never
   // meet: the reclaim command holds the controller until its walk ends.
-  assign upd_lpm_vrf_req_o = walk_vrf_req.valid ? walk_vrf_req : ctrl_vrf_req;
-  assign walk_vrf_ack = lpm_upd_vrf_ack_i && walk_vrf_req.valid;
+  ilx_vrf_upd_req_t vrf_next;
+  ilx_vrf_upd_req_t vrf_port_q;
+  logic             vrf_port_valid_q;
+  logic             vrf_port_walk_q;
+  assign vrf_next = walk_vrf_req.valid ? walk_vrf_req : ctrl_vrf_req;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vrf_port_valid_q <= 1'b0;
+      vrf_port_walk_q  <= 1'b0;
+    end else if (!vrf_port_valid_q) begin
+      vrf_port_valid_q <= vrf_next.valid;
+      vrf_port_walk_q  <= walk_vrf_req.valid;
+    end else if (lpm_upd_vrf_ack_i) begin
+      vrf_port_valid_q <= 1'b0;
+    end
+  end
+  always_ff @(posedge clk) begin
+    if (!vrf_port_valid_q) vrf_port_q <= vrf_next;
+  end
+  always_comb begin
+    upd_lpm_vrf_req_o       = vrf_port_q;
+    upd_lpm_vrf_req_o.valid = vrf_port_valid_q;
+  end
+  assign walk_vrf_ack = lpm_upd_vrf_ack_i && vrf_port_valid_q && vrf_port_walk_q;
+  assign ctrl_vrf_ack = lpm_upd_vrf_ack_i && vrf_port_valid_q && !vrf_port_walk_q;
 
   // ---------------------------------------------------------------------------
   // Node ports: the command side (copy engine, then the visible write) has
-  // priority over the walk; a request once presented keeps the port until ack.
+  // priority over the walk. Each port's request leaves from a flop that loads
+  // when empty and empties on its ack (as the result port above); the owner of
+  // the held request gets the ack.
   // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    OWNER_COPY,
+    OWNER_VIS,
+    OWNER_WALK
+  } port_owner_e;
+
   logic [LEVELS-1:0] walk_node_sel;
   logic [LEVELS-1:0] vis_node_ack_vec;
   for (genvar k = 0; k < LEVELS; k++) begin : g_node_port
-    ilx_node_upd_req_t cmd_req;
+    ilx_node_upd_req_t next_req;
+    ilx_node_upd_req_t port_q;
+    logic              port_valid_q;
+    port_owner_e       next_owner;
+    port_owner_e       owner_q;
+    logic              vis_here;
     logic              walk_want;
-    logic              lock_q;  // a presented request waits for its ack
-    logic              lock_walk_q;
-    logic              sel_walk;
+    logic              port_ack;
 
-    always_comb begin
-      cmd_req = copy_node_req[k].valid ? copy_node_req[k] :
-          ((ctrl_vis_node_bank == LEVEL_W'(k)) ? ctrl_vis_node_req : '0);
-      cmd_req.ctx = ctrl_ctx;
-    end
+    assign vis_here  = ctrl_vis_node_req.valid && (ctrl_vis_node_bank == LEVEL_W'(k));
     assign walk_want = walk_node_req.valid && (walk_node_bank == LEVEL_W'(k));
-    assign sel_walk = lock_q ? lock_walk_q : (!cmd_req.valid && walk_want);
-    assign upd_lpm_node_req_o[k] = sel_walk ? walk_node_req : cmd_req;
-    assign copy_node_ack[k] = lpm_upd_node_ack_i[k] && !sel_walk && copy_node_req[k].valid;
-    assign walk_node_sel[k] = sel_walk && lpm_upd_node_ack_i[k];
-    assign vis_node_ack_vec[k] = lpm_upd_node_ack_i[k] && !sel_walk && !copy_node_req[k].valid &&
-        ctrl_vis_node_req.valid && (ctrl_vis_node_bank == LEVEL_W'(k));
+    always_comb begin
+      if (copy_node_req[k].valid) begin
+        next_req     = copy_node_req[k];
+        next_req.ctx = ctrl_ctx;
+        next_owner   = OWNER_COPY;
+      end else if (vis_here) begin
+        next_req     = ctrl_vis_node_req;
+        next_req.ctx = ctrl_ctx;
+        next_owner   = OWNER_VIS;
+      end else begin
+        next_req       = walk_node_req;
+        next_req.valid = walk_want;
+        next_owner     = OWNER_WALK;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        lock_q      <= 1'b0;
-        lock_walk_q <= 1'b0;
-      end else begin
-        lock_q      <= upd_lpm_node_req_o[k].valid && !lpm_upd_node_ack_i[k];
-        lock_walk_q <= sel_walk;
+        port_valid_q <= 1'b0;
+        owner_q      <= OWNER_COPY;
+      end else if (!port_valid_q) begin
+        port_valid_q <= next_req.valid;
+        owner_q      <= next_owner;
+      end else if (lpm_upd_node_ack_i[k]) begin
+        port_valid_q <= 1'b0;
       end
     end
+    always_ff @(posedge clk) begin
+      if (!port_valid_q) port_q <= next_req;
+    end
+
+    always_comb begin
+      upd_lpm_node_req_o[k]       = port_q;
+      upd_lpm_node_req_o[k].valid = port_valid_q;
+    end
+    assign port_ack = lpm_upd_node_ack_i[k] && port_valid_q;
+    assign copy_node_ack[k] = port_ack && (owner_q == OWNER_COPY);
+    assign vis_node_ack_vec[k] = port_ack && (owner_q == OWNER_VIS);
+    assign walk_node_sel[k] = port_ack && (owner_q == OWNER_WALK);
   end
   assign walk_node_ack = (walk_node_sel != '0);
 

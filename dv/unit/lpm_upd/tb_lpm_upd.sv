@@ -332,7 +332,7 @@ module tb_lpm_upd;
   int unsigned    ctx_errors = 0;
   logic           walk_sel        [LEVELS];
   for (genvar k = 0; k < LEVELS; k++) begin : g_walk_sel
-    assign walk_sel[k] = u_dut.g_node_port[k].sel_walk;
+    assign walk_sel[k] = (u_dut.g_node_port[k].owner_q == 2'd2);  // the walk owns the held request
   end
 
   function automatic void check_ctx(ilx_route_ctx_t ctx, bit from_walk, string what);
