@@ -16,8 +16,10 @@ How
   lcov info file and an annotated source tree (``build/coverage/``).
 - Counted: ``rtl/*.sv``. Not counted: ``rtl/checkers/``, ``dv/``, SRAM models.
 - Line: a source line with a coverage point, hit if any point on it is hit. Branch: each
-  if/else/elsif/case item and ``?:`` arm, per instance, so a branch must be taken in every
-  instance of a module.
+  if/else/elsif/case item and ``?:`` arm of the source, hit if any instance in any build
+  takes it (points merged over instances, parameterizations and builds). Counted per
+  instance, a build that runs one test adds instances that are mostly unexercised; that
+  per-instance figure is printed too but not gated.
 - Exclusions: ``dv/coverage/exclusions.txt``, one ``file:line`` each with its reason. The
   script drops every point on an excluded line.
 - Cover points: the ``cover property`` statements of ``dv/tb/ilx_tb_cover.sv`` (user

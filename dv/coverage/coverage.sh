@@ -45,7 +45,18 @@ wait
 
 dats=$(ls "$out"/dat/*.dat 2>/dev/null)
 [ -n "$dats" ] || { echo "coverage: no coverage data"; exit 1; }
+verilator_coverage --write "$out/all.dat" $dats || exit 1
 verilator_coverage --write-info "$out/all.info" $dats || exit 1
+# Figures count each source point once, merged over instances, parameterizations and builds
+# (a build that runs one test would otherwise add instances that count as misses): the
+# hierarchy and page keys are dropped from every point and the counts summed.
+LC_ALL=C awk '/^C / {
+    i = match($0, /\x27 [0-9]+$/); key = substr($0, 1, i); count = substr($0, i + 2) + 0
+    gsub(/\001h\002[^\001\x27]*/, "", key); gsub(/\001page\002[^\001\x27]*/, "", key)
+    sum[key] += count; next }
+  { print }
+  END { for (k in sum) print k " " sum[k] }' "$out/all.dat" > "$out/merged.dat"
+verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" || exit 1
 rm -rf "$out/annotate"
 # Annotated sources for review; unit-test includes given by relative path are not found here.
 verilator_coverage --annotate "$out/annotate" --annotate-min 1 $dats > "$out/annotate.log" 2>&1 ||
@@ -74,8 +85,16 @@ awk -v rtl="$repo/rtl/" -v min="$min" '
     printf "excluded line points: %d; minimum %d%%\n", ex, min
     if (LT == 0 || pct(LH, LT) < min || pct(BH, BT) < min) { print "coverage: FAIL"; exit 1 }
     print "coverage: PASS" }
-' "$repo/dv/coverage/exclusions.txt" "$out/all.info" | tee "$out/summary.txt"
+' "$repo/dv/coverage/exclusions.txt" "$out/merged.info" | tee "$out/summary.txt"
 rc=${PIPESTATUS[0]}
+# For information: branches counted per instance, as the points stand in all.info.
+awk -v rtl="$repo/rtl/" '
+  FNR == NR { if ($0 !~ /^#/ && NF) excl[$1] = 1; next }
+  /^SF:/ { f = substr($0, 4); keep = index(f, rtl) == 1 && f !~ /\/checkers\//; sub(/.*\//, "", f); next }
+  keep && /^BRDA:/ { split(substr($0, 6), a, ","); if (a[3] == "block" || (f ":" a[1]) in excl) next
+                     t++; h += a[4] > 0 && a[4] != "-" }
+  END { printf "branches per instance (not gated): %d/%d %.1f%%\n", h, t, t ? 100 * h / t : 0 }
+' "$repo/dv/coverage/exclusions.txt" "$out/all.info" | tee -a "$out/summary.txt"
 
 # Test-plan cover points (dv/tb/ilx_tb_cover.sv, user points of the top-level builds, summed
 # by name over builds and runs): every point must be hit unless cover_known_misses.txt lists
