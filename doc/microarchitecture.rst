@@ -145,9 +145,15 @@ Each pool runs one operation at a time: the response comes 9 cycles after
 accept and the next accept one cycle later; its request port, deferred
 releases and ACL checks are served round robin. The best-fit pick runs in two
 registered steps over per-order hit bits of 32-superblock groups. A corrected
-map word is written back clean; an uncorrectable one fails the operation
-(``ALLOC_OOM`` or ``ALLOC_BAD_BLOCK``) and takes its superblock out of service
-until reset. An allocation retries while either deferred list holds blocks of
+map word is written back clean. An uncorrectable one takes its superblock out
+of use (a flag; its summary reads as none) until the next sweep: an
+allocation picks again (10 cycles per pick, at most one per superblock);
+FREE, CLAIM and the ACL_FREE check answer ``ALLOC_ECC`` and deferred releases
+into it are dropped; operations on a superblock already out of use read and
+log nothing. CLAIM marks an exact aligned block allocated and answers
+``ALLOC_BAD_BLOCK`` unless all its words are free. A rebuild
+(``upd_alloc_rebuild``) repeats the reset sweep in pools 0..11 while the ACL
+pools run on. An allocation retries while either deferred list holds blocks of
 its pool.
 
 At init every map is cleared and, in each LPM pool, the delete-only scratch
