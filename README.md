@@ -9,7 +9,7 @@ lookups run at full rate.
  cmd AXI4-S 256 ──►┌──────────────┐──► cpl AXI4-S 256
  APB4 32 ─────────►│ ilx_regs     │──► irq
                    │ framing, ECC │◄── ECC events from every RAM
-                   │ log, counters│
+                   │ logs, counter│
                    └──┬────────┬──┘
           route cmds  │        │  ACL cmds
           ┌───────────▼──┐  ┌──▼───────────┐
@@ -37,18 +37,24 @@ lookups run at full rate.
   (read and syndrome; correct and match; popcount and pointer OR), result read. IPv4 keys ride
   levels 6–10 without reads, so both families have the same fixed latency.
 - ACL decision tree compiled by the control plane: table roots in flops, six cut levels of up to
-  6 bits across two fields, buckets of 4 or 8 rules read in one cycle, parallel prefix, range
-  and masked comparators, priority select.
+  6 bits across two fields (a level-5 cut names its bucket), buckets of 4 or 8 rules read in one
+  cycle, parallel prefix, range and masked comparators, priority select; node words range-checked
+  when written.
 - Hitless update: every change becomes visible through one word write. Inserts and deletes build
   new arrays copy-on-write, one visible write is granted at a time only while no key older than
   the current epoch is in flight, superseded blocks wait on deferred-free lists until no older key
   is in flight. Deletes never fail for memory (a delete-only scratch block per bank).
 - Hardware route engine: insert, replace, path creation, delete with collapse to the VRF root,
-  default routes, flush with a walk that frees what it can read and counts what it can't.
+  default routes, flush with a walk that frees what it can read, and ROUTE_RECLAIM, which
+  rebuilds the node and result allocator maps from the live tries under full-rate lookups (so
+  blocks under unreadable words come back without a reset).
 - Buddy allocator per bank (orders 0–6) in bitmap form with best fit, exact-block free check,
-  free-word counters, retry while deferred blocks are pending.
+  free-word counters, retry while deferred blocks are pending; a superblock whose map word is
+  unreadable is taken out of use and allocation goes elsewhere.
 - SECDED (Hsiao) on every RAM; correctable errors corrected, uncorrectable ones flagged in the
-  result, and every event counted and logged (16 records, APB).
+  result, and every event counted and logged: separate 16-record logs for corrected and
+  uncorrectable errors, records of route RAMs naming the VRF and family, and a filter per log
+  that logs a repeating word once until software clears it.
 - Update slots: every idle cycle plus one reserved cycle in SLOT_RATIO (16–256, default 64).
 - Streams: keys and results valid/ready with packed structs; commands and completions on
   256-bit AXI4-Stream; APB4 registers; C register header `sw/ilx_regs.h`.
@@ -65,21 +71,21 @@ review findings and the tests that cover them), `doc/table_model.rst` (synthetic
 | `dv/models/` | SRAM macro models with bit-flip control (`ilx_sram_fault_pkg`) |
 | `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, lookup pipe, route engine, allocator, commit, ACL pipe, registers) |
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
-| `formal/` | SymbiYosys proofs of the allocator and the deferred-free release |
+| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
 | `syn/` | synthesis and timing scripts, SDC, reduced-size parameters |
 | `sw/ilx_regs.h` | register header |
 
 ## Build and test
 
-Needs Verilator 5, slang, Yosys with read_slang, OpenSTA and the ASAP7 platform of
+Needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, OpenROAD and the ASAP7 platform of
 OpenROAD-flow-scripts (`/opt/orfs/flow/platforms/asap7`).
 
 ```
-make -j6 lint elab test     # the test command; .ci/run runs it, then formal and coverage
-make formal                 # allocator and reclamation proofs (SymbiYosys)
-make coverage               # RTL line and branch coverage, fails under 90%
-make mutants                # deliberate one-line faults on copies (incomplete, not in CI)
-make synth                  # full-size synthesis and timing at WC and BC
+make -j6 lint elab test     # the test command; .ci/run runs it, then formal, coverage, mutants
+make formal                 # allocator, reclamation and scratch proofs (SymbiYosys)
+make coverage               # RTL lines and branches (fails under 90%) and test-plan cover points
+make mutants                # deliberate one-line RTL faults, each on a copy, against its test
+make synth                  # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
 make -C dv perf             # full-size table load and churn (long; not in CI)
 ```
 
@@ -97,15 +103,18 @@ the requirements'.
 | keys accepted per 64 cycles, route churn, SLOT_RATIO 64 (min over windows) | 63 | ≥ 63 | `make test`: `route_churn` |
 | same, churn with deep keys | 63 | ≥ 63 | `make test`: `route_churn` |
 | same, during ACL commits | 63 | ≥ 63 | `make test`: `acl_replace` |
-| same, ACL commit with route churn | **59** | ≥ 63 | `make test`: `acl_commit_churn` (known issue) |
+| same, ACL commit with route churn | 63 | ≥ 63 | `make test`: `acl_commit_churn` |
+| same, during ROUTE_RECLAIM | 63 | ≥ 63 | `make test`: `route_reclaim_root` |
 | keys per 64 cycles at SLOT_RATIO 16 / 256 | 60 / 63 | reported | `make test`: `route_churn_r16`, `_r256` |
 | latency accept → result, IPv4 / IPv6, output ready | 40 / 40 | ≤ 48 | `make test`: `route_latency` |
 | latency after a long output stall, output ready again | 45 | ≤ 48 | `make test`: `route_latency` |
-| route command time, churn mix, SLOT_RATIO 64: mean / worst | 112 / 322 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
-| same, churn with deep keys: mean / worst | 161 / 1,026 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
-| same during an ACL commit: mean / worst | 137 / 247 cycles | reported | `make test`: `acl_commit_churn` |
-| largest copy (63 → 64 children), one slot in 64 | 8,240 cycles | ≤ 40,000 | `make test`: `dv/unit/lpm_upd` |
-| ACL replacement of a 2,048-rule table, worst | 14,835 cycles | reported | `make test`: `acl_replace` |
+| route command time, churn mix, SLOT_RATIO 64: mean / worst | 117 / 328 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
+| same, churn with deep keys: mean / worst | 141 / 250 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
+| same during an ACL commit: mean / worst | 169 / 308 cycles | reported | `make test`: `acl_commit_churn` |
+| largest copy (63 → 64 children), one slot in 64 | 8,255 cycles | ≤ 40,000 | `make test`: `dv/unit/lpm_upd` |
+| ACL replacement of a 2,048-rule table, worst | 14,832 cycles | reported | `make test`: `acl_replace` |
+| ROUTE_RECLAIM of a reduced table (430 to 1,040 live words) under saturating lookups | 9,735–13,062 cycles | reported | `make test`: `route_reclaim_*` |
+| same, unit test at one slot in 64 (1,024 words, 128 VRF entries) | 50,127 cycles | reported | `make test`: `dv/unit/lpm_upd` |
 | synthetic table fit, fullest node bank (bank 3) | **134.6%** | ≤ 85% every bank | `make test`: `fit_layout` (known issue) |
 | RTL line / branch coverage | 99.7% / 94.3% | ≥ 90% | `make coverage` |
 | allocator and reclamation proofs | 6 of 6 pass (4 unbounded, 2 bounded) | all | `make formal` |
@@ -116,62 +125,71 @@ accepted to its completion accepted. Per-bank fit of the synthetic table (layout
 `doc/table_model.rst`, default sizes, scratch included): node banks 0–10 at 6.4, 9.4, 40.1,
 134.6, 97.6, 76.4, 44.9, 91.8, 8.1, 17.6, 14.6%; result bank 76.9%.
 
-Synthesis and timing (`make synth`: Yosys onto ASAP7 RVT cells with the SRAM macros as
-blackboxes, OpenSTA at 2,500 ps at the WC and BC corners with 500 ps port delays): the
-full-size design was started and had not finished after about 65 minutes (in ABC mapping of the
-flattened design), so no full-size cell count or slack is reported yet. Units synthesized alone
-with the same target: `ilx_acl_pipe` (`make synth SYNTH_TOP=ilx_acl_pipe`, default sizes): 128K
-cells and 88 macros, worst setup slack +1.1 ns and hold +67 ps at WC; `ilx_fifo` 84 x 48: setup
-+1,487 ps (WC) and +1,752 ps (BC), hold +89 ps (WC) and +17 ps (BC). These are pre-placement
-figures with ideal clocks and no wires.
+Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept
+and each unit mapped by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC
+and BC corners with 500 ps port delays, ideal clock, no wires). Run on commit 4d72b8e, the design
+before ROUTE_RECLAIM, the split ECC logs, level-5 cuts and registered route-engine bank
+requests (the timing step was `syn/timing.tcl` on that netlist); 69 minutes of synthesis and
+30 of timing.
+
+| figure (full-size default build) | measured | target | run |
+|---|---|---|---|
+| cells / SRAM macros | 974,268 / 1,041 | reported | `make synth` |
+| worst setup slack WC / BC, after gain buffering and hold repair | +717 / +1,473 ps | ≥ 0 | `make synth` |
+| worst hold slack WC / BC, after hold repair | +54 / +0.5 ps | ≥ 0 | `make synth` |
+| worst setup slack WC, as mapped (high-fanout nets unbuffered) | −4,706 ps | reported | `make synth` |
+
+These are pre-placement figures. The worst path after buffering ran from the flush walk's state
+through the route engine's port mux into a node bank's SECDED encoder and macro data pins; the
+route engine's bank requests now leave from flops.
 
 ## Known issues
 
-A line and a reason each. The three failing top-level tests are listed in
-`dv/known_failures.txt`, so they report without failing `make test`.
+A line and a reason each. The failing top-level test is listed in `dv/known_failures.txt`, so it
+reports without failing `make test`.
 
 - **Table fit missed** (`fit_layout` fails): the synthetic table needs 21,992 words in node bank
   3 (134.6%), and banks 4 and 7 are at 97.6% and 91.8%, against at most 85%. The internet table has
   about 8 prefixes per occupied /18 rather than the 10 the sizing assumed, and VPN tries cost more
   per prefix. Fixing it needs deeper banks for those levels (wider child pointers); not done. A
   full-size load would end in OUT_OF_MEMORY inserts; `make -C dv perf` (`fit_full`) was not run.
-- **Intake during an ACL commit with route churn** (`acl_commit_churn`, seed 1): one 64-cycle
-  window accepts 59 keys. Four keys are refused in a row right after an ACL_FLIP completes, with
-  the output ready; the reserved slot accounts for only one. The cause is not found.
-- **LOST_WORDS counts unreadable words** (`ecc_inject` fails): a flush counts each unreadable word
-  it meets, not the words of the blocks left allocated under it, which it cannot read. The test
-  expects the words (7 and 12 in its two cases).
-- **make mutants incomplete**: 30 mutants are drawn and tabled (`dv/mutants/mutants.tsv`); 19
-  were run (18 killed, m10 waived by argument, not proved with eqy); 11 were never run and the
-  target has never completed, so it is not in CI.
-- **Test-plan cover points**: none written yet; `make coverage` measures lines and branches only.
-- **Full-size synthesis and timing not finished**: `make synth` on the default build had not
-  completed after about 65 minutes, so the design has no full-size timing figure; only units
-  taken alone were timed (above). The 400 MHz target is unconfirmed for the whole block.
 - **make pnr not built**: `syn/config.mk` holds the reduced-size ORFS configuration, but no layout
   was run, there is no `pnr` target, and the gate-level test of the synthesized netlist from X in
   Icarus was not written.
+- **Full-size timing is pre-placement only** (`make synth`): hierarchical mapping (no
+  optimization across unit boundaries), ideal clock, no wires, gain buffering and hold repair by
+  OpenROAD without placement. The as-mapped netlist misses setup by 4.7 ns on unbuffered
+  high-fanout nets; the figures after buffering are in the table above.
 - **Targets measured on the reduced table only**: intake, latency and route command time come
   from the reduced build, where many keys end their walk early and leave banks free for updates;
-  the full-size load and churn (`make -C dv perf`) was started once and stopped at session end
-  after 70,000 of the 150,000 routes (no OUT_OF_MEMORY by then), so it has no figures.
-- **Parameter range at the top level**: top-level tests run the reduced build and a
-  4-rules-per-bucket build; VRF_COUNT 4096 and 16K-word node banks are covered only by the
-  lookup-pipe unit test's default-size build and by `make -C dv perf`, which was not run.
+  the full-size load and churn (`make -C dv perf`) was started once and stopped after 70,000 of
+  the 150,000 routes (no OUT_OF_MEMORY by then), so it has no figures.
+- **Parameter range at the top level**: top-level tests run the reduced build, a
+  4-rules-per-bucket build and a 2K-word node bank build; VRF_COUNT 4096 and 16K-word node banks
+  are covered only by the lookup-pipe unit test's default-size build and by `make -C dv perf`,
+  which was not run.
 - **ACL cut levels take three cycles**, not the two of the architecture; the ACL result still
   meets the route result at the merge with cycles to spare.
-- **Flush walk speed**: the walk that frees a flushed trie is a sequential depth-first walk, one
-  node read per update slot; a large table takes millions of cycles at one slot in 64, and a
-  second flush waits for it.
+- **Flush and reclaim walks are sequential**: one VRF entry or node read per update slot, so a
+  large table takes millions of cycles at one slot in 64; a second flush waits for the walk, and
+  route commands wait behind a ROUTE_RECLAIM.
+- **ROUTE_RECLAIM data** counts the arrays it marked; an array left in a retired scratch block is
+  live but not counted.
 - **Scratch block after a double-bit error**: if a scratch word goes bad before its move-out, the
   delete completes and that bank's scratch is retired until its array is superseded or flushed; a
   delete in that bank that then finds the bank full completes OUT_OF_MEMORY.
+- **Allocator superblocks out of use**: FREE_WORDS still counts the free words such a superblock
+  held, and in the ACL pools (12..18) it stays out of use until reset (the host owns ACL memory,
+  so there is no rebuild from tables).
 - **FIFO double-bit errors**: an uncorrectable word in the command, completion or result FIFO is
   logged but its data passes on unmarked (a command beat is still parsed).
-- **ACL_WRITE_NODE is not range-checked** for nbits_a + nbits_b > 6 (the child row is truncated to
-  12 bits), and a cut node at level 5 is treated as empty without an error flag.
-- **Bounded proofs**: free-word conservation is proved to 24 cycles from reset and deferred-free
-  release progress to 28; the other four proofs are unbounded. The proofs use two superblocks.
-- **CI time**: lint, elab and test take about 10 minutes at six jobs on this machine; with the
-  proofs and coverage CI runs well past the ten-minute aim.
-
+- **route_scratch_reuse** also passes on the RTL from before the scratch review (the design already
+  held scratch busy); the rule is shown by the route engine unit test and the `upd_scratch` proof.
+- **Bounded proofs**: free-word conservation is proved to 24 cycles from reset, and to 18 with
+  claims, map errors and rebuilds; deferred-free release progress to 28. The other proofs are
+  unbounded (k-induction). The allocator proofs use two superblocks.
+- **Mutant m10 waived** by argument (equivalent at the outputs), not proved with eqy or mcy.
+- **Branch coverage per instance** (printed, not gated) is below 90%: allocator pools of the ACL
+  banks never see CLAIM or a rebuild, and builds that run one test add instances that are mostly
+  unexercised. The gated figure merges points over instances and builds.
+- **CI time**: well past the half-hour aim (see the CI line above).
