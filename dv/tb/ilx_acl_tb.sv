@@ -587,7 +587,7 @@ package ilx_acl_tb_pkg;
 
   // ---------------------------------------------------------------------------
   // Chains of nested destination prefixes: a set that needs all six cut levels (the design
-  // review's deep-tree case), and keys biased to long runs of equal leading bits.
+  // deep-tree case of design review S3), and keys biased to long runs of equal leading bits.
   // ---------------------------------------------------------------------------
   localparam int unsigned DEEP_RULES = 40;
 

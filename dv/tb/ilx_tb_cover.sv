@@ -102,7 +102,7 @@ module ilx_tb_cover
     logic acl_node_bad_command;
     logic acl_flip_ok;
     logic bad_command_framing;
-    // this round's features
+    // reclaim, map errors, scratch reuse, level-5 cuts
     logic reclaim_ok;
     logic key_during_reclaim;
     logic full_rate_reclaim;
