@@ -116,8 +116,10 @@ the requirements'.
 | ROUTE_RECLAIM of a reduced table (430 to 1,040 live words) under saturating lookups | 9,735–13,062 cycles | reported | `make test`: `route_reclaim_*` |
 | same, unit test at one slot in 64 (1,024 words, 128 VRF entries) | 50,127 cycles | reported | `make test`: `dv/unit/lpm_upd` |
 | synthetic table fit, fullest node bank (bank 3) | **134.6%** | ≤ 85% every bank | `make test`: `fit_layout` (known issue) |
-| RTL line / branch coverage | 99.7% / 94.3% | ≥ 90% | `make coverage` |
-| allocator and reclamation proofs | 6 of 6 pass (4 unbounded, 2 bounded) | all | `make formal` |
+| RTL line / branch coverage (branches merged over instances) | 99.3% / 99.1% | ≥ 90% | `make coverage` |
+| test-plan cover points hit | 95 of 95 | all | `make coverage` |
+| deliberate one-line RTL faults killed | 29 of 30 (m10 waived) | 30, at most 2 waived | `make mutants` |
+| allocator, reclamation and scratch proofs | 9 of 9 pass (5 unbounded, 3 bounded, 1 cover) | all | `make formal` |
 
 The churn mix is that of `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
 flushes on a loaded reduced table). The route command time is from the command's first beat
@@ -192,4 +194,6 @@ reports without failing `make test`.
 - **Branch coverage per instance** (printed, not gated) is below 90%: allocator pools of the ACL
   banks never see CLAIM or a rebuild, and builds that run one test add instances that are mostly
   unexercised. The gated figure merges points over instances and builds.
-- **CI time**: well past the half-hour aim (see the CI line above).
+- **CI time**: `.ci/run` on a clean clone took 64 minutes on this machine's eight cores (lint,
+  elab and test 16, formal 14, coverage 20, mutants 15), against the half-hour aim; on two cores
+  it would take several times as long.
