@@ -129,21 +129,20 @@ accepted to its completion accepted. Per-bank fit of the synthetic table (layout
 
 Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept
 and each unit mapped by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC
-and BC corners with 500 ps port delays, ideal clock, no wires). Run on commit 4d72b8e, the design
-before ROUTE_RECLAIM, the split ECC logs, level-5 cuts and registered route-engine bank
-requests (the timing step was `syn/timing.tcl` on that netlist); 69 minutes of synthesis and
-30 of timing.
+and BC corners with 500 ps port delays, ideal clock, no wires), run on commit 4e1df5b (the RTL as
+tested here); 83 minutes of synthesis and 25 of timing.
 
 | figure (full-size default build) | measured | target | run |
 |---|---|---|---|
-| cells / SRAM macros | 974,268 / 1,041 | reported | `make synth` |
-| worst setup slack WC / BC, after gain buffering and hold repair | +717 / +1,473 ps | ≥ 0 | `make synth` |
+| cells / SRAM macros | 1,059,090 / 1,041 | reported | `make synth` |
+| worst setup slack WC / BC, after gain buffering and hold repair | **−545** / +1,057 ps | ≥ 0 | `make synth` (known issue) |
 | worst hold slack WC / BC, after hold repair | +54 / +0.5 ps | ≥ 0 | `make synth` |
-| worst setup slack WC, as mapped (high-fanout nets unbuffered) | −4,706 ps | reported | `make synth` |
+| worst setup slack WC, as mapped (high-fanout nets unbuffered) | −4,709 ps | reported | `make synth` |
 
-These are pre-placement figures. The worst path after buffering ran from the flush walk's state
-through the route engine's port mux into a node bank's SECDED encoder and macro data pins; the
-route engine's bank requests now leave from flops.
+These are pre-placement figures. An earlier run (commit 4d72b8e, before ROUTE_RECLAIM and the
+registered route-engine bank requests) met setup at +717 ps after buffering; its worst path ran
+from the flush walk's state into a node bank's SECDED encoder, and the route engine's bank
+requests now leave from flops.
 
 ## Known issues
 
@@ -158,6 +157,10 @@ reports without failing `make test`.
 - **make pnr not built**: `syn/config.mk` holds the reduced-size ORFS configuration, but no layout
   was run, there is no `pnr` target, and the gate-level test of the synthesized netlist from X in
   Icarus was not written.
+- **Setup missed at WC by 545 ps** (`make synth`): the worst path runs from the flush/reclaim
+  walk's state through the route engine's allocator-port mux into an allocator pool's request
+  ready and back into the walk's next state (a valid-to-ready round trip in one cycle). Not yet
+  fixed: the walk's free/claim request (or the pool's ready) needs a register.
 - **Full-size timing is pre-placement only** (`make synth`): hierarchical mapping (no
   optimization across unit boundaries), ideal clock, no wires, gain buffering and hold repair by
   OpenROAD without placement. The as-mapped netlist misses setup by 4.7 ns on unbuffered
