@@ -130,7 +130,7 @@ accepted to its completion accepted. Per-bank fit of the synthetic table (layout
 Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept
 and each unit mapped by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC
 and BC corners with 500 ps port delays, ideal clock, no wires), run on commit 4e1df5b (the RTL as
-tested here); 83 minutes of synthesis and 25 of timing.
+tested here); 72 minutes of synthesis and 30 of timing.
 
 | figure (full-size default build) | measured | target | run |
 |---|---|---|---|
