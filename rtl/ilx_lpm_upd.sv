@@ -377,46 +377,44 @@ module ilx_lpm_upd
 
   // ---------------------------------------------------------------------------
   // Allocator ports: command side first; one request outstanding per pool, its
-  // response returned to whoever issued it.
+  // response returned to whoever issued it. A request is taken into the port's
+  // request register at once and leaves from it, so the allocator's ready never
+  // reaches back into the command or walk state in the same cycle.
   // ---------------------------------------------------------------------------
   logic [NUM_LPM_POOLS-1:0] walk_free_taken;
   for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_pool_port
-    logic walk_want;
-    logic lock_q;
-    logic lock_walk_q;
-    logic sel_walk;
-    logic outstanding_q;
-    logic owner_walk_q;
-    logic req_valid;
-    logic accept;
+    logic           walk_want;
+    logic           sel_walk;
+    logic           accept;
+    logic           outstanding_q;  // taken, response not yet back
+    logic           owner_walk_q;
+    logic           out_valid_q;  // in the request register, not yet taken by the pool
+    ilx_alloc_req_t out_req_q;
 
     assign walk_want = walk_free_valid && (walk_free_pool == POOL_W'(p));
-    assign sel_walk = lock_q ? lock_walk_q : (!ctrl_alloc_valid[p] && walk_want);
-    assign req_valid = !outstanding_q && (sel_walk ? walk_want : ctrl_alloc_valid[p]);
-    assign accept = req_valid && alloc_upd_req_ready_i[p];
-    assign upd_alloc_req_valid_o[p] = req_valid;
-    assign upd_alloc_req_o[p] = sel_walk ? walk_free_req : ctrl_alloc_req[p];
-    assign ctrl_alloc_ready[p] = accept && !sel_walk;
-    assign walk_free_taken[p] = accept && sel_walk;
-    // A response in the cycle of its accept belongs to the request just taken.
-    assign ctrl_rsp_valid[p] = alloc_upd_rsp_valid_i[p] &&
-        !(outstanding_q ? owner_walk_q : sel_walk);
-    assign walk_rsp_valid[p] = alloc_upd_rsp_valid_i[p] &&
-        (outstanding_q ? owner_walk_q : sel_walk);
+    assign sel_walk = !ctrl_alloc_valid[p];
+    assign accept = !outstanding_q && (ctrl_alloc_valid[p] || walk_want);
+    assign ctrl_alloc_ready[p] = !outstanding_q;
+    assign walk_free_taken[p] = !outstanding_q && sel_walk && walk_want;
+    assign upd_alloc_req_valid_o[p] = out_valid_q;
+    assign upd_alloc_req_o[p] = out_req_q;
+    // The pool answers at the earliest a cycle after it takes the request.
+    assign ctrl_rsp_valid[p] = alloc_upd_rsp_valid_i[p] && !owner_walk_q;
+    assign walk_rsp_valid[p] = alloc_upd_rsp_valid_i[p] && owner_walk_q;
 
     always_ff @(posedge clk or negedge rst_ni) begin
       if (!rst_ni) begin
-        lock_q        <= 1'b0;
-        lock_walk_q   <= 1'b0;
         outstanding_q <= 1'b0;
         owner_walk_q  <= 1'b0;
+        out_valid_q   <= 1'b0;
+        out_req_q     <= '0;
       end else begin
-        lock_q      <= req_valid && !alloc_upd_req_ready_i[p];
-        lock_walk_q <= sel_walk;
         if (accept) begin
           owner_walk_q <= sel_walk;
+          out_req_q    <= sel_walk ? walk_free_req : ctrl_alloc_req[p];
         end
-        outstanding_q <= (outstanding_q || accept) && !alloc_upd_rsp_valid_i[p];
+        out_valid_q   <= accept || (out_valid_q && !alloc_upd_req_ready_i[p]);
+        outstanding_q <= accept || (outstanding_q && !alloc_upd_rsp_valid_i[p]);
       end
     end
   end
