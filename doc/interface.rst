@@ -97,6 +97,10 @@ Errors on lookup:
   the matched length;
 * uncorrectable cut node or any uncorrectable rule word of the bucket:
   ``acl_ecc``, the table's default action, acl_hit 0;
+* uncorrectable result FIFO entry (the output buffer): ``lpm_ecc`` and
+  ``acl_ecc``, route_hit 0, next_hop 0, route_len 0, acl_hit 0, acl_rule 0,
+  acl_action 0; tag and epoch as read (the result keeps its place in the
+  stream);
 * correctable errors are corrected and do not change the answer.
 
 Every error is logged (see ECC log).
@@ -143,10 +147,15 @@ bits   field    meaning
 
 Beat 1 (ACL_WRITE_RULE only) carries code 0xF (continuation) in tdata[3:0]; no
 opcode uses 0xF. A packet whose beat count, continuation code and tlast
-disagree (tlast early or late), whose code is unknown (0, 10..15 at a packet
+disagree (tlast early or late), whose code is unknown (0, 12..15 at a packet
 start; a packet starting with 0xF is a stray continuation) completes
 BAD_COMMAND with the code and tag of its first beat, and its beats are dropped
 through the one with tlast. Nothing else happens for it.
+
+A packet with a beat that is uncorrectable in the command FIFO is not
+executed: it completes ECC_ERROR with the code and tag as read from its first
+beat, and its beats are dropped through the one with tlast (as read). The
+error is logged (RAM id 47).
 
 ==== ================= ==========================================================
 code opcode            body fields (tdata bits)
@@ -164,6 +173,8 @@ code opcode            body fields (tdata bits)
 8    ACL_FLIP          root [62:32] (valid [62], kind [61:60], row [59:48],
                        default_action [47:32]), table [68:63]
 9    ROUTE_RECLAIM     no body (body bits ignored)
+10   ACL_REBUILD       phase [32] (0 start, 1 end), pool [37:35]
+11   ACL_CLAIM         order [34:32], base [46:35], pool [49:47]
 ==== ================= ==========================================================
 
 All other body bits are 0. ACL pools: 0..5 the cut bank of that level, 6 the
@@ -181,8 +192,13 @@ bits    field    meaning
                  write; otherwise the epoch when the command completed
 87:56   data     ACL_ALLOC: base of the block; ROUTE_RECLAIM: words of the
                  arrays it marked allocated (node and result banks; arrays in a
-                 reserved delete block are not counted); otherwise 0
-255:88  --       0
+                 reserved delete block are not counted); ACL_REBUILD start:
+                 superblocks taken into the rebuild; ACL_REBUILD end: words
+                 (rows) returned to use; otherwise 0
+88      ecc      the completion word was uncorrectable in the completion FIFO:
+                 every other field is as read and may be wrong, so the outcome
+                 of the command is unknown to the host
+255:89  --       0
 ======= ======== ============================================================
 
 ====== ============== =========================================================
@@ -198,8 +214,12 @@ status name           when
 6      BAD_COMMAND    framing error, unknown opcode, ACL field out of range
 7      ECC_ERROR      route command that met an uncorrectable word; nothing
                       changed. ACL_FREE into a superblock whose allocator
-                      map word is unreadable (nothing changes)
-8      BAD_BLOCK      ACL_FREE of anything but an exact allocated block
+                      map word is unreadable (nothing changes). ACL_CLAIM
+                      whose map word is unreadable. A command packet with an
+                      uncorrectable beat (not executed)
+8      BAD_BLOCK      ACL_FREE of anything but an exact allocated block;
+                      ACL_CLAIM of a block that is not under rebuild or
+                      overlaps a claimed block
 ====== ============== =========================================================
 
 Route commands
@@ -232,8 +252,8 @@ Route commands
   that superblock out of use (logged, RAM id 27 + pool) and allocates from
   another; a free into a superblock out of use changes nothing (for ACL_FREE:
   ECC_ERROR). Route banks get such superblocks back at the next ROUTE_RECLAIM;
-  ACL pools (12..18) only at reset. While a superblock is out of use,
-  FREE_WORDS of its pool still counts the free words it held.
+  ACL pools (12..18) by ACL_REBUILD. While a superblock is out of use,
+  FREE_WORDS of its pool does not count it.
 * Route commands run one at a time, in order; each completes only after its
   change is visible and the epoch has incremented. A delete that finds its
   bank full is built in the bank's reserved block and moved out later by a
@@ -260,6 +280,28 @@ only when its root flips.
 * ACL_FLIP (table, root) makes a table live: it waits for every earlier ACL
   write to be in memory, then replaces the root; its completion carries the
   new epoch.
+* ACL_REBUILD (pool, phase) and ACL_CLAIM (pool, base, order) give an ACL
+  pool back the superblocks taken out of use after an unreadable map word
+  (the ECC log names them: RAM id 39 + pool, address = superblock). The host
+  owns ACL memory, so it names the live blocks:
+
+  1. ACL_REBUILD start waits until no ACL_FREE of that pool is still on the
+     deferred-free list, then rewrites the map of every superblock out of use
+     in the pool as all free, with good check bits; those superblocks stay
+     out of use. ``data`` = superblocks taken into the rebuild (0 is legal).
+  2. ACL_CLAIM marks one block the host still uses as allocated. BAD_BLOCK
+     (nothing changes) when the pool has no rebuild open, the block is not
+     aligned or out of range, lies in a superblock that is not under rebuild,
+     or overlaps a block already claimed; ECC_ERROR when its map word reads
+     back uncorrectable (the superblock stays out of use and is left out at
+     the end).
+  3. ACL_REBUILD end puts the rebuilt superblocks back in use; FREE_WORDS
+     counts their free words again. ``data`` = those free words (rows).
+
+  ACL_ALLOC during a rebuild allocates only from superblocks in use. A start
+  while the pool's rebuild is open, or an end without one, completes
+  BAD_COMMAND (nothing changes); pool > 6 completes BAD_COMMAND. A block the
+  host freed before the start must not be claimed.
 * ACL commands take effect in order; a command after a FLIP waits until the
   flip's epoch has incremented. Route commands are not held by ACL commands.
 * Completions within the route class come in order, and within the ACL class
