@@ -21,7 +21,9 @@ unit_worker() {
       awk -v b="$out/unit/$u" -v d="$out/dat/unit_$u" \
         'index($0, b) == 1 {$0 = $0 " +verilator+coverage+file+" d "_" ++n ".dat"} {print}' |
       (cd "$repo/dv/unit/$u" && bash -e) > "$out/unit/$u.log" 2>&1
-    echo "unit $u: rc $? $(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/unit/$u.log" | tail -1)"
+    rc=$?
+    echo "unit $u: rc $rc $(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/unit/$u.log" | tail -1)"
+    [ "$rc" = 0 ] || tail -15 "$out/unit/$u.log" | sed "s/^/  $u: /"
   done
 }
 
@@ -33,7 +35,9 @@ run_top() {
   for n in $names; do args+=("ARGS_$n=+verilator+coverage+file+\$(LOG_DIR)/\$*.dat"); done
   make -s -C "$repo/dv" -j2 run JOBS=1 BUILD_DIR="$out/dv" EXTRA_VFLAGS="$vl_cov" "${args[@]}" \
     > "$out/dv.log" 2>&1
-  echo "top level: rc $? $(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/dv.log" | tail -1)"
+  rc=$?
+  echo "top level: rc $rc $(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/dv.log" | tail -1)"
+  [ "$rc" = 0 ] || tail -25 "$out/dv.log" | sed "s/^/  top: /"
   cp "$out"/dv/logs/*.dat "$out/dat/" 2>/dev/null
 }
 
@@ -44,7 +48,7 @@ unit_worker &
 wait
 
 dats=$(ls "$out"/dat/*.dat 2>/dev/null)
-[ -n "$dats" ] || { echo "coverage: no coverage data"; exit 1; }
+[ -n "$dats" ] || { echo "coverage: no coverage data"; df -h "$out"; exit 1; }
 verilator_coverage --write "$out/all.dat" $dats || exit 1
 verilator_coverage --write-info "$out/all.info" $dats || exit 1
 # Figures count each source point once, merged over instances, parameterizations and builds
