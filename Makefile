@@ -158,9 +158,10 @@ formal:
 
 # --- coverage: RTL lines and branches over the unit tests and the small top-level build --
 COVERAGE_MIN := 90
+COVERAGE_JOBS ?= 3
 .PHONY: coverage
 coverage:
-	@dv/coverage/coverage.sh $(BUILD)/coverage $(COVERAGE_MIN)
+	@dv/coverage/coverage.sh $(BUILD)/coverage $(COVERAGE_MIN) $(COVERAGE_JOBS)
 
 # --- mutants: deliberate one-line RTL faults (dv/mutants/mutants.tsv), each on a copy --
 MUTANT_JOBS ?= 3

@@ -2,11 +2,13 @@
 # RTL line and branch coverage: instrumented unit-test and top-level builds, merged with
 # verilator_coverage, counted over rtl/*.sv (not checkers), less the points in exclusions.txt;
 # then the test-plan cover points of the top-level testbench.
-# Arguments: output folder, minimum percentage.
+# Arguments: output folder, minimum percentage, jobs.
 set -u
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 out=$(realpath -m "${1:-$repo/build/coverage}")
 min=${2:-90}
+jobs=${3:-3}
+top_jobs=$((jobs > 2 ? jobs - 1 : 2))
 vl_cov="--coverage-line --coverage-user"
 rm -rf "$out/dat" && mkdir -p "$out/dat" "$out/unit"
 units=$(ls -d "$repo"/dv/unit/*/ | xargs -n1 basename)
@@ -33,7 +35,7 @@ run_top() {
           sed 's/@.*//' | sort -u)
   args=()
   for n in $names; do args+=("ARGS_$n=+verilator+coverage+file+\$(LOG_DIR)/\$*.dat"); done
-  make -s -C "$repo/dv" -j2 run JOBS=1 BUILD_DIR="$out/dv" EXTRA_VFLAGS="$vl_cov" "${args[@]}" \
+  make -s -C "$repo/dv" -j"$top_jobs" run JOBS=1 BUILD_DIR="$out/dv" EXTRA_VFLAGS="$vl_cov" "${args[@]}" \
     > "$out/dv.log" 2>&1
   rc=$?
   echo "top level: rc $rc $(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/dv.log" | tail -1)"
@@ -41,10 +43,10 @@ run_top() {
   cp "$out"/dv/logs/*.dat "$out/dat/" 2>/dev/null
 }
 
-# Three jobs at a time: the top level takes two until it is done.
+# One unit worker beside the top level, which takes the other jobs; then a worker per job.
 rm -rf "$out"/unit/*.claim
 unit_worker &
-{ run_top; unit_worker & unit_worker; wait; }
+{ run_top; for _ in $(seq 2 "$jobs"); do unit_worker & done; wait; }
 wait
 
 dats=$(ls "$out"/dat/*.dat 2>/dev/null)
