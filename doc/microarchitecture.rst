@@ -192,6 +192,31 @@ command. Completions from the route engine, the
 commit unit and the framer merge round robin into the completion FIFO: in
 order within a source.
 
+Uncorrectable FIFO words
+------------------------
+
+Each ``ilx_fifo`` carries an uncorrectable mark beside every word in its
+two-entry output buffer. It comes from the SECDED decode of the RAM read and
+takes the same buffer muxes into flops as the corrected data; a word taken
+through the bypass is never marked. Each user reads the mark from a flop:
+
+============== ============================================================
+FIFO           marked word
+============== ============================================================
+command        the framer takes the beat as an error, whatever it decodes
+               to. A bad beat with tlast completes at once; otherwise the
+               packet's first-beat code and tag are held and the beats are
+               dropped through tlast (as read), where it completes
+               ECC_ERROR. Nothing of the packet reaches a class queue. A
+               framing error also completes at the packet's last beat, so
+               an uncorrectable beat later in it turns it into ECC_ERROR.
+completion     leaves as read with beat bit 88 ``ecc`` set (the 88 stored
+               bits do not include it)
+result         leaves in its place with tag, epoch, bad_vrf and
+               bad_acl_table as read, ``lpm_ecc`` and ``acl_ecc`` set, and
+               the answer fields 0: one AND/OR level after the buffer flops
+============== ============================================================
+
 ACL_WRITE completions are returned when the write is in memory; the host
 bounds its outstanding writes per bank by counting them. ACL_FLIP completes
 after its epoch increments; later ACL commands wait for it.

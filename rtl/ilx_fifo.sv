@@ -2,6 +2,7 @@
 // bypass of the RAM when empty. The head sits in a two-entry output buffer
 // (output register plus skid) fed by prefetch reads, so pops run at full
 // rate. Latency push to pop_valid: 1 cycle through the bypass, 3 through the RAM.
+// pop_uncorr_o marks a head word that was uncorrectable in the RAM.
 module ilx_fifo
   import ilx_pkg::*;
 #(
@@ -19,6 +20,7 @@ module ilx_fifo
     output logic                     pop_valid_o,
     input  logic                     pop_ready_i,
     output logic         [WIDTH-1:0] pop_data_o,
+    output logic                     pop_uncorr_o,
     output logic         [   CW-1:0] count_o,
     output ilx_ecc_evt_t             ecc_evt_o
 );
@@ -37,6 +39,8 @@ module ilx_fifo
   logic [        1:0] buf_count_q;  // output buffer: head_q, then skid_q
   logic [  WIDTH-1:0] head_q;
   logic [  WIDTH-1:0] skid_q;
+  logic               head_uncorr_q;
+  logic               skid_uncorr_q;
   logic               bypass;
   logic               ram_write;
   logic               ram_read;
@@ -48,6 +52,7 @@ module ilx_fifo
   logic               rdata_uncorr;
   logic               buf_in_valid;
   logic [  WIDTH-1:0] buf_in_data;
+  logic               buf_in_uncorr;
   logic [        1:0] buf_after_pop;
 
   assign push_ready_o = (count_q != CW'(DEPTH));
@@ -55,6 +60,7 @@ module ilx_fifo
   assign pop_valid_o = (buf_count_q != 2'd0);
   assign pop_fire = pop_valid_o && pop_ready_i;
   assign pop_data_o = head_q;
+  assign pop_uncorr_o = head_uncorr_q;
   assign count_o = count_q;
 
   assign buf_after_pop = buf_count_q - 2'(pop_fire);
@@ -111,6 +117,7 @@ module ilx_fifo
   // (bypass requires no read pending).
   assign buf_in_valid = rd_pending_q || bypass;
   assign buf_in_data  = rd_pending_q ? rdata_fixed : push_data_i;
+  assign buf_in_uncorr = rd_pending_q && rdata_uncorr;  // a bypassed push is never marked
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,6 +153,26 @@ module ilx_fifo
 
   always_ff @(posedge clk) begin
     if (buf_in_valid && buf_after_pop == 2'd1) skid_q <= buf_in_data;
+  end
+
+  // The uncorrectable marks move with head_q and skid_q.
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_uncorr_q <= 1'b0;
+    end else if (pop_fire) begin
+      if (buf_count_q == 2'd2) head_uncorr_q <= skid_uncorr_q;
+      else if (buf_in_valid) head_uncorr_q <= buf_in_uncorr;
+    end else if (buf_count_q == 2'd0 && buf_in_valid) begin
+      head_uncorr_q <= buf_in_uncorr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_uncorr_q <= 1'b0;
+    end else if (buf_in_valid && buf_after_pop == 2'd1) begin
+      skid_uncorr_q <= buf_in_uncorr;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin

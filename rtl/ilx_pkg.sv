@@ -322,7 +322,8 @@ package ilx_pkg;
   } ilx_cmd_flip_body_t;
 
   typedef struct packed {
-    logic [AXIS_W-89:0]   pad;
+    logic [AXIS_W-90:0]   pad;
+    logic                 ecc;       // uncorrectable in the completion FIFO
     logic [31:0]          data;      // ACL_ALLOC: base
     logic [EPOCH_W-1:0]   epoch;
     logic [TAG_W-1:0]     tag;

@@ -84,6 +84,7 @@ module ilx_regs
   logic cmd_beat_valid;
   logic cmd_beat_ready;
   logic [CMD_BEAT_W-1:0] cmd_beat;
+  logic cmd_beat_uncorr;
   logic [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_fifo_count;
   ilx_ecc_evt_t cmd_fifo_ecc;
   logic route_push_valid;
@@ -107,6 +108,7 @@ module ilx_regs
   logic cpl_push_ready;
   ilx_cpl_t cpl_push;
   logic [CPL_W-1:0] cpl_pop_data;
+  logic cpl_pop_uncorr;
   ilx_cpl_t cpl_out;
   ilx_cpl_beat_t cpl_beat;
   ilx_ecc_evt_t cpl_fifo_ecc;
@@ -153,6 +155,7 @@ module ilx_regs
       .pop_valid_o (cmd_beat_valid),
       .pop_ready_i (cmd_beat_ready),
       .pop_data_o  (cmd_beat),
+      .pop_uncorr_o(cmd_beat_uncorr),
       .count_o     (cmd_fifo_count),
       .ecc_evt_o   (cmd_fifo_ecc)
   );
@@ -164,6 +167,7 @@ module ilx_regs
       .beat_ready_o      (cmd_beat_ready),
       .beat_tdata_i      (cmd_beat[AXIS_W-1:0]),
       .beat_tlast_i      (cmd_beat[AXIS_W]),
+      .beat_uncorr_i     (cmd_beat_uncorr),
       .route_push_valid_o(route_push_valid),
       .route_push_ready_i(route_push_ready),
       .route_push_cmd_o  (route_push_cmd),
@@ -237,7 +241,8 @@ module ilx_regs
       .push_cpl_o  (cpl_push)
   );
 
-  // Only the 88 meaningful bits are stored; the beat's pad is zero.
+  // Only the 88 meaningful bits are stored; the beat's pad is zero. A word
+  // that was uncorrectable leaves as read with its ecc bit set.
   ilx_fifo #(
       .WIDTH (CPL_W),
       .DEPTH (CPL_FIFO_DEPTH),
@@ -252,6 +257,7 @@ module ilx_regs
       .pop_valid_o (cpl_tvalid_o),
       .pop_ready_i (cpl_tready_i),
       .pop_data_o  (cpl_pop_data),
+      .pop_uncorr_o(cpl_pop_uncorr),
       .count_o     (cpl_fifo_count),
       .ecc_evt_o   (cpl_fifo_ecc)
   );
@@ -264,6 +270,7 @@ module ilx_regs
     cpl_beat.tag = cpl_out.tag;
     cpl_beat.status = cpl_out.status;
     cpl_beat.opcode = cpl_out.opcode;
+    cpl_beat.ecc = cpl_pop_uncorr;
   end
 
   assign cpl_tdata_o = cpl_beat;

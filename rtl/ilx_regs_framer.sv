@@ -1,5 +1,6 @@
 // Command framer: checks beat count, continuation codes and tlast, decodes
-// good packets into route or ACL commands, and completes bad ones BAD_COMMAND.
+// good packets into route or ACL commands, and completes bad ones BAD_COMMAND,
+// or ECC_ERROR when a beat was uncorrectable in the command FIFO.
 module ilx_regs_framer
   import ilx_pkg::*;
 (
@@ -10,6 +11,7 @@ module ilx_regs_framer
     output logic                         beat_ready_o,
     input  logic           [ AXIS_W-1:0] beat_tdata_i,
     input  logic                         beat_tlast_i,
+    input  logic                         beat_uncorr_i,
     // class queues
     output logic                         route_push_valid_o,
     input  logic                         route_push_ready_i,
@@ -17,7 +19,7 @@ module ilx_regs_framer
     output logic                         acl_push_valid_o,
     input  logic                         acl_push_ready_i,
     output ilx_acl_cmd_t                 acl_push_cmd_o,
-    // BAD_COMMAND completions
+    // BAD_COMMAND and ECC_ERROR completions
     output logic                         err_cpl_valid_o,
     input  logic                         err_cpl_ready_i,
     output ilx_cpl_t                     err_cpl_o,
@@ -27,7 +29,7 @@ module ilx_regs_framer
   typedef enum logic [1:0] {
     FR_HEAD = 2'd0,  // expecting a packet's first beat
     FR_BODY = 2'd1,  // expecting the continuation beat of ACL_WRITE_RULE
-    FR_DROP = 2'd2   // discarding through tlast after an error
+    FR_DROP = 2'd2   // discarding through tlast after an error; completes at tlast
   } ilx_framer_state_e;
 
   ilx_framer_state_e state_q;
@@ -54,6 +56,9 @@ module ilx_regs_framer
   logic err_set;
   ilx_opcode_e err_code;
   logic [TAG_W-1:0] err_tag;
+  logic err_uncorr;
+  logic drop_save;
+  logic drop_mark;
   logic beat_take;
   logic rule_save;
 
@@ -62,6 +67,12 @@ module ilx_regs_framer
   logic [2:0] rule_bank_q;
   logic [RULE_ROW_W-1:0] rule_row_q;
   logic [RULE_HI_W-1:0] rule_hi_q;
+
+  // A dropped packet's first-beat code and tag, and whether any of its beats
+  // was uncorrectable; its completion leaves with its last beat.
+  ilx_opcode_e drop_code_q;
+  logic [TAG_W-1:0] drop_tag_q;
+  logic drop_uncorr_q;
 
   logic err_valid_q;
   ilx_cpl_t err_cpl_q;
@@ -95,21 +106,28 @@ module ilx_regs_framer
   // One completion register; a second error waits until it has drained.
   assign err_free = !err_valid_q;
 
+  // An error beat with tlast completes at once (when the completion register is
+  // free); one without tlast is taken and the packet completes at its last beat.
+  // An uncorrectable beat is never decoded: it is the error whatever it says.
   always_comb begin
     state_d = state_q;
     beat_take = 1'b0;
     err_set = 1'b0;
     err_code = hdr.code;
     err_tag = hdr.tag;
+    err_uncorr = beat_uncorr_i;
+    drop_save = 1'b0;
+    drop_mark = 1'b0;
     rule_save = 1'b0;
     route_push_valid_o = 1'b0;
     acl_push_valid_o = 1'b0;
     case (state_q)
       FR_HEAD: begin
         if (beat_valid_i) begin
-          if (head_bad) begin
-            beat_take = err_free;
-            err_set   = err_free;
+          if (beat_uncorr_i || head_bad) begin
+            beat_take = !beat_tlast_i || err_free;
+            err_set   = beat_tlast_i && err_free;
+            drop_save = !beat_tlast_i;
             state_d   = beat_tlast_i ? FR_HEAD : FR_DROP;
           end else if (expected_beats == 2'd2) begin
             beat_take = 1'b1;
@@ -128,9 +146,10 @@ module ilx_regs_framer
         err_code = OP_ACL_WRITE_RULE;
         err_tag  = rule_tag_q;
         if (beat_valid_i) begin
-          if (body_bad) begin
-            beat_take = err_free;
-            err_set   = err_free;
+          if (beat_uncorr_i || body_bad) begin
+            beat_take = !beat_tlast_i || err_free;
+            err_set   = beat_tlast_i && err_free;
+            drop_save = !beat_tlast_i;
             state_d   = beat_tlast_i ? FR_HEAD : FR_DROP;
           end else begin
             acl_push_valid_o = 1'b1;
@@ -140,8 +159,15 @@ module ilx_regs_framer
         end
       end
       FR_DROP: begin
-        beat_take = beat_valid_i;
-        if (beat_valid_i && beat_tlast_i) state_d = FR_HEAD;
+        err_code   = drop_code_q;
+        err_tag    = drop_tag_q;
+        err_uncorr = drop_uncorr_q || beat_uncorr_i;
+        if (beat_valid_i) begin
+          beat_take = !beat_tlast_i || err_free;
+          err_set   = beat_tlast_i && err_free;
+          drop_mark = !beat_tlast_i && beat_uncorr_i;
+          if (beat_tlast_i) state_d = FR_HEAD;
+        end
       end
       default: state_d = FR_HEAD;
     endcase
@@ -230,6 +256,20 @@ module ilx_regs_framer
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      drop_code_q   <= OP_NONE;
+      drop_tag_q    <= '0;
+      drop_uncorr_q <= 1'b0;
+    end else if (drop_save) begin
+      drop_code_q   <= err_code;
+      drop_tag_q    <= err_tag;
+      drop_uncorr_q <= err_uncorr;
+    end else if (drop_mark) begin
+      drop_uncorr_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else if (err_set) begin
       err_valid_q <= 1'b1;
@@ -243,7 +283,7 @@ module ilx_regs_framer
       err_cpl_q <= '0;
     end else if (err_set) begin
       err_cpl_q.opcode <= err_code;
-      err_cpl_q.status <= ST_BAD_COMMAND;
+      err_cpl_q.status <= err_uncorr ? ST_ECC_ERROR : ST_BAD_COMMAND;
       err_cpl_q.tag    <= err_tag;
       err_cpl_q.epoch  <= epoch_i;
       err_cpl_q.data   <= '0;

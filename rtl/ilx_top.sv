@@ -144,6 +144,8 @@ module ilx_top
   ilx_result_t merge_fifo_result;
   logic merge_fifo_valid;
   logic fifo_push_ready;
+  ilx_result_t fifo_pop_result;
+  logic fifo_pop_uncorr;
   // Read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(RESULT_FIFO_DEPTH+1)-1:0] fifo_count;
@@ -460,10 +462,27 @@ module ilx_top
       .push_data_i (merge_fifo_result),
       .pop_valid_o (result_valid_o),
       .pop_ready_i (result_ready_i),
-      .pop_data_o  (result_o),
+      .pop_data_o  (fifo_pop_result),
+      .pop_uncorr_o(fifo_pop_uncorr),
       .count_o     (fifo_count),
       .ecc_evt_o   (fifo_regs_ecc)
   );
+
+  // An uncorrectable entry keeps its place in the stream with only its tag and
+  // epoch as read, both ECC flags set and the answer cleared.
+  always_comb begin
+    result_o = fifo_pop_result;
+    if (fifo_pop_uncorr) begin
+      result_o.next_hop = '0;
+      result_o.route_len = '0;
+      result_o.route_hit = 1'b0;
+      result_o.acl_action = '0;
+      result_o.acl_rule = '0;
+      result_o.acl_hit = 1'b0;
+      result_o.errors.lpm_ecc = 1'b1;
+      result_o.errors.acl_ecc = 1'b1;
+    end
+  end
 
   assign result_leave = result_valid_o & result_ready_i;
 

@@ -230,6 +230,8 @@
 #define ILX_CPL_EPOCH_W           32
 #define ILX_CPL_DATA_LSB          56 /* ACL_ALLOC base; ROUTE_RECLAIM live words */
 #define ILX_CPL_DATA_W            32
+#define ILX_CPL_ECC_LSB           88 /* word was uncorrectable: every field may be wrong */
+#define ILX_CPL_ECC_W             1
 
 /* ACL words carried by commands: bit positions (LSB) and widths */
 #define ILX_RULE_VALID_LSB          356

@@ -1,4 +1,5 @@
-// Assertions for ilx_fifo: handshake, occupancy and bypass latency.
+// Assertions for ilx_fifo: handshake, occupancy, bypass latency and the
+// uncorrectable mark.
 `ifndef SYNTHESIS
 module ilx_fifo_chk #(
     parameter  int unsigned WIDTH  = 32,
@@ -13,6 +14,7 @@ module ilx_fifo_chk #(
     input logic             pop_valid_o,
     input logic             pop_ready_i,
     input logic [WIDTH-1:0] pop_data_o,
+    input logic             pop_uncorr_o,
     input logic [   CW-1:0] count_o
 );
   logic push_fire;
@@ -48,7 +50,16 @@ module ilx_fifo_chk #(
   )));
   // The head holds until it is taken.
   a_pop_hold :
-  assert property (pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(pop_data_o));
+  assert property (pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(
+      pop_data_o
+  ) && $stable(
+      pop_uncorr_o
+  ));
+  // A word pushed into an empty FIFO through the bypass is never marked.
+  if (BYPASS) begin : g_bypass_clean
+    a_bypass_unmarked :
+    assert property (count_o == '0 && push_fire |=> !pop_uncorr_o);
+  end
   // A stored word reaches the head within the RAM read latency.
   a_head_progress :
   assert property (count_o != '0 && !pop_valid_o |-> ##[1:2] pop_valid_o);
@@ -70,6 +81,7 @@ bind ilx_fifo ilx_fifo_chk #(
     .pop_valid_o (pop_valid_o),
     .pop_ready_i (pop_ready_i),
     .pop_data_o  (pop_data_o),
+    .pop_uncorr_o(pop_uncorr_o),
     .count_o     (count_o)
 );
 `endif

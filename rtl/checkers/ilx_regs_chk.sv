@@ -1,6 +1,6 @@
 // Assertions for ilx_regs: stream handshakes at the command, completion and
 // dispatch ports, completion merge grants, APB response rules, ECC log bounds
-// and filters.
+// and filters; uncorrectable command beats are never decoded.
 `ifndef SYNTHESIS
 module ilx_regs_chk
   import ilx_pkg::*;
@@ -13,6 +13,10 @@ module ilx_regs_chk
     input logic                        pready_o,
     input logic                        pslverr_o,
     input logic                        cmd_tready_o,
+    input logic                        cmd_beat_valid,
+    input logic                        cmd_beat_ready,
+    input logic                        cmd_beat_tlast,
+    input logic                        cmd_beat_uncorr,
     input logic                        cpl_tvalid_o,
     input logic                        cpl_tready_i,
     input logic           [AXIS_W-1:0] cpl_tdata_o,
@@ -45,6 +49,8 @@ module ilx_regs_chk
     input logic                        ecc_ue_push,
     input logic                        ecc_ue_filter_hit
 );
+  localparam int unsigned CPL_PAD_LSB = $bits(ilx_cpl_t) + 1;  // above the ecc bit
+
   default clocking @(posedge clk);
   endclocking
   // verilator lint_off SYNCASYNCNET
@@ -61,7 +67,7 @@ module ilx_regs_chk
   a_cpl_tlast :
   assert property (cpl_tvalid_o |-> cpl_tlast_o);
   a_cpl_pad_zero :
-  assert property (cpl_tvalid_o |-> cpl_tdata_o[AXIS_W-1:$bits(ilx_cpl_t)] == '0);
+  assert property (cpl_tvalid_o |-> cpl_tdata_o[AXIS_W-1:CPL_PAD_LSB] == '0);
 
   // Dispatch ports hold a command until the engine takes it.
   a_route_hold :
@@ -90,7 +96,27 @@ module ilx_regs_chk
       framer_cpl
   ));
   a_framer_cpl_status :
-  assert property (cpl_src_valid[2] |-> framer_cpl.status == ST_BAD_COMMAND);
+  assert property (cpl_src_valid[2] |-> framer_cpl.status inside {ST_BAD_COMMAND, ST_ECC_ERROR});
+
+  // Uncorrectable command beats: from such a beat to the packet's tlast (as
+  // read) nothing reaches the class queues, and the packet completes
+  // ECC_ERROR with its last beat.
+  logic cmd_beat_take;
+  logic bad_packet_q;  // an uncorrectable beat was taken, tlast not yet
+  assign cmd_beat_take = cmd_beat_valid && cmd_beat_ready;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) bad_packet_q <= 1'b0;
+    else if (cmd_beat_take) bad_packet_q <= !cmd_beat_tlast && (bad_packet_q || cmd_beat_uncorr);
+  end
+
+  a_uncorr_beat_not_decoded :
+  assert property (cmd_beat_valid && cmd_beat_uncorr |-> !route_push_valid && !acl_push_valid);
+  a_uncorr_packet_not_decoded :
+  assert property (bad_packet_q |-> !route_push_valid && !acl_push_valid);
+  a_uncorr_packet_completes :
+  assert property (cmd_beat_take && cmd_beat_tlast && (cmd_beat_uncorr || bad_packet_q) |=>
+                   cpl_src_valid[2] && framer_cpl.status == ST_ECC_ERROR);
 
   // Merge: at most one source taken per cycle, only a valid one, only when
   // the completion FIFO has room; a request always produces a push.
@@ -142,6 +168,10 @@ bind ilx_regs ilx_regs_chk u_ilx_regs_chk (
     .pready_o          (pready_o),
     .pslverr_o         (pslverr_o),
     .cmd_tready_o      (cmd_tready_o),
+    .cmd_beat_valid    (cmd_beat_valid),
+    .cmd_beat_ready    (cmd_beat_ready),
+    .cmd_beat_tlast    (cmd_beat[AXIS_W]),
+    .cmd_beat_uncorr   (cmd_beat_uncorr),
     .cpl_tvalid_o      (cpl_tvalid_o),
     .cpl_tready_i      (cpl_tready_i),
     .cpl_tdata_o       (cpl_tdata_o),

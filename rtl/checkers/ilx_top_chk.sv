@@ -1,5 +1,5 @@
 // Assertions for ilx_top: stream rules at the ports, merge alignment, result
-// FIFO never overflows (credits bound it).
+// FIFO never overflows (credits bound it), an uncorrectable entry leaves marked.
 `ifndef SYNTHESIS
 module ilx_top_chk
   import ilx_pkg::*;
@@ -12,6 +12,8 @@ module ilx_top_chk
     input logic               result_valid_o,
     input logic               result_ready_i,
     input ilx_result_t        result_o,
+    input ilx_result_t        fifo_pop_result,
+    input logic               fifo_pop_uncorr,
     input logic               cpl_tvalid_o,
     input logic               cpl_tready_i,
     input logic [ AXIS_W-1:0] cpl_tdata_o,
@@ -31,6 +33,17 @@ module ilx_top_chk
 
   a_result_hold :
   assert property (result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o));
+
+  // An uncorrectable result FIFO entry never leaves as an answer.
+  a_result_uncorr_marked :
+  assert property (result_valid_o && fifo_pop_uncorr |->
+                   result_o.errors.lpm_ecc && result_o.errors.acl_ecc &&
+                   !result_o.route_hit && !result_o.acl_hit && result_o.next_hop == '0 &&
+                   result_o.route_len == '0 && result_o.acl_action == '0 &&
+                   result_o.acl_rule == '0 && result_o.tag == fifo_pop_result.tag &&
+                   result_o.epoch == fifo_pop_result.epoch);
+  a_result_clean_as_read :
+  assert property (result_valid_o && !fifo_pop_uncorr |-> result_o == fifo_pop_result);
 
   a_cpl_hold :
   assert property (cpl_tvalid_o && !cpl_tready_i |=> cpl_tvalid_o && $stable(cpl_tdata_o));
@@ -59,6 +72,8 @@ bind ilx_top ilx_top_chk #(
     .result_valid_o  (result_valid_o),
     .result_ready_i  (result_ready_i),
     .result_o        (result_o),
+    .fifo_pop_result (fifo_pop_result),
+    .fifo_pop_uncorr (fifo_pop_uncorr),
     .cpl_tvalid_o    (cpl_tvalid_o),
     .cpl_tready_i    (cpl_tready_i),
     .cpl_tdata_o     (cpl_tdata_o),

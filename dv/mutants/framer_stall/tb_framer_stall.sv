@@ -34,6 +34,7 @@ module tb_framer_stall;
       .beat_ready_o      (beat_ready),
       .beat_tdata_i      (beat_tdata),
       .beat_tlast_i      (beat_tlast),
+      .beat_uncorr_i     (1'b0),
       .route_push_valid_o(route_push_valid),
       .route_push_ready_i(route_push_ready),
       .route_push_cmd_o  (route_push_cmd),
