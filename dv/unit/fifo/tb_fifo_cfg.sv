@@ -1,6 +1,7 @@
 // ilx_fifo check at one configuration: random push/pop against a queue model,
 // full and empty phases, bypass latency, full-rate streaming, reset under
-// traffic and, for macro-based storage, single and double bit flips.
+// traffic, and single and double bit flips in the RAM (macro models or flops):
+// a double flip pops marked, every unmarked pop is exact.
 module tb_fifo_cfg #(
     parameter int unsigned WIDTH  = 32,
     parameter int unsigned DEPTH  = 16,
@@ -24,6 +25,7 @@ module tb_fifo_cfg #(
   logic                              pop_valid;
   logic                              pop_ready;
   logic                  [WIDTH-1:0] pop_data;
+  logic                              pop_uncorr;
   logic                  [   CW-1:0] count;
   ilx_pkg::ilx_ecc_evt_t             ecc_evt;
 
@@ -41,6 +43,7 @@ module tb_fifo_cfg #(
       .pop_valid_o (pop_valid),
       .pop_ready_i (pop_ready),
       .pop_data_o  (pop_data),
+      .pop_uncorr_o(pop_uncorr),
       .count_o     (count),
       .ecc_evt_o   (ecc_evt)
   );
@@ -53,7 +56,9 @@ module tb_fifo_cfg #(
   int unsigned             corr_events;
   int unsigned             uncorr_events;
   int unsigned             event_errors;
-  bit                      check_data;
+  bit                      marks_expected;  // double flips injected
+  int unsigned             marked_pops;
+  int unsigned             mark_errors;
   int unsigned             empty_push_cycle;
   int unsigned             cycle;
   int unsigned             latency_worst;
@@ -88,7 +93,12 @@ module tb_fifo_cfg #(
         pops++;
         if (model_q.size() == 0) data_errors++;
         else begin
-          if (check_data && pop_data != model_q[0]) data_errors++;
+          if (pop_uncorr) begin
+            marked_pops++;
+            if (!marks_expected) mark_errors++;
+          end else if (pop_data != model_q[0]) begin
+            data_errors++;
+          end
           void'(model_q.pop_front());
         end
       end
@@ -108,8 +118,8 @@ module tb_fifo_cfg #(
       $display("PASS fifo w%0d d%0d bypass%0d %s", WIDTH, DEPTH, BYPASS, name);
     end else begin
       failed_o++;
-      $display("FAIL fifo w%0d d%0d bypass%0d %s (data %0d, flags %0d, events %0d)", WIDTH, DEPTH,
-               BYPASS, name, data_errors, flag_errors, event_errors);
+      $display("FAIL fifo w%0d d%0d bypass%0d %s (data %0d, flags %0d, events %0d, marks %0d)",
+               WIDTH, DEPTH, BYPASS, name, data_errors, flag_errors, event_errors, mark_errors);
     end
   endfunction
 
@@ -119,6 +129,8 @@ module tb_fifo_cfg #(
     event_errors = 0;
     corr_events = 0;
     uncorr_events = 0;
+    marked_pops = 0;
+    mark_errors = 0;
     pops = 0;
     latency_worst = 0;
   endfunction
@@ -161,6 +173,20 @@ module tb_fifo_cfg #(
     push_valid = 1'b0;
   endtask
 
+  // Macro storage flips through the model's fault interface (at its next
+  // clock edge); flop storage is flipped in place.
+  if (HAS_MACROS) begin : g_fault
+    task automatic flip_bit(input string ram_path, input int unsigned word,
+                            input int unsigned bit_idx);
+      ilx_sram_fault_pkg::flip(ram_path, word, bit_idx);
+    endtask
+  end else begin : g_fault
+    task automatic flip_bit(input string ram_path, input int unsigned word,
+                            input int unsigned bit_idx);
+      u_dut.u_ram.g_flops.mem_q[word][bit_idx] = !u_dut.u_ram.g_flops.mem_q[word][bit_idx];
+    endtask
+  end
+
   task automatic flip_every_word(input int unsigned bits);
     string ram_path;
     ram_path = $sformatf("%m");
@@ -170,10 +196,9 @@ module tb_fifo_cfg #(
     for (int unsigned word = 0; word < DEPTH; word++) begin
       int unsigned first_bit;
       first_bit = $urandom_range(CODE_W - 1);
-      ilx_sram_fault_pkg::flip(ram_path, word, first_bit);
+      g_fault.flip_bit(ram_path, word, first_bit);
       if (bits == 2)
-        ilx_sram_fault_pkg::flip(ram_path, word, (first_bit + 1 + $urandom_range(CODE_W - 2
-                                 )) % CODE_W);
+        g_fault.flip_bit(ram_path, word, (first_bit + 1 + $urandom_range(CODE_W - 2)) % CODE_W);
     end
   endtask
 
@@ -183,7 +208,7 @@ module tb_fifo_cfg #(
     failed_o = 0;
     done_o = 1'b0;
     cycle = 0;
-    check_data = 1'b1;
+    marks_expected = 1'b0;
     latency_armed = 1'b0;
     void'($urandom(SEED));
     rst_ni = 1'b0;
@@ -214,7 +239,7 @@ module tb_fifo_cfg #(
     traffic(2000, 100, 100);
     drain();
     check($sformatf("random traffic, %0d pops", pops),
-          data_errors == 0 && flag_errors == 0 &&
+          data_errors == 0 && flag_errors == 0 && mark_errors == 0 &&
           pops > 3000 && corr_events == 0 && uncorr_events == 0);
 
     clear_counts();
@@ -248,30 +273,37 @@ module tb_fifo_cfg #(
     drain();
     check("traffic after reset", data_errors == 0 && flag_errors == 0);
 
-    if (HAS_MACROS) begin
-      clear_counts();
-      fill();
-      flip_every_word(1);
-      idle(2);
-      drain();
-      check($sformatf("single flips corrected, %0d events", corr_events),
-            data_errors == 0 &&
-            flag_errors == 0 && event_errors == 0 && uncorr_events == 0 &&
-            corr_events >= DEPTH - 2 && corr_events <= DEPTH);
+    clear_counts();
+    fill();
+    flip_every_word(1);
+    idle(2);
+    drain();
+    check($sformatf("single flips corrected, %0d events", corr_events),
+          data_errors == 0 && flag_errors == 0 && event_errors == 0 && uncorr_events == 0 &&
+          mark_errors == 0 && corr_events >= DEPTH - 2 && corr_events <= DEPTH);
 
-      clear_counts();
-      fill();
-      flip_every_word(2);
-      idle(2);
-      check_data = 1'b0;
-      drain();
-      check_data = 1'b1;
-      check($sformatf("double flips flagged, %0d events", uncorr_events),
-            flag_errors == 0 &&
-            event_errors == 0 && corr_events == 0 && uncorr_events >= DEPTH - 2 &&
-            uncorr_events <= DEPTH);
-      check("macro models registered", ilx_sram_fault_pkg::macro_count() > 0);
-    end
+    // Double flips: every word read from the RAM pops marked and is logged;
+    // the words already in the output buffer pop exact.
+    clear_counts();
+    fill();
+    flip_every_word(2);
+    idle(2);
+    marks_expected = 1'b1;
+    drain();
+    marks_expected = 1'b0;
+    check($sformatf("double flips flagged, %0d events", uncorr_events),
+          flag_errors == 0 && event_errors == 0 && corr_events == 0 &&
+          uncorr_events >= DEPTH - 2 && uncorr_events <= DEPTH);
+    check($sformatf("double flips marked, %0d of %0d pops", marked_pops, pops),
+          data_errors == 0 && marked_pops == uncorr_events && pops == DEPTH);
+
+    // A marked word leaves no trace: traffic after it pops clean.
+    clear_counts();
+    traffic(1000, 50, 50);
+    drain();
+    check("traffic after marked words",
+          data_errors == 0 && flag_errors == 0 && mark_errors == 0 && marked_pops == 0);
+    if (HAS_MACROS) check("macro models registered", ilx_sram_fault_pkg::macro_count() > 0);
     done_o = 1'b1;
   end
 endmodule

@@ -282,6 +282,10 @@ void hdr_decode_cpl(const svBitVecVal *beat, int *opcode, int *status, int *tag,
   *data = (int)get_field(beat, ILX_CPL_DATA_LSB, ILX_CPL_DATA_W);
 }
 
+int hdr_cpl_ecc(const svBitVecVal *beat) {
+  return (int)get_field(beat, ILX_CPL_ECC_LSB, ILX_CPL_ECC_W);
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -56,6 +56,7 @@ module tb_regs;
     output int epoch,
     output int data
   );
+  import "DPI-C" function int hdr_cpl_ecc(input bit [255:0] beat);
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
@@ -335,6 +336,7 @@ module tb_regs;
   ilx_route_cmd_t route_seen[$];
   ilx_acl_cmd_t acl_seen[$];
   ilx_cpl_t cpl_seen[$];
+  ilx_cpl_t cpl_marked[$];  // completions that left with the ecc bit set
   ilx_cpl_t upd_cpl_queue[$];
   ilx_cpl_t commit_cpl_queue[$];
 
@@ -398,6 +400,7 @@ module tb_regs;
         cpl.epoch = cpl_epoch;
         cpl.data = data;
         cpl_seen.push_back(cpl);
+        if (hdr_cpl_ecc(cpl_tdata) != 0) cpl_marked.push_back(cpl);
         if (!cpl_tlast) check(0, "completion beat without tlast");
       end
     end

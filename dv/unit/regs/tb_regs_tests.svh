@@ -76,6 +76,9 @@ task automatic drain(input string what);
     check(cpl_seen[i] == cpl_expected[i], $sformatf(
           "%s: completion %0d is %p, expected %p", what, i, cpl_seen[i], cpl_expected[i]));
   end
+  check(cpl_marked.size() == 0, $sformatf(
+        "%s: %0d completions with the ecc bit set", what, cpl_marked.size()));
+  cpl_marked.delete();
   route_seen.delete();
   acl_seen.delete();
   cpl_seen.delete();
@@ -1468,6 +1471,265 @@ task automatic test_reset_under_traffic();
   drain("after reset");
 endtask
 
+// ---------------------------------------------------------------------------
+// Uncorrectable FIFO words: double flips in the command and completion FIFO
+// RAMs, placed by the RAM address each word was written to.
+// ---------------------------------------------------------------------------
+typedef struct {
+  int unsigned addr;
+  logic [AXIS_W:0] word;  // {tlast, tdata}
+} cmd_ram_write_t;
+
+typedef struct {
+  int unsigned addr;
+  ilx_cpl_t word;
+} cpl_ram_write_t;
+
+cmd_ram_write_t cmd_ram_writes[$];
+cpl_ram_write_t cpl_ram_writes[$];
+
+always @(posedge clk) begin
+  if (rst_ni && dut.u_cmd_fifo.ram_write)
+    cmd_ram_writes.push_back('{int'(dut.u_cmd_fifo.wr_ptr_q), dut.u_cmd_fifo.push_data_i});
+  if (rst_ni && dut.u_cpl_fifo.ram_write)
+    cpl_ram_writes.push_back('{int'(dut.u_cpl_fifo.wr_ptr_q), dut.u_cpl_fifo.push_data_i});
+end
+
+function automatic int cmd_ram_addr(input logic [AXIS_W:0] word);
+  for (int i = cmd_ram_writes.size() - 1; i >= 0; i--)
+    if (cmd_ram_writes[i].word == word) return int'(cmd_ram_writes[i].addr);
+  return -1;
+endfunction
+
+function automatic int cpl_ram_addr(input ilx_cpl_t word);
+  for (int i = cpl_ram_writes.size() - 1; i >= 0; i--)
+    if (cpl_ram_writes[i].word == word) return int'(cpl_ram_writes[i].addr);
+  return -1;
+endfunction
+
+function automatic ilx_cpl_t ecc_cpl(input int code, input int tag);
+  ilx_cpl_t cpl = bad_cpl(code, tag);
+  cpl.status = ST_ECC_ERROR;
+  return cpl;
+endfunction
+
+// Command beats to corrupt once they sit in the RAM: bit_b < 0 is a single flip.
+logic [AXIS_W:0] cmd_flip_word[$];
+int cmd_flip_bit_a[$];
+int cmd_flip_bit_b[$];
+
+function automatic void plan_cmd_flip(input logic [255:0] tdata, input bit tlast, input int bit_a,
+                                      input int bit_b);
+  cmd_flip_word.push_back({tlast, tdata});
+  cmd_flip_bit_a.push_back(bit_a);
+  cmd_flip_bit_b.push_back(bit_b);
+endfunction
+
+// Stalls both class queues and fills them with route commands, so that the
+// packets queued next wait in the command FIFO RAM.
+task automatic cmd_fifo_stall();
+  route_ready_pct = 0;
+  acl_ready_pct = 0;
+  repeat (4) @(negedge clk);
+  cmd_ram_writes.delete();
+  // four in the route queue, one at the framer, one in the FIFO's skid register
+  for (int n = 0; n < 6; n++) send_good_route(OP_ROUTE_INSERT);
+endtask
+
+// Waits until every queued packet is in the FIFO, applies the planned flips,
+// then lets the queues run and checks dispatch and completions.
+task automatic cmd_fifo_release(input string what, input int unsigned uncorr_words);
+  string paths[$];
+  logic [31:0] ue_before;
+  logic [31:0] ue_after;
+  bit err;
+  int unsigned guard = 0;
+  while ((cmd_queue.size() != 0 || cmd_tvalid) && guard < 2000) begin
+    @(negedge clk);
+    guard++;
+  end
+  repeat (5) @(negedge clk);
+  check(cmd_queue.size() == 0, {what, ": packets not taken into the command FIFO"});
+  paths = ilx_sram_fault_pkg::find_ram("u_cmd_fifo.u_ram");
+  check(paths.size() == 1, {what, ": command FIFO RAM has no macro model"});
+  apb_read(12'(reg_addr("REG_ECC_UNCORR_COUNT")), ue_before, err);
+  foreach (cmd_flip_word[i]) begin
+    int addr = cmd_ram_addr(cmd_flip_word[i]);
+    check(addr >= 0, $sformatf("%s: planned beat %0d is not in the FIFO RAM", what, i));
+    if (addr >= 0 && paths.size() == 1) begin
+      ilx_sram_fault_pkg::flip(paths[0], addr, cmd_flip_bit_a[i]);
+      if (cmd_flip_bit_b[i] >= 0) ilx_sram_fault_pkg::flip(paths[0], addr, cmd_flip_bit_b[i]);
+    end
+  end
+  repeat (3) @(negedge clk);
+  route_ready_pct = 70;
+  acl_ready_pct = 70;
+  drain(what);
+  apb_read(12'(reg_addr("REG_ECC_UNCORR_COUNT")), ue_after, err);
+  check(ue_after - ue_before == uncorr_words, $sformatf(
+        "%s: %0d uncorrectable errors counted, expected %0d", what, ue_after - ue_before,
+        uncorr_words));
+  cmd_flip_word.delete();
+  cmd_flip_bit_a.delete();
+  cmd_flip_bit_b.delete();
+endtask
+
+task automatic test_cmd_fifo_ecc();
+  ilx_route_cmd_t route;
+  ilx_acl_cmd_t acl;
+  packet_t pkt;
+  logic [255:0] beat;
+  int tag;
+
+  // Round 1: one-beat commands and both beats of ACL_WRITE_RULE.
+  cmd_fifo_stall();
+  // body bits: ECC_ERROR with the code and tag sent, nothing dispatched
+  route = rand_route_cmd(OP_ROUTE_INSERT, new_tag());
+  beat  = encode_route(route);
+  cpl_expected.push_back(ecc_cpl(OP_ROUTE_INSERT, route.tag));
+  plan_cmd_flip(beat, 1'b1, 40, 100);
+  send_packet(one_beat(beat, 1'b1));
+  send_good_route(OP_ROUTE_DELETE);
+  // a code bit and a tag bit: the completion carries them as read
+  route = rand_route_cmd(OP_ROUTE_DELETE, new_tag());
+  beat  = encode_route(route);
+  cpl_expected.push_back(ecc_cpl(OP_ROUTE_DELETE ^ 1, route.tag ^ 1));
+  plan_cmd_flip(beat, 1'b1, 0, 8);
+  send_packet(one_beat(beat, 1'b1));
+  // ACL_WRITE_RULE, beat 0 bad: its good beat 1 is dropped, not read as a stray
+  acl = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+  pkt = encode_acl(acl);
+  cpl_expected.push_back(ecc_cpl(OP_ACL_WRITE_RULE, acl.tag));
+  plan_cmd_flip(pkt.tdata[0], pkt.tlast[0], 50, 140);
+  send_packet(pkt);
+  send_good_acl(OP_ACL_FLIP);
+  // ACL_WRITE_RULE, beat 1 bad: nothing written
+  acl = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+  pkt = encode_acl(acl);
+  cpl_expected.push_back(ecc_cpl(OP_ACL_WRITE_RULE, acl.tag));
+  plan_cmd_flip(pkt.tdata[1], pkt.tlast[1], 10, 200);
+  send_packet(pkt);
+  // a single flip is corrected and the command runs as sent
+  route = rand_route_cmd(OP_ROUTE_INSERT, new_tag());
+  beat  = encode_route(route);
+  route_expected.push_back(route);
+  plan_cmd_flip(beat, 1'b1, 60, -1);
+  send_packet(one_beat(beat, 1'b1));
+  send_good_acl(OP_ACL_WRITE_RULE);
+  cmd_fifo_release("command FIFO double flips", 4);
+
+  // Round 2: framing errors meet uncorrectable beats, and a corrupt tlast.
+  cmd_fifo_stall();
+  // tlast late, the extra beat uncorrectable: one ECC_ERROR for the packet
+  tag = new_tag();
+  cpl_expected.push_back(ecc_cpl(OP_ROUTE_INSERT, tag));
+  pkt  = one_beat(header_word(OP_ROUTE_INSERT, 1, tag), 1'b0);
+  beat = encode_route(rand_route_cmd(OP_ROUTE_INSERT, new_tag()));
+  pkt.tdata.push_back(beat);
+  pkt.tlast.push_back(1'b1);
+  plan_cmd_flip(beat, 1'b1, 70, 71);
+  send_packet(pkt);
+  send_good_route(OP_ROUTE_FLUSH);
+  // tlast read as 0: the next packet is dropped as this one's tail
+  route = rand_route_cmd(OP_ROUTE_INSERT, new_tag());
+  beat  = encode_route(route);
+  cpl_expected.push_back(ecc_cpl(OP_ROUTE_INSERT, route.tag));
+  plan_cmd_flip(beat, 1'b1, AXIS_W, 90);
+  send_packet(one_beat(beat, 1'b1));
+  send_packet(encode_acl(rand_acl_cmd(OP_ACL_FLIP, new_tag())));  // swallowed
+  send_good_route(OP_ROUTE_INSERT);
+  // both beats of a rule write bad: one completion
+  acl = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+  pkt = encode_acl(acl);
+  cpl_expected.push_back(ecc_cpl(OP_ACL_WRITE_RULE, acl.tag));
+  plan_cmd_flip(pkt.tdata[0], pkt.tlast[0], 33, 34);
+  plan_cmd_flip(pkt.tdata[1], pkt.tlast[1], 250, 5);
+  send_packet(pkt);
+  // framing error without ECC still completes BAD_COMMAND at its last beat
+  tag = new_tag();
+  cpl_expected.push_back(bad_cpl(13, tag));
+  pkt = one_beat(header_word(13, 2, tag), 1'b0);
+  pkt.tdata.push_back(header_word(OP_CONT, 0, 0));
+  pkt.tlast.push_back(1'b1);
+  send_packet(pkt);
+  send_good_acl(OP_ACL_WRITE_RULE);
+  cmd_fifo_release("command FIFO framing with double flips", 4);
+endtask
+
+// Completion FIFO: a double flip leaves as read with the ecc bit set; a
+// single flip is corrected.
+task automatic test_cpl_fifo_ecc();
+  localparam int unsigned NUM_CPL = 12;
+  ilx_cpl_t sent[$];
+  ilx_cpl_t expected[$];
+  ilx_cpl_t marked[$];
+  logic [$bits(ilx_cpl_t)-1:0] mask;
+  int victims[3] = '{4, 7, 9};
+  int bit_a[3] = '{3, 81, 40};
+  int bit_b[3] = '{20, 70, -1};
+  int unsigned guard = 0;
+
+  cpl_ready_pct = 0;
+  repeat (4) @(negedge clk);
+  cpl_ram_writes.delete();
+  for (int i = 0; i < NUM_CPL; i++) begin
+    ilx_cpl_t cpl;
+    cpl.opcode = ilx_opcode_e'($urandom_range(1, 9));
+    cpl.status = ilx_status_e'($urandom_range(0, NUM_STATUS - 1));
+    cpl.tag = 16'($urandom);
+    cpl.epoch = $urandom;
+    cpl.data = $urandom;
+    sent.push_back(cpl);
+    expected.push_back(cpl);
+    upd_cpl_queue.push_back(cpl);
+  end
+  while (upd_cpl_queue.size() != 0 && guard < 1000) begin
+    @(negedge clk);
+    guard++;
+  end
+  repeat (5) @(negedge clk);
+  foreach (victims[v]) begin
+    int addr = cpl_ram_addr(sent[victims[v]]);
+    check(addr >= 0, $sformatf("completion %0d is not in the FIFO RAM", victims[v]));
+    if (addr >= 0) begin
+      mask = '0;
+      mask[bit_a[v]] = 1'b1;
+      dut.u_cpl_fifo.u_ram.g_flops.mem_q[addr][bit_a[v]] =
+          !dut.u_cpl_fifo.u_ram.g_flops.mem_q[addr][bit_a[v]];
+      if (bit_b[v] >= 0) begin
+        mask[bit_b[v]] = 1'b1;
+        dut.u_cpl_fifo.u_ram.g_flops.mem_q[addr][bit_b[v]] =
+            !dut.u_cpl_fifo.u_ram.g_flops.mem_q[addr][bit_b[v]];
+        expected[victims[v]] = ilx_cpl_t'(sent[victims[v]] ^ mask);  // as read
+        marked.push_back(expected[victims[v]]);
+      end
+    end
+  end
+  cpl_ready_pct = 70;
+  guard = 0;
+  while (cpl_seen.size() < NUM_CPL && guard < 2000) begin
+    @(negedge clk);
+    guard++;
+  end
+  repeat (10) @(negedge clk);
+  check(cpl_seen.size() == NUM_CPL, $sformatf(
+        "completion FIFO flips: %0d completions, expected %0d", cpl_seen.size(), NUM_CPL));
+  for (int i = 0; i < cpl_seen.size() && i < NUM_CPL; i++) begin
+    check(cpl_seen[i] == expected[i], $sformatf(
+          "completion FIFO flips: completion %0d is %p, expected %p", i, cpl_seen[i], expected[i]
+          ));
+  end
+  check(cpl_marked.size() == marked.size(), $sformatf(
+        "completion FIFO flips: %0d marked, expected %0d", cpl_marked.size(), marked.size()));
+  for (int i = 0; i < cpl_marked.size() && i < marked.size(); i++) begin
+    check(cpl_marked[i] == marked[i], $sformatf(
+          "completion FIFO flips: marked completion %0d is %p, expected %p", i, cpl_marked[i],
+          marked[i]));
+  end
+  cpl_seen.delete();
+  cpl_marked.delete();
+endtask
+
 // Each test runs in its own process (smaller simulator code per process);
 // the tests still run one after another, in this order.
 int test_running = -1;
@@ -1504,9 +1766,11 @@ int test_running = -1;
 `REGS_TEST(19, counters)
 `REGS_TEST(20, reset_under_traffic)
 `REGS_TEST(21, reclaim_framing)
+`REGS_TEST(22, cmd_fifo_ecc)
+`REGS_TEST(23, cpl_fifo_ecc)
 
 task automatic run_all_tests();
-  for (int id = 0; id < 22; id++) begin
+  for (int id = 0; id < 24; id++) begin
     test_running = id;
     wait (test_running == -1);
   end
