@@ -115,8 +115,8 @@ module ilx_fifo
 
   // One word enters the buffer per cycle: RAM data, else the bypassed push
   // (bypass requires no read pending).
-  assign buf_in_valid = rd_pending_q || bypass;
-  assign buf_in_data  = rd_pending_q ? rdata_fixed : push_data_i;
+  assign buf_in_valid  = rd_pending_q || bypass;
+  assign buf_in_data   = rd_pending_q ? rdata_fixed : push_data_i;
   assign buf_in_uncorr = rd_pending_q && rdata_uncorr;  // a bypassed push is never marked
 
   always_ff @(posedge clk or negedge rst_ni) begin

@@ -49,7 +49,7 @@ module tb_fifo_cfg #(
   );
 
   // Scoreboard, updated at every rising edge.
-  logic        [WIDTH-1:0] model_q          [$];
+  logic        [WIDTH-1:0] model_q                                  [$];
   int unsigned             data_errors;
   int unsigned             flag_errors;
   int unsigned             pops;
