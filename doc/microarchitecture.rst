@@ -192,6 +192,10 @@ command. Completions from the route engine, the
 commit unit and the framer merge round robin into the completion FIFO: in
 order within a source.
 
+ACL_WRITE completions are returned when the write is in memory; the host
+bounds its outstanding writes per bank by counting them. ACL_FLIP completes
+after its epoch increments; later ACL commands wait for it.
+
 Uncorrectable FIFO words
 ------------------------
 
@@ -216,10 +220,6 @@ result         leaves in its place with tag, epoch, bad_vrf and
                bad_acl_table as read, ``lpm_ecc`` and ``acl_ecc`` set, and
                the answer fields 0: one AND/OR level after the buffer flops
 ============== ============================================================
-
-ACL_WRITE completions are returned when the write is in memory; the host
-bounds its outstanding writes per bank by counting them. ACL_FLIP completes
-after its epoch increments; later ACL commands wait for it.
 
 Reset and init
 --------------
