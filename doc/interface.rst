@@ -99,8 +99,8 @@ Errors on lookup:
   ``acl_ecc``, the table's default action, acl_hit 0;
 * uncorrectable result FIFO entry (the output buffer): ``lpm_ecc`` and
   ``acl_ecc``, route_hit 0, next_hop 0, route_len 0, acl_hit 0, acl_rule 0,
-  acl_action 0; tag and epoch as read (the result keeps its place in the
-  stream);
+  acl_action 0; tag, epoch, bad_vrf and bad_acl_table as read (the result
+  keeps its place in the stream);
 * correctable errors are corrected and do not change the answer.
 
 Every error is logged (see ECC log).
