@@ -98,3 +98,51 @@ S5    major     A corrected error read by every key fills     Route-table record
                 its record would not name the VRF to flush.   filter of the last 16 logged words per log    event); top ecc_log, ecc_inject
                                                               logs a repeating word once until cleared.
 ====  ========  ============================================  ============================================  ============================================
+
+Node bank depths per level
+--------------------------
+
+Node banks changed from eleven of NODE_DEPTH words to a fixed share per level
+(quarters 4 2 3 8 6 4 3 6 2 2 2, microarchitecture: Node bank depths). The
+change was worked through the cases below; each holds as stated.
+
+====  ========  ============================================  ============================================  ============================================
+id    severity  case                                          what holds                                    covered by
+====  ========  ============================================  ============================================  ============================================
+D1    major     Bank 0 with 4,096 VRFs x 2 families: 8,192    Bank 0 keeps a full NODE_DEPTH: 8,192         regs_access (FREE_WORDS after init per
+                one-word roots plus the 64-word scratch       order-0 roots fill superblocks 0..127, the    bank); route_smoke, route_cases_v4/v6 (roots
+                block.                                        scratch block is superblock 255: 8,256 of     in bank 0); alloc unit test (fill of pool 0)
+                                                              16,384 words. root_ptr keeps 14 bits. A
+                                                              build with NODE_DEPTH < 2 x VRF_COUNT + 64
+                                                              cannot give every table a root: those
+                                                              inserts get OUT_OF_MEMORY, as before.
+D2    major     NODE_DEPTH = 1K: banks 1, 8, 9, 10 of 512     512 words = 8 superblocks, scratch in         alloc unit test at NODE_DEPTH 1K
+                words; scratch 64; allocator superblocks.     superblock 7 (words 448..511), 448 free       (fill_and_drain of pool 10: 7 order-6
+                                                              words after init; the pool picks in one       blocks, scratch never handed out); ram unit
+                                                              group of 8, its map (8 x 137 bits) is         test (768- and 12,288-word banks, tiles and
+                                                              flops; the bank is 2 tiles of 256 words. A    last word); top-level suite in the 1K build
+                                                              64-word array still fits. NODE_DEPTH must     (route_exhaust fills bank 3 of 2,048 words)
+                                                              be a multiple of 256 in 1K..16K (checked at
+                                                              elaboration) so every bank is whole
+                                                              superblocks (ilx_alloc requires 2 or more).
+D3    major     VPN-heavy table: banks 1, 8, 9, 10 (two       Every table with a route longer than /6       route_exhaust (OUT_OF_MEMORY partway, FREE_
+                quarters each) fill before the others, e.g.   takes at least one word in bank 1: with       WORDS as before, deletes and flush give every
+                every one of 4,096 VRFs x 2 families holds    8,192 such tables bank 1 needs 8,192 words    block back); lpm_upd unit test (OUT_OF_MEMORY
+                one /64.                                      and has 8,128 free, so the last 64 tables'    in any pool, exact-block frees)
+                                                              first long routes get OUT_OF_MEMORY. Banks
+                                                              8..10 need 4,096 each (IPv6 only) and fit.
+                                                              The failing command aborts before its
+                                                              visible write and gives back the blocks it
+                                                              took in other banks; no word a key can
+                                                              reach is written. Not fixed: three quarters
+                                                              for bank 1 (172K in all) would remove it.
+D4    minor     Pointer widths at NODE_DEPTH 16K vs 1K.       Struct fields are fixed at the largest        lint and elab of the default and reduced
+                                                              build: child_base and node addresses 15       builds; lpm_upd checker (every update
+                                                              bits (bank 3 at 16K is 32K words), root_ptr   address below its bank's depth); top-level
+                                                              14 (bank 0). A stage uses the low             suite (1K build) and lpm_pipe unit test (1K
+                                                              clog2(depth(k)) bits: 15 for bank 3 at 16K,   and 16K builds)
+                                                              9 for bank 1 at 1K; addresses come only
+                                                              from that bank's allocator, so the dropped
+                                                              bits are zero. FREE_WORDS (18 bits) and the
+                                                              ECC log address (17 bits) cover 32K.
+====  ========  ============================================  ============================================  ============================================

@@ -360,7 +360,8 @@ addr     name             access  content
 0x000    ID               RO      0x494C5850
 0x004    VERSION          RO      0x00010000
 0x008    PARAM_VRF        RO      VRF_COUNT
-0x00C    PARAM_NODE       RO      NODE_DEPTH
+0x00C    PARAM_NODE       RO      NODE_DEPTH (node bank k holds Q[k]/4 of it,
+                                  see SRAM macros)
 0x010    PARAM_RESULT     RO      RESULT_DEPTH
 0x014    PARAM_ACL        RO      [7:0] RULES_PER_BUCKET, [15:8] ACL_STAGE_DEPTH,
                                   [23:16] ACL_TABLES, [31:24] OUT_CREDITS
@@ -401,9 +402,9 @@ addr     name             access  content
 Allocator pools: 0..10 node banks (levels), 11 result bank, 12..17 cut banks
 (levels 0..5), 18 rule rows. A route table of the default build reserves one
 64-word block in each node bank and one 32-word block in the result bank for
-deletes; FREE_WORDS excludes them. FREE_WORDS after init: NODE_DEPTH - 64 for
-pools 0..10, RESULT_DEPTH - 32 for pool 11, CUT_DEPTH for 12..17, RULE_ROWS
-for 18.
+deletes; FREE_WORDS excludes them. FREE_WORDS after init: depth(k) - 64 for
+pool k = 0..10 (node bank depths under SRAM macros), RESULT_DEPTH - 32 for
+pool 11, CUT_DEPTH for 12..17, RULE_ROWS for 18.
 
 ECC log
 ~~~~~~~
@@ -453,13 +454,36 @@ codewords ``{check, data}`` (Hsiao SECDED, check bits above the data bits);
 data layouts are the structs above:
 
 * node word (231 data bits): int_bitmap [230:105], ext_bitmap [104:41],
-  child_base [40:27], result_base [26:10], reserved [9:0];
+  child_base [40:26], result_base [25:9], reserved [8:0];
 * VRF entry (36): default_valid [35], default_nh [34:15], root_valid [14],
   root_ptr [13:0];
 * result word (80): next hop of lane i at [20i+19:20i];
 * cut node (40) and rule (357) as above;
 * allocator map word (128): occupancy [63:0], block start [127:64] (bit w for
   word w of the superblock).
+
+Node banks differ in depth: bank k holds depth(k) = NODE_DEPTH / 4 x Q[k]
+words, 168K words in all at the default NODE_DEPTH of 16K (11 equal banks
+would be 176K). The delete scratch block of bank k is its top 64 words,
+depth(k) - 64 .. depth(k) - 1. child_base (15 bits) reaches the deepest bank;
+root_ptr (14 bits) reaches bank 0. NODE_DEPTH is a multiple of 256 in
+1K..16K, so every bank is a whole number of 64-word superblocks (at least 8).
+
+===== == == == == == == == == == == ==
+level 0  1  2  3  4  5  6  7  8  9  10
+===== == == == == == == == == == == ==
+Q[k]  4  2  3  8  6  4  3  6  2  2  2
+===== == == == == == == == == == == ==
+
+========== ====== ===== ====== ====== ====== ====== ====== ====== ===== ===== =====
+NODE_DEPTH bank 0 1     2      3      4      5      6      7      8     9     10
+========== ====== ===== ====== ====== ====== ====== ====== ====== ===== ===== =====
+16,384     16,384 8,192 12,288 32,768 24,576 16,384 12,288 24,576 8,192 8,192 8,192
+1,024      1,024  512   768    2,048  1,536  1,024  768    1,536  512   512   512
+========== ====== ===== ====== ====== ====== ====== ====== ====== ===== ===== =====
+
+Software derives the bank depths from PARAM_NODE and this table; the shares
+are the same in every build, so there is no register per bank.
 
 Route table format (for testbench memory walks): a node at level k covers
 address bits [6k, 6k+5] from the MSB. A prefix of length len >= 1 sits in the

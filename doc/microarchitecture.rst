@@ -80,6 +80,44 @@ return: root invalid, ext bit clear for the chunk, ``last_level`` reached,
 IPv4 level 5, level 10, or an uncorrectable word. One probe is in flight at a
 time.
 
+Node bank depths
+----------------
+
+Each level has its own depth, a fixed share of NODE_DEPTH in quarters:
+``ilx_pkg::NODE_BANK_QUARTERS`` and ``node_bank_depth(NODE_DEPTH, k)`` are the
+one definition; the node stages (RAM depth and address width), the allocator
+pools (superblock count, free-word counter, scratch block), the route engine
+(scratch bases of the copy, move-out and walk) and the checkers all take it
+from there. A level-k node exists for each /6k that has a longer prefix below
+it, so a bank's words follow which prefix lengths end at or pass through its
+level (a prefix of length len sits at level ceil(len/6) - 1):
+
+====== ========== ================ ================ ==========================================
+level  Q[k]       IPv4             IPv6             words come from
+====== ========== ================ ================ ==========================================
+0      4          /1../6           /1../6           one root per table, 2 x VRF_COUNT (8K)
+1      2          /7../12          /7../12          at most 64 nodes per table, about one per
+                                                    table in VPNs
+2      3          /13../18         /13../18         one per /12 in use: IPv4 reaches most of
+                                                    its 3,584 unicast /12s
+3      8          /19../24         /19../24         one per /18 holding /19../24: the IPv4
+                                                    bulk (/24 alone is over half of it)
+4      6          /25../30         /25../30         one per /24 with longer routes: every
+                                                    IPv6 path, IPv4 VPN /25+
+5      4          /31, /32         /31../36         IPv6 /32 allocations, IPv4 VPN /31, /32
+6      3          --               /37../42         IPv6 paths to /44../48
+7      6          --               /43../48         the /48 class, the largest IPv6 one
+8..10  2 each     --               /49../64         IPv6 /56 and /64, mainly VPN tables
+====== ========== ================ ================ ==========================================
+
+The default depths are 16K, 8K, 12K, 32K, 24K, 16K, 12K, 24K, 8K, 8K, 8K
+(168K words; eleven equal banks were 176K). Node pointers (``child_base``,
+probe and update addresses) are 15 bits, ``clog2`` of the deepest bank at the
+largest NODE_DEPTH; ``root_ptr`` keeps 14 bits (bank 0 only). A stage uses the
+low ``clog2(depth(k))`` bits; every address that reaches it lies inside its
+bank (arrays come from that bank's allocator), so the wrapper never sees a
+row past its last tile (12K: 48 rows of 256-word macros; 24K: 96).
+
 Bank update ports
 -----------------
 
@@ -157,7 +195,7 @@ pools run on. An allocation retries while either deferred list holds blocks of
 its pool.
 
 At init every map is cleared and, in each LPM pool, the delete-only scratch
-block is marked allocated: node banks ``NODE_DEPTH-64`` (order 6), result
+block is marked allocated: node bank k at ``depth(k)-64`` (order 6), result
 bank ``RESULT_DEPTH-32`` (order 5). Free-word counters exclude scratch. The
 route engine owns scratch and tracks its own release.
 

@@ -32,7 +32,7 @@ TEST_SRCS = $(ROUTE_TEST_SRCS) $(EXTRA_TEST_SRCS)
 
 # A run is <test> or <test>@<seed> (seed 1 when absent); BUILD_<test> picks its build.
 ROUTE_TESTS := route_smoke route_cases_v4 route_cases_v6 route_stall_delete route_latency \
-               route_grow64 route_exhaust route_churn route_churn_r16 route_churn_r256 \
+               route_grow64 route_exhaust route_exhaust_bank1 route_churn route_churn_r16 route_churn_r256 \
                route_reset route_flush_walk route_thrash route_reset@2 route_scratch_reuse \
                route_reclaim_root route_reclaim_deep route_reclaim_vrf route_reclaim_vrf_first \
                route_map_ecc route_map_ecc_result

@@ -46,7 +46,7 @@ module ilx_alloc
   localparam int unsigned PENDING_W = $clog2(LPM_DFL_DEPTH + ACL_DFL_DEPTH + 1);
 
   function automatic int unsigned pool_depth(input int unsigned pool);
-    if (pool < POOL_RESULT) return NODE_DEPTH;
+    if (pool < POOL_RESULT) return node_bank_depth(NODE_DEPTH, pool);
     if (pool == POOL_RESULT) return RESULT_DEPTH;
     if (pool < POOL_RULE) return CUT_DEPTH;
     return RULE_ROWS;
@@ -147,7 +147,8 @@ module ilx_alloc
         (p == POOL_RESULT) ? RESULT_SCRATCH_ORDER : NODE_SCRATCH_ORDER;
 
     if (DEPTH % SB_WORDS != 0 || NUM_SB < 2) begin : g_bad_depth
-      $error("ilx_alloc: pool depth must be a multiple of 64 words and at least 128");
+      $error("ilx_alloc: pool %0d depth %0d is not a multiple of 64 words of at least 128", p,
+             DEPTH);
     end
 
     logic                              map_ce;

@@ -9,7 +9,7 @@ module ilx_lpm_node_stage
   import ilx_lpm_pkg::*;
 #(
     parameter int unsigned LEVEL      = 0,
-    parameter int unsigned NODE_DEPTH = DEF_NODE_DEPTH
+    parameter int unsigned BANK_DEPTH = DEF_NODE_DEPTH  // words in this level's bank
 ) (
     input  logic              clk,
     input  logic              rst_ni,
@@ -25,7 +25,7 @@ module ilx_lpm_node_stage
     output ilx_ecc_evt_t      ecc_evt_o,
     output logic              lookup_rd_o   // bank read for a key or probe
 );
-  localparam int unsigned AW = $clog2(NODE_DEPTH);
+  localparam int unsigned AW = $clog2(BANK_DEPTH);
   localparam int unsigned CHECK_W = secded_check_w(NODE_DATA_W);
   localparam int unsigned CODE_W = NODE_DATA_W + CHECK_W;
   localparam bit LAST_V6 = (LEVEL == LEVELS - 1);
@@ -57,7 +57,7 @@ module ilx_lpm_node_stage
   assign lookup_rd_o = lookup_c0;
 
   ilx_ram_sp_ecc #(
-      .DEPTH (NODE_DEPTH),
+      .DEPTH (BANK_DEPTH),
       .DATA_W(NODE_DATA_W)
   ) u_bank (
       .clk        (clk),

@@ -38,8 +38,11 @@ module ilx_lpm_pipe
   if (VRF_COUNT < 64 || VRF_COUNT > (1 << VRF_W)) begin : g_bad_vrf_count
     $error("VRF_COUNT %0d outside 64..%0d", VRF_COUNT, 1 << VRF_W);
   end
-  if (NODE_DEPTH < 1024 || NODE_DEPTH > (1 << NODE_PTR_W)) begin : g_bad_node_depth
-    $error("NODE_DEPTH %0d outside 1024..%0d", NODE_DEPTH, 1 << NODE_PTR_W);
+  // Node banks are shares of NODE_DEPTH in quarters, each a whole number of superblocks.
+  if (NODE_DEPTH < MIN_NODE_DEPTH || NODE_DEPTH > MAX_NODE_DEPTH ||
+      NODE_DEPTH % (4 * SUPERBLOCK) != 0) begin : g_bad_node_depth
+    $error("NODE_DEPTH %0d outside %0d..%0d or not a multiple of %0d", NODE_DEPTH,
+           MIN_NODE_DEPTH, MAX_NODE_DEPTH, 4 * SUPERBLOCK);
   end
   if (RESULT_DEPTH < 64 || RESULT_DEPTH > (1 << RESULT_PTR_W)) begin : g_bad_result_depth
     $error("RESULT_DEPTH %0d outside 64..%0d", RESULT_DEPTH, 1 << RESULT_PTR_W);
@@ -80,7 +83,7 @@ module ilx_lpm_pipe
   for (genvar k = 0; k < LEVELS; k++) begin : g_node
     ilx_lpm_node_stage #(
         .LEVEL     (k),
-        .NODE_DEPTH(NODE_DEPTH)
+        .BANK_DEPTH(node_bank_depth(NODE_DEPTH, k))
     ) u_node (
         .clk        (clk),
         .rst_ni     (rst_ni),

@@ -84,7 +84,6 @@ module ilx_lpm_upd_ctrl
     output logic busy_o
 );
 
-  localparam logic [NODE_PTR_W-1:0] NodeScratch = NODE_PTR_W'(scratch_base(NODE_DEPTH));
   localparam logic [RESULT_PTR_W-1:0] ResScratch = RESULT_PTR_W'(result_scratch_base(RESULT_DEPTH));
 
   typedef enum logic [4:0] {
@@ -419,7 +418,14 @@ module ilx_lpm_upd_ctrl
   // ---------------------------------------------------------------------------
   assign pool_idle = (pool_pend_q == '0) && (pool_wait_q == '0);
 
+  // Superseded block inside pool p's scratch block (top of the bank).
+  logic [NUM_LPM_POOLS-1:0] super_in_scratch;
+
   for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_pool
+    localparam logic [BLOCK_PTR_W-1:0] Scratch = (p == POOL_RESULT) ?
+        result_scratch_base(RESULT_DEPTH) : scratch_base(node_bank_depth(NODE_DEPTH, p));
+
+    assign super_in_scratch[p] = plan.super_base[p] >= Scratch;
     assign alloc_valid_o[p]     = pool_pend_q[p];
     assign alloc_req_o[p].op    = pool_op_q;
     assign alloc_req_o[p].order = plan.alloc_order[p];
@@ -431,7 +437,7 @@ module ilx_lpm_upd_ctrl
         base_q[p] <= alloc_rsp_i[p].base;
       end else if ((state_q == S_SCRATCH_WAIT) && (state_d == S_BUILD) &&
                    (need_pool == LPM_POOL_W'(p))) begin
-        base_q[p] <= (p == POOL_RESULT) ? ResScratch : BLOCK_PTR_W'(NodeScratch);
+        base_q[p] <= Scratch;
       end
     end
   end
@@ -554,6 +560,9 @@ module ilx_lpm_upd_ctrl
   assign int_onehot = INT_BM_W'(1) << int_bit_q;
 
   for (genvar k = 0; k < LEVELS; k++) begin : g_jobs
+    localparam logic [NODE_PTR_W-1:0] NodeScratch =
+        NODE_PTR_W'(scratch_base(node_bank_depth(NODE_DEPTH, k)));
+
     always_comb begin
       node_job_o[k] = '0;
       if (!move_q) begin
@@ -624,7 +633,7 @@ module ilx_lpm_upd_ctrl
     case (plan.vis_patch)
       PATCH_CHILD:  vis_node.child_base = base_q[plan.vis_patch_pool][NODE_PTR_W-1:0];
       PATCH_RESULT: vis_node.result_base = base_q[POOL_RESULT];
-      PATCH_ROOT:   vis_vrf.root_ptr = base_q[0][NODE_PTR_W-1:0];
+      PATCH_ROOT:   vis_vrf.root_ptr = base_q[0][ROOT_PTR_W-1:0];
       default:      ;
     endcase
   end
@@ -698,9 +707,7 @@ module ilx_lpm_upd_ctrl
 
   // An array left in a retired scratch block (see S_MOVE_FREE) is not the
   // allocator's block: when it is superseded, scratch is given back instead.
-  assign push_scratch = (push_pool == LPM_POOL_W'(POOL_RESULT)) ?
-      (plan.super_base[push_pool] >= BLOCK_PTR_W'(ResScratch)) :
-      (plan.super_base[push_pool] >= BLOCK_PTR_W'(NodeScratch));
+  assign push_scratch = super_in_scratch[push_pool];
   assign dfl_valid_o = (state_q == S_PUSH) && push_any && !push_scratch;
   always_comb begin
     dfl_o       = '0;
@@ -717,7 +724,7 @@ module ilx_lpm_upd_ctrl
   assign push_last      = (state_q == S_PUSH) && !push_any;
   assign walk_start_o   = (push_last && is_flush && plan.walk) || (state_q == S_RCL_START);
   assign walk_reclaim_o = is_reclaim;
-  assign walk_root_o    = probe_vrf_q.root_ptr;
+  assign walk_root_o    = NODE_PTR_W'(probe_vrf_q.root_ptr);
   assign walk_vrf_o     = cmd_q.vrf;
   assign walk_af_o      = cmd_q.af;
   assign walk_epoch_o   = cpl_epoch_q;

@@ -65,8 +65,6 @@ module ilx_lpm_upd_walk
 
   localparam int unsigned LAT_W = $clog2(UPD_RD_LAT + 1);
   localparam int unsigned VRF_ENTRIES = 2 * VRF_COUNT;
-  localparam logic [BLOCK_PTR_W-1:0] NodeScratch = scratch_base(NODE_DEPTH);
-  localparam logic [BLOCK_PTR_W-1:0] ResScratch = result_scratch_base(RESULT_DEPTH);
 
   walk_state_e                        state_q;
   walk_state_e                        state_d;
@@ -167,7 +165,7 @@ module ilx_lpm_upd_walk
       // Reclaim: the root of the entry just read is the level-0 array.
       if (state_q == W_VRF_WAIT && lat_q == '0) begin
         level_q    <= '0;
-        base_q[0]  <= vrf_rsp_i.data.root_ptr;
+        base_q[0]  <= NODE_PTR_W'(vrf_rsp_i.data.root_ptr);
         count_q[0] <= 7'd1;
         index_q[0] <= '0;
       end
@@ -225,8 +223,12 @@ module ilx_lpm_upd_walk
   // Result array of the node just read, or the array finished at this level.
   // Arrays in scratch are not the allocator's blocks: neither freed nor claimed.
   assign free_step = ((state_q == W_FREE_RES) && (entries_q != '0)) || (state_q == W_FREE_ARR);
-  assign free_in_scratch = (free_pool_o == POOL_W'(POOL_RESULT)) ? (free_req_o.base >= ResScratch) :
-      (free_req_o.base >= NodeScratch);
+  logic [BLOCK_PTR_W-1:0] pool_scratch[NUM_LPM_POOLS];  // scratch block base of each pool
+  for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_scratch
+    assign pool_scratch[p] = (p == POOL_RESULT) ? result_scratch_base(RESULT_DEPTH) :
+        scratch_base(node_bank_depth(NODE_DEPTH, p));
+  end
+  assign free_in_scratch = free_req_o.base >= pool_scratch[free_pool_o[LPM_POOL_W-1:0]];
   assign free_valid_o = free_step && !free_in_scratch;
   // A reclaim walk meets live arrays: scratch stays as it is.
   always_comb begin

@@ -174,7 +174,7 @@ module ilx_lpm_vrf_stage
   always_comb begin
     walk_o = walk_q2;
     walk_o.active = entry_ok_c2 & entry_c2.root_valid;
-    walk_o.node_addr = entry_c2.root_ptr;
+    walk_o.node_addr = NODE_PTR_W'(entry_c2.root_ptr);
     walk_o.default_valid = entry_ok_c2 & entry_c2.default_valid;
     walk_o.default_nh = entry_c2.default_nh;
     walk_o.ecc_err = lookup_q2 & uncorr_c2;

@@ -8,7 +8,8 @@ package ilx_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned VRF_W = 12;  // VRF_COUNT 64..4096
   localparam int unsigned DEF_VRF_COUNT = 4096;
-  localparam int unsigned NODE_PTR_W = 14;  // NODE_DEPTH 1K..16K words
+  localparam int unsigned MIN_NODE_DEPTH = 1024;  // NODE_DEPTH 1K..16K words
+  localparam int unsigned MAX_NODE_DEPTH = 16384;
   localparam int unsigned DEF_NODE_DEPTH = 16384;
   localparam int unsigned RESULT_PTR_W = 17;  // RESULT_DEPTH up to 128K words
   localparam int unsigned DEF_RESULT_DEPTH = 98304;
@@ -56,6 +57,30 @@ package ilx_pkg;
   localparam int unsigned MAX_ORDER = 6;  // blocks of 1..64 words
   localparam int unsigned ORDER_W = 3;
   localparam int unsigned SUPERBLOCK = 64;
+
+  // Node bank depth per level in quarters of NODE_DEPTH, sized from the prefix-length
+  // mix: IPv4 /19../24 land in level 3, IPv6 /25../48 in levels 4..7; bank 0 holds
+  // the roots (2 x VRF_COUNT at most).
+  localparam int unsigned NODE_BANK_QUARTERS[LEVELS] = '{4, 2, 3, 8, 6, 4, 3, 6, 2, 2, 2};
+
+  function automatic int unsigned node_bank_depth(input int unsigned node_depth,
+                                                  input int unsigned level);
+    if (level >= LEVELS) return 0;
+    return (node_depth / 4) * NODE_BANK_QUARTERS[level];
+  endfunction
+
+  function automatic int unsigned node_bank_max_depth(input int unsigned node_depth);
+    int unsigned deepest;
+    deepest = 0;
+    for (int unsigned k = 0; k < LEVELS; k++)
+      if (node_bank_depth(node_depth, k) > deepest) deepest = node_bank_depth(node_depth, k);
+    return deepest;
+  endfunction
+
+  // Node pointers reach the deepest bank of the largest build (15 bits); roots are
+  // in bank 0 only (14 bits).
+  localparam int unsigned NODE_PTR_W = $clog2(node_bank_max_depth(MAX_NODE_DEPTH));
+  localparam int unsigned ROOT_PTR_W = $clog2(node_bank_depth(MAX_NODE_DEPTH, 0));
 
   // ---------------------------------------------------------------------------
   // Pipeline timing (cycles). A key accepted in cycle t is in the slot register
@@ -129,14 +154,14 @@ package ilx_pkg;
     logic [EXT_BM_W-1:0]     ext_bitmap;   // bit c: child for chunk c
     logic [NODE_PTR_W-1:0]   child_base;   // block in bank level+1
     logic [RESULT_PTR_W-1:0] result_base;  // block in the result bank
-    logic [9:0]              reserved;
+    logic [8:0]              reserved;
   } ilx_node_t;  // 231 bits, 240 with SECDED
 
   typedef struct packed {
     logic                  default_valid;
     logic [NH_W-1:0]       default_nh;
     logic                  root_valid;
-    logic [NODE_PTR_W-1:0] root_ptr;      // 1-word array in node bank 0
+    logic [ROOT_PTR_W-1:0] root_ptr;      // 1-word array in node bank 0
   } ilx_vrf_entry_t;  // 36 bits, 43 with SECDED
 
   typedef struct packed {

@@ -33,7 +33,7 @@ package ilx_table_tb_pkg;
                                     int unsigned result_depth, output real pct[NUM_LPM_POOLS]);
     foreach (words[p]) begin
       int unsigned depth;
-      depth  = (p == POOL_RESULT) ? result_depth : node_depth;
+      depth  = (p == POOL_RESULT) ? result_depth : tb_node_bank_depth(node_depth, p);
       pct[p] = 100.0 * real'(words[p] + scratch_words(p)) / real'(depth);
     end
   endfunction

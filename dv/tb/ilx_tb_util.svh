@@ -50,9 +50,17 @@ function automatic logic [11:0] reg_free_words(int unsigned pool);
   return REG_FREE_WORDS0 + 12'(4 * pool);
 endfunction
 
+// Words of node bank k: a fixed share of NODE_DEPTH in quarters (interface specification,
+// SRAM macros).
+localparam int unsigned TB_NODE_BANK_QUARTERS[LEVELS] = '{4, 2, 3, 8, 6, 4, 3, 6, 2, 2, 2};
+
+function automatic int unsigned tb_node_bank_depth(int unsigned node_depth, int unsigned level);
+  return node_depth / 4 * TB_NODE_BANK_QUARTERS[level];
+endfunction
+
 // Free words of each pool right after init (interface specification, Registers).
 function automatic int unsigned init_free_words(int unsigned pool);
-  if (pool < POOL_RESULT) return TB_NODE_DEPTH - 64;
+  if (pool < POOL_RESULT) return tb_node_bank_depth(TB_NODE_DEPTH, pool) - 64;
   if (pool == POOL_RESULT) return TB_RESULT_DEPTH - 32;
   if (pool < POOL_RULE) return TB_CUT_DEPTH;
   return TB_RULE_ROWS;

@@ -1,6 +1,6 @@
 // Node bank 3 filled until an insert runs out of memory partway (its blocks come back),
 // then deletes from the full bank (delete-only scratch), then a flush of the rest: every block
-// comes back.
+// comes back. Node bank 1, the smallest share, filled the same way by many small tables.
 package route_exhaust_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
@@ -15,8 +15,8 @@ package route_exhaust_pkg;
     endfunction
 
     // /24 number n: group n/33 under its own level-2 node (level-1 chunk), member n%33 its
-    // own level-3 node. 33 children take a 64-word block, so bank 3 fills after about
-    // 15 groups, and every route has its own level-3 node.
+    // own level-3 node. 33 children take a 64-word block, so bank 3 (2K words in the test
+    // build) fills after about 31 groups, and every route has its own level-3 node.
     function logic [63:0] route_n(int unsigned n);
       return {6'd2, 6'(n / 33 + 1), 6'(n % 33), 6'd5, 40'h0};
     endfunction
@@ -144,5 +144,77 @@ package route_exhaust_pkg;
     endtask
   endclass
 
+  // Node bank 1 (two quarters of NODE_DEPTH, the smallest share) filled by VPN tables that
+  // each hold a /12 under every one of the 64 first chunks: 64 level-1 nodes per table. The
+  // first insert that finds no room in bank 1 gets OUT_OF_MEMORY with every pool as before;
+  // other banks still have room, and flushing the tables gives every block back.
+  class route_exhaust_bank1_test extends ilx_route_test;
+    function new();
+      super.new("route_exhaust_bank1");
+      max_cycles = 3_000_000;
+    endfunction
+
+    virtual task run();
+      ilx_cmd c;
+      int unsigned fw0[NUM_POOLS];
+      int unsigned fw_before[NUM_POOLS];
+      int unsigned fw[NUM_POOLS];
+      int unsigned loaded;
+      int unsigned vrf_used;
+      bit full;
+      env.keys.gen.vrfs  = '{0, 1, 2, 3};
+      env.keys.gap_pct   = 50;
+      env.sink.stall_pct = 5;
+      quiet_free_words(fw0);
+      loaded = 0;
+      full = 0;
+      vrf_used = 0;
+      for (int unsigned v = 0; v < TB_VRF_COUNT && !full; v++) begin
+        vrf_used = v + 1;
+        for (int unsigned chunk = 0; chunk < 64 && !full; chunk++) begin
+          logic [63:0] prefix;
+          prefix = {6'(chunk), 6'(v % 64), 52'h0};
+          quiet_free_words(fw_before);
+          c = env.host.insert(VRF_W'(v), 0, 12, prefix, NH_W'(loaded + 1));
+          c.allow_oom = 1;
+          env.keys.gen.add_target(VRF_W'(v), 0, 12, prefix);
+          env.host.wait_done(c);
+          if (c.status == ST_OUT_OF_MEMORY) begin
+            full = 1;
+            tb_info($sformatf("%s: OUT_OF_MEMORY after %0d routes in %0d tables", c.describe(),
+                              loaded, vrf_used));
+            expect_free_words(fw_before, {"after OUT_OF_MEMORY of ", c.describe()});
+            // bank 1 ran out (a 64-word array needs a whole free superblock); the banks with
+            // a larger share did not
+            if (fw_before[1] >= 2 * SUPERBLOCK)
+              tb_error($sformatf("OUT_OF_MEMORY with %0d free words in bank 1", fw_before[1]));
+            if (fw_before[0] < 64 || fw_before[POOL_RESULT] < 64)
+              tb_error("bank 0 or the result bank ran out before bank 1");
+          end else if (c.status != ST_OK) begin
+            tb_error($sformatf("%s: %s while filling", c.describe(), c.status.name()));
+          end else begin
+            loaded++;
+          end
+        end
+      end
+      tb_metric("exhaust_bank1_routes_loaded", loaded, "info");
+      if (!full) tb_error("bank 1 never ran out of memory");
+      env.check_free_words("bank 1 full");
+      settle(500);
+      // A route in a table that already has its level-1 node needs no bank-1 word.
+      begin
+        logic [63:0] deeper;
+        deeper = {6'd0, 6'd0, 6'd5, 46'h0};
+        ins(0, 0, 18, deeper, NH_W'(20'h777), c);
+        if (c.status != ST_OK) tb_error($sformatf("%s with bank 1 full: %s", c.describe(),
+                                                  c.status.name()));
+      end
+      for (int unsigned v = 0; v < vrf_used; v++) flush_expect(VRF_W'(v), 0, 0, 0, ST_OK);
+      settle(300);
+      expect_free_words(fw0, "after flushing the tables");
+    endtask
+  endclass
+
   route_exhaust_test route_exhaust_inst = new();
+  route_exhaust_bank1_test route_exhaust_bank1_inst = new();
 endpackage

@@ -18,7 +18,7 @@ task automatic fill_and_drain(int unsigned p);
   int unsigned order;
   int unsigned count = 0;
   int unsigned expect_count;
-  expect_count = (p < POOL_RESULT) ? NODE_DEPTH / 64 - 1 : pool_depth(p) / 64 - (p == POOL_RESULT);
+  expect_count = pool_depth(p) / 64 - (p <= POOL_RESULT);
   do begin
     pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
     if (status == ALLOC_OK) count++;
@@ -464,11 +464,11 @@ task automatic test_claim();
   end
   pool_op(p, ALLOC_OP_CLAIM, 7, 0, status, base);
   if (status != ALLOC_BAD_BLOCK) error("claim of order 7 accepted");
-  pool_op(p, ALLOC_OP_CLAIM, 0, NODE_DEPTH, status, base);
+  pool_op(p, ALLOC_OP_CLAIM, 0, pool_depth(p), status, base);
   if (status != ALLOC_BAD_BLOCK) error("claim past the pool accepted");
-  pool_op(p, ALLOC_OP_CLAIM, 6, NODE_DEPTH - 64, status, base);  // the scratch block
+  pool_op(p, ALLOC_OP_CLAIM, 6, pool_depth(p) - 64, status, base);  // the scratch block
   if (status != ALLOC_BAD_BLOCK) error("claim of the scratch block accepted");
-  pool_op(p, ALLOC_OP_CLAIM, 5, NODE_DEPTH - 32, status, base);
+  pool_op(p, ALLOC_OP_CLAIM, 5, pool_depth(p) - 32, status, base);
   if (status != ALLOC_BAD_BLOCK) error("claim inside the scratch block accepted");
   // allocs work around the claimed blocks (the model checks every answer)
   do pool_op(p, ALLOC_OP_ALLOC, 2, 0, status, base); while (status == ALLOC_OK);

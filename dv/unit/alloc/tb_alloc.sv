@@ -101,8 +101,12 @@ module tb_alloc;
   semaphore         upd_port = new(1);
   semaphore         commit_port = new(1);
 
+  // Node bank k holds BANK_QUARTERS[k] quarters of NODE_DEPTH (interface
+  // specification, SRAM macros).
+  localparam int unsigned BANK_QUARTERS[LEVELS] = '{4, 2, 3, 8, 6, 4, 3, 6, 2, 2, 2};
+
   function automatic int unsigned pool_depth(int unsigned pool);
-    if (pool < POOL_RESULT) return NODE_DEPTH;
+    if (pool < POOL_RESULT) return NODE_DEPTH / 4 * BANK_QUARTERS[pool];
     if (pool == POOL_RESULT) return RESULT_DEPTH;
     if (pool < POOL_RULE) return CUT_DEPTH;
     return RULE_ROWS;
@@ -117,7 +121,7 @@ module tb_alloc;
   // One pool back to its state after init: empty map, scratch reserved.
   function automatic void model_pool_reset(int unsigned p);
     model[p].reset();
-    if (p < POOL_RESULT) model[p].reserve(NODE_DEPTH - 64, NODE_SCRATCH_ORDER);
+    if (p < POOL_RESULT) model[p].reserve(pool_depth(p) - 64, NODE_SCRATCH_ORDER);
     if (p == POOL_RESULT) model[p].reserve(RESULT_DEPTH - 32, RESULT_SCRATCH_ORDER);
   endfunction
 
@@ -427,7 +431,7 @@ module tb_alloc;
     int unsigned orders[$];
     int unsigned reserved_base;
     int unsigned idx;
-    reserved_base = (p < POOL_RESULT) ? NODE_DEPTH - 64 : (p == POOL_RESULT) ? RESULT_DEPTH - 32 :
+    reserved_base = (p < POOL_RESULT) ? pool_depth(p) - 64 : (p == POOL_RESULT) ? RESULT_DEPTH - 32 :
         32'hFFFF_FFFF;
     model[p].blocks(bases, orders, int'(reserved_base));
     for (int i = bases.size() - 1; i >= 0; i--) begin

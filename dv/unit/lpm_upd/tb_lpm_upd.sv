@@ -8,9 +8,11 @@ module tb_lpm_upd;
   localparam int unsigned VRF_COUNT = 64;
   localparam int unsigned NODE_DEPTH = 1024;
   localparam int unsigned RESULT_DEPTH = 2048;
-  localparam int unsigned MAX_DEPTH = RESULT_DEPTH;
+  // Node bank k holds BANK_QUARTERS[k] quarters of NODE_DEPTH (interface specification).
+  localparam int unsigned BANK_QUARTERS[LEVELS] = '{4, 2, 3, 8, 6, 4, 3, 6, 2, 2, 2};
+  localparam int unsigned MAX_NODE_BANK = NODE_DEPTH / 4 * 8;
+  localparam int unsigned MAX_DEPTH = (RESULT_DEPTH > MAX_NODE_BANK) ? RESULT_DEPTH : MAX_NODE_BANK;
   localparam int unsigned VRF_ENTRIES = 2 * VRF_COUNT;
-  localparam int unsigned NODE_SCRATCH = NODE_DEPTH - 64;
   localparam int unsigned RES_SCRATCH = RESULT_DEPTH - 32;
   localparam int unsigned DFL_DEPTH = 32;
   // Cycle in which a slot reaches each bank, counted from its entry.
@@ -140,8 +142,8 @@ module tb_lpm_upd;
   // ---------------------------------------------------------------------------
   ilx_vrf_entry_t vrf_mem[VRF_ENTRIES];
   byte vrf_bad[VRF_ENTRIES];
-  ilx_node_t node_mem[LEVELS][NODE_DEPTH];
-  byte node_bad[LEVELS][NODE_DEPTH];
+  ilx_node_t node_mem[LEVELS][MAX_NODE_BANK];
+  byte node_bad[LEVELS][MAX_NODE_BANK];
   ilx_result_word_t res_mem[RESULT_DEPTH];
   byte res_bad[RESULT_DEPTH];
 
@@ -158,11 +160,11 @@ module tb_lpm_upd;
   logic [EPOCH_W-1:0] drop_epoch[NUM_LPM_POOLS][MAX_DEPTH];
 
   function automatic int unsigned pool_depth(int unsigned pool);
-    return (pool == POOL_RESULT) ? RESULT_DEPTH : NODE_DEPTH;
+    return (pool == POOL_RESULT) ? RESULT_DEPTH : NODE_DEPTH / 4 * BANK_QUARTERS[pool];
   endfunction
 
   function automatic int unsigned scratch_of(int unsigned pool);
-    return (pool == POOL_RESULT) ? RES_SCRATCH : NODE_SCRATCH;
+    return (pool == POOL_RESULT) ? RES_SCRATCH : pool_depth(pool) - 64;
   endfunction
 
   function automatic bit in_scratch(int unsigned pool, int unsigned addr);
@@ -602,7 +604,7 @@ module tb_lpm_upd;
       vrf_bad[i] = 0;
     end
     for (int k = 0; k < LEVELS; k++) begin
-      for (int a = 0; a < NODE_DEPTH; a++) begin
+      for (int a = 0; a < MAX_NODE_BANK; a++) begin
         node_mem[k][a] = '0;
         node_bad[k][a] = 0;
       end
@@ -716,7 +718,7 @@ module tb_lpm_upd;
       ilx_node_upd_rsp_t r = '0;
       if (node_ack[k]) begin
         check_ctx(node_req[k].ctx, walk_sel[k], $sformatf("node %0d", k));
-        if (node_req[k].addr >= NODE_DEPTH) begin
+        if (node_req[k].addr >= pool_depth(k)) begin
           fail($sformatf("node %0d access out of range", k));
         end else if (node_req[k].write) begin
           if (node_req[k].visible) begin

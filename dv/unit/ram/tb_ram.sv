@@ -1,6 +1,6 @@
 // ilx_ram_sp_ecc unit test over flop and macro sizes; fault package checks.
 module tb_ram;
-  localparam int unsigned NUM_CFGS = 6;
+  localparam int unsigned NUM_CFGS = 8;
 
   logic        clk = 1'b0;
   int unsigned passed     [NUM_CFGS];
@@ -76,6 +76,29 @@ module tb_ram;
       .failed_o(failed[5]),
       .done_o(done[5])
   );
+  // Node banks of three and six quarters: row counts that are not a power of two.
+  tb_ram_cfg #(
+      .DEPTH (768),
+      .DATA_W(231),
+      .MACROS(3),
+      .SEED  (27)
+  ) u_c6 (  // 256x256, 3 x 1
+      .clk(clk),
+      .passed_o(passed[6]),
+      .failed_o(failed[6]),
+      .done_o(done[6])
+  );
+  tb_ram_cfg #(
+      .DEPTH (12288),
+      .DATA_W(231),
+      .MACROS(48),
+      .SEED  (28)
+  ) u_c7 (  // 256x256, 48 x 1
+      .clk(clk),
+      .passed_o(passed[7]),
+      .failed_o(failed[7]),
+      .done_o(done[7])
+  );
 
   initial begin
     int unsigned total_passed;
@@ -88,10 +111,10 @@ module tb_ram;
       total_passed += passed[g];
       total_failed += failed[g];
     end
-    if (ilx_sram_fault_pkg::macro_count() == 25) total_passed++;
+    if (ilx_sram_fault_pkg::macro_count() == 76) total_passed++;
     else begin
       total_failed++;
-      $display("FAIL macro_count %0d, expected 25", ilx_sram_fault_pkg::macro_count());
+      $display("FAIL macro_count %0d, expected 76", ilx_sram_fault_pkg::macro_count());
     end
     $display("%0d passed, %0d failed", total_passed, total_failed);
     if (total_failed != 0) $fatal(1, "ram unit test failed");
