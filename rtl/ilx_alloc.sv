@@ -147,8 +147,9 @@ module ilx_alloc
         (p == POOL_RESULT) ? RESULT_SCRATCH_ORDER : NODE_SCRATCH_ORDER;
 
     if (DEPTH % SB_WORDS != 0 || NUM_SB < 2) begin : g_bad_depth
-      $error("ilx_alloc: pool %0d depth %0d is not a multiple of 64 words of at least 128", p,
-             DEPTH);
+      $error(
+          "ilx_alloc: pool %0d depth %0d is not a multiple of 64 words of at least 128", p, DEPTH
+      );
     end
 
     logic                              map_ce;

@@ -41,8 +41,13 @@ module ilx_lpm_pipe
   // Node banks are shares of NODE_DEPTH in quarters, each a whole number of superblocks.
   if (NODE_DEPTH < MIN_NODE_DEPTH || NODE_DEPTH > MAX_NODE_DEPTH ||
       NODE_DEPTH % (4 * SUPERBLOCK) != 0) begin : g_bad_node_depth
-    $error("NODE_DEPTH %0d outside %0d..%0d or not a multiple of %0d", NODE_DEPTH,
-           MIN_NODE_DEPTH, MAX_NODE_DEPTH, 4 * SUPERBLOCK);
+    $error(
+        "NODE_DEPTH %0d outside %0d..%0d or not a multiple of %0d",
+        NODE_DEPTH,
+        MIN_NODE_DEPTH,
+        MAX_NODE_DEPTH,
+        4 * SUPERBLOCK
+    );
   end
   if (RESULT_DEPTH < 64 || RESULT_DEPTH > (1 << RESULT_PTR_W)) begin : g_bad_result_depth
     $error("RESULT_DEPTH %0d outside 64..%0d", RESULT_DEPTH, 1 << RESULT_PTR_W);

@@ -422,10 +422,13 @@ module ilx_lpm_upd_ctrl
   logic [NUM_LPM_POOLS-1:0] super_in_scratch;
 
   for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_pool
-    localparam logic [BLOCK_PTR_W-1:0] Scratch = (p == POOL_RESULT) ?
-        result_scratch_base(RESULT_DEPTH) : scratch_base(node_bank_depth(NODE_DEPTH, p));
+    localparam logic [BLOCK_PTR_W-1:0] Scratch = (p == POOL_RESULT) ? result_scratch_base(
+        RESULT_DEPTH
+    ) : scratch_base(
+        node_bank_depth(NODE_DEPTH, p)
+    );
 
-    assign super_in_scratch[p] = plan.super_base[p] >= Scratch;
+    assign super_in_scratch[p]  = plan.super_base[p] >= Scratch;
     assign alloc_valid_o[p]     = pool_pend_q[p];
     assign alloc_req_o[p].op    = pool_op_q;
     assign alloc_req_o[p].order = plan.alloc_order[p];
@@ -560,8 +563,9 @@ module ilx_lpm_upd_ctrl
   assign int_onehot = INT_BM_W'(1) << int_bit_q;
 
   for (genvar k = 0; k < LEVELS; k++) begin : g_jobs
-    localparam logic [NODE_PTR_W-1:0] NodeScratch =
-        NODE_PTR_W'(scratch_base(node_bank_depth(NODE_DEPTH, k)));
+    localparam logic [NODE_PTR_W-1:0] NodeScratch = NODE_PTR_W'(scratch_base(
+        node_bank_depth(NODE_DEPTH, k)
+    ));
 
     always_comb begin
       node_job_o[k] = '0;
@@ -708,7 +712,7 @@ module ilx_lpm_upd_ctrl
   // An array left in a retired scratch block (see S_MOVE_FREE) is not the
   // allocator's block: when it is superseded, scratch is given back instead.
   assign push_scratch = super_in_scratch[push_pool];
-  assign dfl_valid_o = (state_q == S_PUSH) && push_any && !push_scratch;
+  assign dfl_valid_o  = (state_q == S_PUSH) && push_any && !push_scratch;
   always_comb begin
     dfl_o       = '0;
     dfl_o.pool  = POOL_W'(push_pool);

@@ -222,11 +222,14 @@ module ilx_lpm_upd_walk
 
   // Result array of the node just read, or the array finished at this level.
   // Arrays in scratch are not the allocator's blocks: neither freed nor claimed.
-  assign free_step = ((state_q == W_FREE_RES) && (entries_q != '0)) || (state_q == W_FREE_ARR);
+  assign free_step   = ((state_q == W_FREE_RES) && (entries_q != '0)) || (state_q == W_FREE_ARR);
   logic [BLOCK_PTR_W-1:0] pool_scratch[NUM_LPM_POOLS];  // scratch block base of each pool
   for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_scratch
-    assign pool_scratch[p] = (p == POOL_RESULT) ? result_scratch_base(RESULT_DEPTH) :
-        scratch_base(node_bank_depth(NODE_DEPTH, p));
+    assign pool_scratch[p] = (p == POOL_RESULT) ? result_scratch_base(
+        RESULT_DEPTH
+    ) : scratch_base(
+        node_bank_depth(NODE_DEPTH, p)
+    );
   end
   assign free_in_scratch = free_req_o.base >= pool_scratch[free_pool_o[LPM_POOL_W-1:0]];
   assign free_valid_o = free_step && !free_in_scratch;

@@ -73,7 +73,7 @@ package ilx_pkg;
     int unsigned deepest;
     deepest = 0;
     for (int unsigned k = 0; k < LEVELS; k++)
-      if (node_bank_depth(node_depth, k) > deepest) deepest = node_bank_depth(node_depth, k);
+    if (node_bank_depth(node_depth, k) > deepest) deepest = node_bank_depth(node_depth, k);
     return deepest;
   endfunction
 

@@ -181,8 +181,10 @@ package route_exhaust_pkg;
           env.host.wait_done(c);
           if (c.status == ST_OUT_OF_MEMORY) begin
             full = 1;
-            tb_info($sformatf("%s: OUT_OF_MEMORY after %0d routes in %0d tables", c.describe(),
-                              loaded, vrf_used));
+            tb_info(
+                $sformatf(
+                "%s: OUT_OF_MEMORY after %0d routes in %0d tables", c.describe(), loaded, vrf_used
+                ));
             expect_free_words(fw_before, {"after OUT_OF_MEMORY of ", c.describe()});
             // bank 1 ran out (a 64-word array needs a whole free superblock); the banks with
             // a larger share did not
@@ -206,8 +208,8 @@ package route_exhaust_pkg;
         logic [63:0] deeper;
         deeper = {6'd0, 6'd0, 6'd5, 46'h0};
         ins(0, 0, 18, deeper, NH_W'(20'h777), c);
-        if (c.status != ST_OK) tb_error($sformatf("%s with bank 1 full: %s", c.describe(),
-                                                  c.status.name()));
+        if (c.status != ST_OK)
+          tb_error($sformatf("%s with bank 1 full: %s", c.describe(), c.status.name()));
       end
       for (int unsigned v = 0; v < vrf_used; v++) flush_expect(VRF_W'(v), 0, 0, 0, ST_OK);
       settle(300);

@@ -362,7 +362,9 @@ module ilx_lpm_upd_chk
     // Every access stays inside the level's bank (banks differ in depth).
     a_node_addr_in_bank :
     assert property (upd_lpm_node_req_o[k].valid |->
-                     32'(upd_lpm_node_req_o[k].addr) < node_bank_depth(NODE_DEPTH, k));
+                     32'(upd_lpm_node_req_o[k].addr) < node_bank_depth(
+        NODE_DEPTH, k
+    ));
   end
   a_scratch_result_reuse :
   assert property (upd_lpm_result_req_o.valid && upd_lpm_result_req_o.write &&

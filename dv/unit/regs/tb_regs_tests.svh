@@ -89,11 +89,22 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_header_codes();
   // node bank depths of the default build (interface specification, SRAM macros)
-  int unsigned bank_depth[LEVELS] = '{16384, 8192, 12288, 32768, 24576, 16384, 12288, 24576, 8192,
-                                      8192, 8192};
+  int unsigned bank_depth[LEVELS] = '{
+      16384,
+      8192,
+      12288,
+      32768,
+      24576,
+      16384,
+      12288,
+      24576,
+      8192,
+      8192,
+      8192
+  };
   for (int k = 0; k < LEVELS; k++)
-    check(hdr_value($sformatf("NODE_BANK_DEPTH%0d", k)) == int'(bank_depth[k]),
-          $sformatf("header node bank %0d depth", k));
+    check(hdr_value($sformatf("NODE_BANK_DEPTH%0d", k)) == int'(bank_depth[k]), $sformatf(
+          "header node bank %0d depth", k));
   check(hdr_value("OP_ROUTE_INSERT") == OP_ROUTE_INSERT, "header OP_ROUTE_INSERT");
   check(hdr_value("OP_ROUTE_DELETE") == OP_ROUTE_DELETE, "header OP_ROUTE_DELETE");
   check(hdr_value("OP_ROUTE_FLUSH") == OP_ROUTE_FLUSH, "header OP_ROUTE_FLUSH");
