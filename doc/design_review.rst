@@ -58,8 +58,8 @@ R12   major     At SLOT_RATIO 16 intake is 60/64; at 256 the  Targets hold at th
                 mean command time exceeds 4,000 for large     ends are tested for function and their        route_churn_r256
                 copies.                                       figures reported.
 R13   major     The bank 3 fit threshold leaves no headroom;  Result bank of 96K words; fit criterion at    top fit_layout (layout model of the
-                the result bank is near 87% of 64K.           most 85% per bank including scratch,          synthetic table): the fit does not hold, see
-                                                              measured first.                               README
+                the result bank is near 87% of 64K.           most 85% per bank including scratch,          synthetic table): holds with the per-level
+                                                              measured first.                               node bank depths (D1..D4 below)
 ====  ========  ============================================  ============================================  ============================================
 
 Second review
@@ -110,12 +110,13 @@ change was worked through the cases below; each holds as stated.
 id    severity  case                                          what holds                                    covered by
 ====  ========  ============================================  ============================================  ============================================
 D1    major     Bank 0 with 4,096 VRFs x 2 families: 8,192    Bank 0 keeps a full NODE_DEPTH: 8,192         regs_access (FREE_WORDS after init per
-                one-word roots plus the 64-word scratch       order-0 roots fill superblocks 0..127, the    bank); route_smoke, route_cases_v4/v6 (roots
-                block.                                        scratch block is superblock 255: 8,256 of     in bank 0); alloc unit test (fill of pool 0)
-                                                              16,384 words. root_ptr keeps 14 bits. A
-                                                              build with NODE_DEPTH < 2 x VRF_COUNT + 64
-                                                              cannot give every table a root: those
-                                                              inserts get OUT_OF_MEMORY, as before.
+                one-word roots plus the 64-word scratch       order-0 roots take 128 of its 256             bank, 1K build); route_smoke,
+                block.                                        superblocks, the scratch block is             route_cases_v4/v6 (roots in bank 0); alloc
+                                                              superblock 255: 8,256 of 16,384 words.        unit test (fill of pool 0). Not run with
+                                                              root_ptr keeps 14 bits. A build with          4,096 VRFs at the top level (``make -C dv
+                                                              NODE_DEPTH < 2 x VRF_COUNT + 64 cannot give   perf`` not run).
+                                                              every table a root: those inserts get
+                                                              OUT_OF_MEMORY, as before.
 D2    major     NODE_DEPTH = 1K: banks 1, 8, 9, 10 of 512     512 words = 8 superblocks, scratch in         alloc unit test at NODE_DEPTH 1K
                 words; scratch 64; allocator superblocks.     superblock 7 (words 448..511), 448 free       (fill_and_drain of pool 10: 7 order-6
                                                               words after init; the pool picks in one       blocks, scratch never handed out); ram unit
@@ -125,13 +126,13 @@ D2    major     NODE_DEPTH = 1K: banks 1, 8, 9, 10 of 512     512 words = 8 supe
                                                               be a multiple of 256 in 1K..16K (checked at
                                                               elaboration) so every bank is whole
                                                               superblocks (ilx_alloc requires 2 or more).
-D3    major     VPN-heavy table: banks 1, 8, 9, 10 (two       Every table with a route longer than /6       route_exhaust (OUT_OF_MEMORY partway, FREE_
-                quarters each) fill before the others, e.g.   takes at least one word in bank 1: with       WORDS as before, deletes and flush give every
-                every one of 4,096 VRFs x 2 families holds    8,192 such tables bank 1 needs 8,192 words    block back); lpm_upd unit test (OUT_OF_MEMORY
-                one /64.                                      and has 8,128 free, so the last 64 tables'    in any pool, exact-block frees)
-                                                              first long routes get OUT_OF_MEMORY. Banks
-                                                              8..10 need 4,096 each (IPv6 only) and fit.
-                                                              The failing command aborts before its
+D3    major     VPN-heavy table: banks 1, 8, 9, 10 (two       Every table with a route longer than /6       route_exhaust_bank1 (bank 1 filled by
+                quarters each) fill before the others, e.g.   takes at least one word in bank 1: with       tables of 64 level-1 nodes: OUT_OF_MEMORY
+                every one of 4,096 VRFs x 2 families holds    8,192 such tables bank 1 needs 8,192 words    with every pool as before, a route that
+                one /64.                                      and has 8,128 free, so the last 64 tables'    needs no bank-1 word still loads, flushes
+                                                              first long routes get OUT_OF_MEMORY. Banks    give every block back); route_exhaust (bank
+                                                              8..10 need 4,096 each (IPv6 only) and fit.    3); lpm_upd unit test (OUT_OF_MEMORY in
+                                                              The failing command aborts before its         any pool, blocks returned)
                                                               visible write and gives back the blocks it
                                                               took in other banks; no word a key can
                                                               reach is written. Not fixed: three quarters

@@ -34,7 +34,9 @@ lookups run at full rate.
 ## Features
 
 - Stride-6 tree bitmap, one SRAM bank per level: VRF table, 11 node stages of three cycles
-  (read and syndrome; correct and match; popcount and pointer OR), result read. IPv4 keys ride
+  (read and syndrome; correct and match; popcount and pointer OR), result read. Node bank depths
+  follow the prefix-length mix: 16K, 8K, 12K, 32K, 24K, 16K, 12K, 24K, 8K, 8K, 8K words at the
+  default NODE_DEPTH of 16K (fixed quarters of NODE_DEPTH per level). IPv4 keys ride
   levels 6–10 without reads, so both families have the same fixed latency.
 - ACL decision tree compiled by the control plane: table roots in flops, six cut levels of up to
   6 bits across two fields (a level-5 cut names its bucket), buckets of 4 or 8 rules read in one
@@ -94,9 +96,9 @@ random initial state and fixed seeds, and ends with an "N passed, M failed" line
 
 ## Measured results
 
-Figures from `make test` (top-level suite, reduced build: 64 VRFs, 1K-word node banks, 2K-word
-result bank; saturating lookups, random backpressure) unless another target is named. Targets are
-the requirements'.
+Figures from `make test` (top-level suite, reduced build: 64 VRFs, NODE_DEPTH 1K, so node banks
+of 512 to 2K words, 2K-word result bank; saturating lookups, random backpressure) unless another
+target is named. Targets are the requirements'.
 
 | figure | measured | target | run |
 |---|---|---|---|
@@ -115,7 +117,7 @@ the requirements'.
 | ACL replacement of a 2,048-rule table, worst | 14,832 cycles | reported | `make test`: `acl_replace` |
 | ROUTE_RECLAIM of a reduced table (430 to 1,040 live words) under saturating lookups | 9,735–13,062 cycles | reported | `make test`: `route_reclaim_*` |
 | same, unit test at one slot in 64 (1,024 words, 128 VRF entries) | 50,127 cycles | reported | `make test`: `dv/unit/lpm_upd` |
-| synthetic table fit, fullest node bank (bank 3) | **134.6%** | ≤ 85% every bank | `make test`: `fit_layout` (known issue) |
+| synthetic table fit, fullest node bank (bank 5) | 76.4% | ≤ 85% every bank | `make test`: `fit_layout` |
 | RTL line / branch coverage (branches merged over instances) | 99.3% / 99.1% | ≥ 90% | `make coverage` |
 | test-plan cover points hit | 95 of 95 | all | `make coverage` |
 | deliberate one-line RTL faults killed | 29 of 30 (m10 waived) | 30, at most 2 waived | `make mutants` |
@@ -124,13 +126,14 @@ the requirements'.
 The churn mix is that of `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
 flushes on a loaded reduced table). The route command time is from the command's first beat
 accepted to its completion accepted. Per-bank fit of the synthetic table (layout model,
-`doc/table_model.rst`, default sizes, scratch included): node banks 0–10 at 6.4, 9.4, 40.1,
-134.6, 97.6, 76.4, 44.9, 91.8, 8.1, 17.6, 14.6%; result bank 76.9%.
+`doc/table_model.rst`, default sizes, scratch included): node banks 0–10 at 6.4, 18.8, 53.5,
+67.3, 65.1, 76.4, 59.9, 61.2, 16.1, 35.1, 29.3%; result bank 76.9%.
 
 Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept
 and each unit mapped by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC
 and BC corners with 500 ps port delays, ideal clock, no wires), run on commit 4e1df5b (the RTL as
-tested here); 72 minutes of synthesis and 30 of timing.
+tested here); 72 minutes of synthesis and 30 of timing. That run predates the per-level node
+bank depths (168K node words in 672 macros instead of 176K in 704); it was not repeated.
 
 | figure (full-size default build) | measured | target | run |
 |---|---|---|---|
@@ -146,14 +149,14 @@ requests now leave from flops.
 
 ## Known issues
 
-A line and a reason each. The failing top-level test is listed in `dv/known_failures.txt`, so it
-reports without failing `make test`.
+A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt` (none
+now), so it reports without failing `make test`.
 
-- **Table fit missed** (`fit_layout` fails): the synthetic table needs 21,992 words in node bank
-  3 (134.6%), and banks 4 and 7 are at 97.6% and 91.8%, against at most 85%. The internet table has
-  about 8 prefixes per occupied /18 rather than the 10 the sizing assumed, and VPN tries cost more
-  per prefix. Fixing it needs deeper banks for those levels (wider child pointers); not done. A
-  full-size load would end in OUT_OF_MEMORY inserts; `make -C dv perf` (`fit_full`) was not run.
+- **Bank 1 holds 8,128 tables with routes longer than /6** (`doc/design_review.rst`, D3): each
+  such (VRF, family) table takes at least one word of node bank 1 (8K words, 64 of them scratch at
+  the default size), so with all 4,096 VRFs x 2 families in use the last 64 tables' first long
+  routes get OUT_OF_MEMORY (cleanly: nothing changes). Three quarters for bank 1 would remove it.
+
 - **make pnr not built**: `syn/config.mk` holds the reduced-size ORFS configuration, but no layout
   was run, there is no `pnr` target, and the gate-level test of the synthesized netlist from X in
   Icarus was not written.
@@ -170,7 +173,7 @@ reports without failing `make test`.
   the full-size load and churn (`make -C dv perf`) was started once and stopped after 70,000 of
   the 150,000 routes (no OUT_OF_MEMORY by then), so it has no figures.
 - **Parameter range at the top level**: top-level tests run the reduced build, a
-  4-rules-per-bucket build and a 2K-word node bank build; VRF_COUNT 4096 and 16K-word node banks
+  4-rules-per-bucket build and a NODE_DEPTH 2K build; VRF_COUNT 4096 and NODE_DEPTH 16K
   are covered only by the lookup-pipe unit test's default-size build and by `make -C dv perf`,
   which was not run.
 - **ACL cut levels take three cycles**, not the two of the architecture; the ACL result still
