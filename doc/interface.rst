@@ -482,8 +482,9 @@ NODE_DEPTH bank 0 1     2      3      4      5      6      7      8     9     10
 1,024      1,024  512   768    2,048  1,536  1,024  768    1,536  512   512   512
 ========== ====== ===== ====== ====== ====== ====== ====== ====== ===== ===== =====
 
-Software derives the bank depths from PARAM_NODE and this table; the shares
-are the same in every build, so there is no register per bank.
+Software derives the bank depths from PARAM_NODE and this table
+(``ILX_NODE_BANK_DEPTH`` in the register header); the shares are the same in
+every build, so there is no register per bank.
 
 Route table format (for testbench memory walks): a node at level k covers
 address bits [6k, 6k+5] from the MSB. A prefix of length len >= 1 sits in the
