@@ -103,7 +103,7 @@ Node bank depths per level
 --------------------------
 
 Node banks changed from eleven of NODE_DEPTH words to a fixed share per level
-(quarters 4 2 3 8 6 4 3 6 2 2 2, microarchitecture: Node bank depths). The
+(quarters 4 3 3 8 6 4 3 6 2 2 2, microarchitecture: Node bank depths). The
 change was worked through the cases below; each holds as stated.
 
 ====  ========  ============================================  ============================================  ============================================
@@ -117,7 +117,7 @@ D1    major     Bank 0 with 4,096 VRFs x 2 families: 8,192    Bank 0 keeps a ful
                                                               NODE_DEPTH < 2 x VRF_COUNT + 64 cannot give   perf`` not run).
                                                               every table a root: those inserts get
                                                               OUT_OF_MEMORY, as before.
-D2    major     NODE_DEPTH = 1K: banks 1, 8, 9, 10 of 512     512 words = 8 superblocks, scratch in         alloc unit test at NODE_DEPTH 1K
+D2    major     NODE_DEPTH = 1K: banks 8, 9, 10 of 512        512 words = 8 superblocks, scratch in         alloc unit test at NODE_DEPTH 1K
                 words; scratch 64; allocator superblocks.     superblock 7 (words 448..511), 448 free       (fill_and_drain of pool 10: 7 order-6
                                                               words after init; the pool picks in one       blocks, scratch never handed out); ram unit
                                                               group of 8, its map (8 x 137 bits) is         test (768- and 12,288-word banks, tiles and
@@ -126,23 +126,22 @@ D2    major     NODE_DEPTH = 1K: banks 1, 8, 9, 10 of 512     512 words = 8 supe
                                                               be a multiple of 256 in 1K..16K (checked at
                                                               elaboration) so every bank is whole
                                                               superblocks (ilx_alloc requires 2 or more).
-D3    major     VPN-heavy table: banks 1, 8, 9, 10 (two       Every table with a route longer than /6       route_exhaust_bank1 (bank 1 filled by
-                quarters each) fill before the others, e.g.   takes at least one word in bank 1: with       tables of 64 level-1 nodes: OUT_OF_MEMORY
-                every one of 4,096 VRFs x 2 families holds    8,192 such tables bank 1 needs 8,192 words    with every pool as before, a route that
-                one /64.                                      and has 8,128 free, so the last 64 tables'    needs no bank-1 word still loads, flushes
-                                                              first long routes get OUT_OF_MEMORY. Banks    give every block back); route_exhaust (bank
-                                                              8..10 need 4,096 each (IPv6 only) and fit.    3); lpm_upd unit test (OUT_OF_MEMORY in
-                                                              The failing command aborts before its         any pool, blocks returned)
-                                                              visible write and gives back the blocks it
-                                                              took in other banks; no word a key can
-                                                              reach is written. Not fixed: three quarters
-                                                              for bank 1 (172K in all) would remove it.
+D3    major     VPN-heavy table: every one of 4,096 VRFs x 2  Each such table takes at least one word of    route_exhaust_bank1 (bank 1 filled by tables
+                families holds one route longer than /6, and  bank 1: 8,192 words plus the 64-word scratch  of 64 level-1 nodes: OUT_OF_MEMORY with
+                banks 8, 9, 10 (two quarters each) take the   block. With the first share of two quarters   every pool as before, a route that needs no
+                IPv6 /49../64 paths.                          (8,192 words) the last 64 tables got          bank-1 word still loads, flushes give every
+                                                              OUT_OF_MEMORY; fixed by giving bank 1 three   block back); route_exhaust (bank 3); lpm_upd
+                                                              quarters (12,288 words, 172K in all). Banks   unit test (OUT_OF_MEMORY in any pool, blocks
+                                                              8..10 need 4,096 each in this case and fit.   returned). 8,192 tables not run at the top
+                                                              A command that still runs out aborts before   level.
+                                                              its visible write and gives back its blocks;
+                                                              no word a key can reach is written.
 D4    minor     Pointer widths at NODE_DEPTH 16K vs 1K.       Struct fields are fixed at the largest        lint and elab of the default and reduced
                                                               build: child_base and node addresses 15       builds; lpm_upd checker (every update
                                                               bits (bank 3 at 16K is 32K words), root_ptr   address below its bank's depth); top-level
                                                               14 (bank 0). A stage uses the low             suite (1K build) and lpm_pipe unit test (1K
                                                               clog2(depth(k)) bits: 15 for bank 3 at 16K,   and 16K builds)
-                                                              9 for bank 1 at 1K; addresses come only
+                                                              9 for banks 8..10 at 1K; addresses come 
                                                               from that bank's allocator, so the dropped
                                                               bits are zero. FREE_WORDS (18 bits) and the
                                                               ECC log address (17 bits) cover 32K.

@@ -463,7 +463,7 @@ data layouts are the structs above:
   word w of the superblock).
 
 Node banks differ in depth: bank k holds depth(k) = NODE_DEPTH / 4 x Q[k]
-words, 168K words in all at the default NODE_DEPTH of 16K (11 equal banks
+words, 172K words in all at the default NODE_DEPTH of 16K (11 equal banks
 would be 176K). The delete scratch block of bank k is its top 64 words,
 depth(k) - 64 .. depth(k) - 1. child_base (15 bits) reaches the deepest bank;
 root_ptr (14 bits) reaches bank 0. NODE_DEPTH is a multiple of 256 in
@@ -472,15 +472,15 @@ root_ptr (14 bits) reaches bank 0. NODE_DEPTH is a multiple of 256 in
 ===== == == == == == == == == == == ==
 level 0  1  2  3  4  5  6  7  8  9  10
 ===== == == == == == == == == == == ==
-Q[k]  4  2  3  8  6  4  3  6  2  2  2
+Q[k]  4  3  3  8  6  4  3  6  2  2  2
 ===== == == == == == == == == == == ==
 
-========== ====== ===== ====== ====== ====== ====== ====== ====== ===== ===== =====
-NODE_DEPTH bank 0 1     2      3      4      5      6      7      8     9     10
-========== ====== ===== ====== ====== ====== ====== ====== ====== ===== ===== =====
-16,384     16,384 8,192 12,288 32,768 24,576 16,384 12,288 24,576 8,192 8,192 8,192
-1,024      1,024  512   768    2,048  1,536  1,024  768    1,536  512   512   512
-========== ====== ===== ====== ====== ====== ====== ====== ====== ===== ===== =====
+========== ====== ====== ====== ====== ====== ====== ====== ====== ===== ===== =====
+NODE_DEPTH bank 0 1      2      3      4      5      6      7      8     9     10
+========== ====== ====== ====== ====== ====== ====== ====== ====== ===== ===== =====
+16,384     16,384 12,288 12,288 32,768 24,576 16,384 12,288 24,576 8,192 8,192 8,192
+1,024      1,024  768    768    2,048  1,536  1,024  768    1,536  512   512   512
+========== ====== ====== ====== ====== ====== ====== ====== ====== ===== ===== =====
 
 Software derives the bank depths from PARAM_NODE and this table
 (``ILX_NODE_BANK_DEPTH`` in the register header); the shares are the same in

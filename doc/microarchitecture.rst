@@ -96,8 +96,8 @@ level (a prefix of length len sits at level ceil(len/6) - 1):
 level  Q[k]       IPv4             IPv6             words come from
 ====== ========== ================ ================ ==========================================
 0      4          /1../6           /1../6           one root per table, 2 x VRF_COUNT (8K)
-1      2          /7../12          /7../12          at most 64 nodes per table, about one per
-                                                    table in VPNs
+1      3          /7../12          /7../12          at most 64 nodes per table, at least one
+                                                    per table with a longer route (8K)
 2      3          /13../18         /13../18         one per /12 in use: IPv4 reaches most of
                                                     its 3,584 unicast /12s
 3      8          /19../24         /19../24         one per /18 holding /19../24: the IPv4
@@ -110,8 +110,8 @@ level  Q[k]       IPv4             IPv6             words come from
 8..10  2 each     --               /49../64         IPv6 /56 and /64, mainly VPN tables
 ====== ========== ================ ================ ==========================================
 
-The default depths are 16K, 8K, 12K, 32K, 24K, 16K, 12K, 24K, 8K, 8K, 8K
-(168K words; eleven equal banks were 176K). Node pointers (``child_base``,
+The default depths are 16K, 12K, 12K, 32K, 24K, 16K, 12K, 24K, 8K, 8K, 8K
+(172K words; eleven equal banks were 176K). Node pointers (``child_base``,
 probe and update addresses) are 15 bits, ``clog2`` of the deepest bank at the
 largest NODE_DEPTH; ``root_ptr`` keeps 14 bits (bank 0 only). A stage uses the
 low ``clog2(depth(k))`` bits; every address that reaches it lies inside its

@@ -96,7 +96,7 @@ scratch        64 words in each node bank, 32 in the result bank
 A node at level k exists when a prefix of length >= 1 lies in it
 (level ceil(len/6)-1) or below it. Fill = (words + scratch) / depth; the fit
 holds when every bank is at most 85% full at the default depths (node banks
-16K, 8K, 12K, 32K, 24K, 16K, 12K, 24K, 8K, 8K, 8K words for levels 0..10;
+16K, 12K, 12K, 32K, 24K, 16K, 12K, 24K, 8K, 8K, 8K words for levels 0..10;
 96K result words). The same model predicts FREE_WORDS (depth minus scratch
 minus words) after every command batch when a reduced table is loaded
 through the command port.
@@ -112,13 +112,13 @@ node bank 5 at 76.4%.
 ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ======
 node 0 1      2      3      4      5      6      7      8      9      10     result
 ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ======
-16K    8K     12K    32K    24K    16K    12K    24K    8K     8K     8K     96K
+16K    12K    12K    32K    24K    16K    12K    24K    8K     8K     8K     96K
 987    1,474  6,505  21,992 15,931 12,449 7,295  14,980 1,259  2,814  2,335  75,567
-6.4%   18.8%  53.5%  67.3%  65.1%  76.4%  59.9%  61.2%  16.1%  35.1%  29.3%  76.9%
+6.4%   12.5%  53.5%  67.3%  65.1%  76.4%  59.9%  61.2%  16.1%  35.1%  29.3%  76.9%
 ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ====== ======
 
 With eleven equal banks of 16K words (176K in all) the same table put node
-banks 3, 4 and 7 at 134.6%, 97.6% and 91.8%; the per-level depths (168K)
+banks 3, 4 and 7 at 134.6%, 97.6% and 91.8%; the per-level depths (172K)
 follow the prefix-length mix (microarchitecture, Node bank depths).
 
 Words per bank by part of the table (bank 3 / 4 / 7): VRF 0 IPv4 14,782 / 0 /

@@ -60,8 +60,8 @@ package ilx_pkg;
 
   // Node bank depth per level in quarters of NODE_DEPTH, sized from the prefix-length
   // mix: IPv4 /19../24 land in level 3, IPv6 /25../48 in levels 4..7; bank 0 holds
-  // the roots (2 x VRF_COUNT at most).
-  localparam int unsigned NODE_BANK_QUARTERS[LEVELS] = '{4, 2, 3, 8, 6, 4, 3, 6, 2, 2, 2};
+  // the roots (2 x VRF_COUNT at most) and bank 1 a word for each of those tables.
+  localparam int unsigned NODE_BANK_QUARTERS[LEVELS] = '{4, 3, 3, 8, 6, 4, 3, 6, 2, 2, 2};
 
   function automatic int unsigned node_bank_depth(input int unsigned node_depth,
                                                   input int unsigned level);

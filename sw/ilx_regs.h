@@ -119,10 +119,10 @@
 
 /* Allocator pools (FREE_WORDS index) */
 #define ILX_POOL_NODE(k)          ((unsigned)(k))        /* node bank k = 0..10 */
-/* Node bank k holds a fixed share of PARAM_NODE in quarters: 4 2 3 8 6 4 3 6 2 2 2
+/* Node bank k holds a fixed share of PARAM_NODE in quarters: 4 3 3 8 6 4 3 6 2 2 2
  * for k = 0..10 (one hex digit per bank, bank 0 lowest). FREE_WORDS after init
  * is the bank depth minus the 64-word delete scratch block. */
-#define ILX_NODE_BANK_QUARTERS(k) ((unsigned)((0x22263468324ull >> (4u * (unsigned)(k))) & 0xFu))
+#define ILX_NODE_BANK_QUARTERS(k) ((unsigned)((0x22263468334ull >> (4u * (unsigned)(k))) & 0xFu))
 #define ILX_NODE_BANK_DEPTH(param_node, k) \
   ((unsigned)(param_node) / 4u * ILX_NODE_BANK_QUARTERS(k))
 #define ILX_POOL_RESULT           11u

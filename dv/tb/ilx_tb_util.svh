@@ -52,7 +52,7 @@ endfunction
 
 // Words of node bank k: a fixed share of NODE_DEPTH in quarters (interface specification,
 // SRAM macros).
-localparam int unsigned TB_NODE_BANK_QUARTERS[LEVELS] = '{4, 2, 3, 8, 6, 4, 3, 6, 2, 2, 2};
+localparam int unsigned TB_NODE_BANK_QUARTERS[LEVELS] = '{4, 3, 3, 8, 6, 4, 3, 6, 2, 2, 2};
 
 function automatic int unsigned tb_node_bank_depth(int unsigned node_depth, int unsigned level);
   return node_depth / 4 * TB_NODE_BANK_QUARTERS[level];

@@ -1,6 +1,6 @@
 // Node bank 3 filled until an insert runs out of memory partway (its blocks come back),
 // then deletes from the full bank (delete-only scratch), then a flush of the rest: every block
-// comes back. Node bank 1, the smallest share, filled the same way by many small tables.
+// comes back. Node bank 1 filled the same way by many small tables.
 package route_exhaust_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
@@ -144,7 +144,7 @@ package route_exhaust_pkg;
     endtask
   endclass
 
-  // Node bank 1 (two quarters of NODE_DEPTH, the smallest share) filled by VPN tables that
+  // Node bank 1 (three quarters of NODE_DEPTH) filled by VPN tables that
   // each hold a /12 under every one of the 64 first chunks: 64 level-1 nodes per table. The
   // first insert that finds no room in bank 1 gets OUT_OF_MEMORY with every pool as before;
   // other banks still have room, and flushing the tables gives every block back.

@@ -103,7 +103,7 @@ module tb_alloc;
 
   // Node bank k holds BANK_QUARTERS[k] quarters of NODE_DEPTH (interface
   // specification, SRAM macros).
-  localparam int unsigned BANK_QUARTERS[LEVELS] = '{4, 2, 3, 8, 6, 4, 3, 6, 2, 2, 2};
+  localparam int unsigned BANK_QUARTERS[LEVELS] = '{4, 3, 3, 8, 6, 4, 3, 6, 2, 2, 2};
 
   function automatic int unsigned pool_depth(int unsigned pool);
     if (pool < POOL_RESULT) return NODE_DEPTH / 4 * BANK_QUARTERS[pool];

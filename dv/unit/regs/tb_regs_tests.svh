@@ -94,7 +94,7 @@ task automatic test_header_codes();
   // node bank depths of the default build (interface specification, SRAM macros)
   int unsigned bank_depth[LEVELS] = '{
       16384,
-      8192,
+      12288,
       12288,
       32768,
       24576,

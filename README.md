@@ -35,7 +35,7 @@ lookups run at full rate.
 
 - Stride-6 tree bitmap, one SRAM bank per level: VRF table, 11 node stages of three cycles
   (read and syndrome; correct and match; popcount and pointer OR), result read. Node bank depths
-  follow the prefix-length mix: 16K, 8K, 12K, 32K, 24K, 16K, 12K, 24K, 8K, 8K, 8K words at the
+  follow the prefix-length mix: 16K, 12K, 12K, 32K, 24K, 16K, 12K, 24K, 8K, 8K, 8K words at the
   default NODE_DEPTH of 16K (fixed quarters of NODE_DEPTH per level). IPv4 keys ride
   levels 6–10 without reads, so both families have the same fixed latency.
 - ACL decision tree compiled by the control plane: table roots in flops, six cut levels of up to
@@ -126,7 +126,7 @@ target is named. Targets are the requirements'.
 The churn mix is that of `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
 flushes on a loaded reduced table). The route command time is from the command's first beat
 accepted to its completion accepted. Per-bank fit of the synthetic table (layout model,
-`doc/table_model.rst`, default sizes, scratch included): node banks 0–10 at 6.4, 18.8, 53.5,
+`doc/table_model.rst`, default sizes, scratch included): node banks 0–10 at 6.4, 12.5, 53.5,
 67.3, 65.1, 76.4, 59.9, 61.2, 16.1, 35.1, 29.3%; result bank 76.9%.
 
 Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept
@@ -151,11 +151,6 @@ requests now leave from flops.
 
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt` (none
 now), so it reports without failing `make test`.
-
-- **Bank 1 holds 8,128 tables with routes longer than /6** (`doc/design_review.rst`, D3): each
-  such (VRF, family) table takes at least one word of node bank 1 (8K words, 64 of them scratch at
-  the default size), so with all 4,096 VRFs x 2 families in use the last 64 tables' first long
-  routes get OUT_OF_MEMORY (cleanly: nothing changes). Three quarters for bank 1 would remove it.
 
 - **make pnr not built**: `syn/config.mk` holds the reduced-size ORFS configuration, but no layout
   was run, there is no `pnr` target, and the gate-level test of the synthesized netlist from X in
