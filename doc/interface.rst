@@ -306,7 +306,9 @@ only when its root flips.
   flip's epoch has incremented. Route commands are not held by ACL commands.
 * Completions within the route class come in order, and within the ACL class
   in order except that write completions come when the write is in memory;
-  match completions to commands by tag.
+  match completions to commands by tag. A packet the framer rejects
+  (BAD_COMMAND, or ECC_ERROR for an uncorrectable beat) belongs to neither
+  class: its completion may pass those of earlier commands.
 
 Cut node word (40 bits, ``ilx_cut_node_t``): kind [39:38] (0 empty, 1 cut,
 2 leaf), field_a [37:35], lsb_a [34:28], nbits_a [27:25], field_b [24:22],
