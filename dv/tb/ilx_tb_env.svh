@@ -60,8 +60,15 @@ endclass
 
 ilx_layout_predictor layout_model;
 
+// Sees the ports at every clock edge at the point where the agents sample them (a process of
+// its own waiting on the clock may run after the design's flops have updated).
+virtual class ilx_cycle_observer;
+  pure virtual function void on_cycle(virtual ilx_tb_if vif);
+endclass
+
 class ilx_env;
   virtual ilx_tb_if vif;
+  ilx_cycle_observer observers[$];
   ilx_ref_route model;
   ilx_cmd_host host;
   ilx_key_source keys;
@@ -97,6 +104,7 @@ class ilx_env;
     tb_cycle++;
     if (first_ready == 0 && vif.rst_ni === 1'b1 && (vif.key_ready === 1'b1 || vif.cmd_tready === 1'b1))
       first_ready = tb_cycle;
+    foreach (observers[i]) observers[i].on_cycle(vif);
     if (vif.rst_ni === 1'b1) begin
       host.sample_cpl();
       if (keys.sample(k)) begin
