@@ -62,7 +62,7 @@ package sys_mix_pkg;
     longint unsigned ratio_changed;
     longint unsigned n_reserved;
     longint unsigned n_credit_stall;
-    int unsigned n_intake_err;
+    int unsigned n_intake_err;  // refusals closer than SLOT_RATIO with credit left
     int unsigned good_run, win_len, win_acc;
     int unsigned win_min = 64;
     longint unsigned win_count;
@@ -162,6 +162,7 @@ package sys_mix_pkg;
         tb_info($sformatf(
                 "port: key %0d/%0d result %0d/%0d outstanding %0d", kv, kr, rv, rr, acc_n - del_n));
       if (live && kv && !kr) begin
+        // With credit left only the reserved cycle may refuse a key.
         if (acc_n - del_n < TB_OUT_CREDITS) begin
           int unsigned gap;
           gap = ratio_fresh && ratio_prev < ratio_now ? ratio_prev : ratio_now;
@@ -169,7 +170,7 @@ package sys_mix_pkg;
             n_intake_err++;
             if (n_intake_err <= 5)
               tb_error($sformatf(
-                       "key refused with %0d results outstanding (credit left) %0d cycles after the previous such refusal; SLOT_RATIO %0d",
+                       "key refused with %0d results in the block %0d cycles after the previous refusal with credit left; SLOT_RATIO %0d",
                        acc_n - del_n,
                        tb_cycle - last_reserved,
                        ratio_now
@@ -1050,8 +1051,11 @@ package sys_mix_pkg;
     virtual task run();
       ram_paths_all = ilx_sram_fault_pkg::ram_paths();
       parse_trace();
+      // Keys taken between init and here count as outstanding.
       begin
         mix_port_observer obs = new(this);
+        acc_n = env.sb.inflight.size();
+        live  = 1;
         env.observers.push_back(obs);
       end
       read_bases();
@@ -1072,6 +1076,11 @@ package sys_mix_pkg;
       tb_metric("mix_intake_windows", win_count, "info");
       tb_metric("mix_reserved_refusals", n_reserved, "info");
       tb_metric("mix_credit_refusals", n_credit_stall, "info");
+      tb_metric("mix_refusals_too_close", n_intake_err, "0");
+      if (n_intake_err > 5)
+        tb_error($sformatf(
+                 "%0d keys refused closer than SLOT_RATIO to another with credit left", n_intake_err
+                 ));
       tb_metric("mix_flipped_words", n_flips, "info");
       tb_metric("mix_ce_records", n_ce_records, "info");
       tb_metric("mix_acl_replacements", n_acl_done, "info");
