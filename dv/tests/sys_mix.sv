@@ -165,15 +165,19 @@ package sys_mix_pkg;
         // With credit left only the reserved cycle may refuse a key.
         if (acc_n - del_n < TB_OUT_CREDITS) begin
           int unsigned gap;
-          gap = ratio_fresh && ratio_prev < ratio_now ? ratio_prev : ratio_now;
+          // A new SLOT_RATIO may take effect at the end of the old ratio's period.
+          gap = ratio_now;
+          if ((ratio_fresh || tb_cycle - ratio_changed < 512) && ratio_prev < gap) gap = ratio_prev;
           if (last_reserved != 0 && tb_cycle - last_reserved < gap) begin
             n_intake_err++;
             if (n_intake_err <= 5)
               tb_error($sformatf(
-                       "key refused with %0d results in the block %0d cycles after the previous refusal with credit left; SLOT_RATIO %0d",
+                       "key refused with %0d results in the block %0d cycles after the previous refusal with credit left; SLOT_RATIO %0d (was %0d until %0d cycles ago)",
                        acc_n - del_n,
                        tb_cycle - last_reserved,
-                       ratio_now
+                       ratio_now,
+                       ratio_prev,
+                       tb_cycle - ratio_changed
                        ));
           end
           last_reserved = tb_cycle;
@@ -762,12 +766,15 @@ package sys_mix_pkg;
 
     task write_ratio(int unsigned ratio);
       logic [31:0] v;
-      ratio_prev = ratio_now;
+      // Writes close together: the smallest ratio of the stretch may still be in force.
+      if (tb_cycle - ratio_changed >= 512 || ratio_now < ratio_prev) ratio_prev = ratio_now;
       ratio_now = ratio;
       ratio_fresh = 1;
       ratio_changed = tb_cycle;
       env.apb.wr(REG_CTRL, ratio);
-      ratio_fresh = 1;  // the reserved cycle may move until the write has landed
+      ratio_fresh   = 1;  // the reserved cycle may move until the write has landed
+      ratio_changed = tb_cycle;
+      tb_info($sformatf("SLOT_RATIO %0d -> %0d", ratio_prev, ratio));
       env.apb.rd(REG_CTRL, v);
       if (v[8:0] != 9'(ratio)) tb_error($sformatf("CTRL reads %0d after writing %0d", v, ratio));
     endtask
