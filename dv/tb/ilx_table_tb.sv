@@ -33,7 +33,7 @@ package ilx_table_tb_pkg;
                                     int unsigned result_depth, output real pct[NUM_LPM_POOLS]);
     foreach (words[p]) begin
       int unsigned depth;
-      depth  = (p == POOL_RESULT) ? result_depth : node_depth;
+      depth  = route_pool_depth(p, node_depth, result_depth);
       pct[p] = 100.0 * real'(words[p] + scratch_words(p)) / real'(depth);
     end
   endfunction

@@ -257,6 +257,28 @@ class ilx_env;
     end
   endtask
 
+  // The build's parameters as the PARAM_* registers and CTRL report them after reset
+  // (interface specification, Registers).
+  task check_param_regs();
+    logic [31:0] v;
+    logic [31:0] want[logic [11:0]];
+    want[REG_ID] = 32'h494C_5850;
+    want[REG_PARAM_VRF] = TB_VRF_COUNT;
+    want[REG_PARAM_NODE] = TB_NODE_DEPTH;
+    want[REG_PARAM_RESULT] = TB_RESULT_DEPTH;
+    want[REG_PARAM_ACL] = {
+      8'(TB_OUT_CREDITS), 8'(TB_ACL_TABLES), 8'(TB_ACL_STAGE_DEPTH), 8'(TB_RULES_PER_BUCKET)
+    };
+    want[REG_PARAM_ACL_MEM] = {16'(TB_RULE_ROWS), 16'(TB_CUT_DEPTH)};
+    foreach (want[a]) begin
+      apb.rd(a, v);
+      if (v !== want[a]) tb_error($sformatf("register %03h = %08h, the build has %08h", a, v, want[a]));
+    end
+    apb.rd(REG_CTRL, v);
+    if (v[8:0] != 9'(TB_SLOT_RATIO))
+      tb_error($sformatf("CTRL.SLOT_RATIO = %0d after reset, the build has %0d", v[8:0], TB_SLOT_RATIO));
+  endtask
+
   // Blocking route helpers: issue, wait for the completion, return it.
   task insert(logic [VRF_W-1:0] vrf, bit af, int unsigned len, logic [63:0] prefix,
               logic [NH_W-1:0] nh, output ilx_cmd c);

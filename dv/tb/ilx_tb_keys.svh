@@ -78,7 +78,8 @@ class ilx_key_gen;
     bit af;
     logic [63:0] addr;
     if (directed.size() != 0) return directed.pop_front();
-    if (tb_chance(bad_vrf_pct)) begin
+    // At VRF_COUNT 4096 every 12-bit VRF is valid: no key can carry a bad one.
+    if (TB_VRF_COUNT < (1 << VRF_W) && tb_chance(bad_vrf_pct)) begin
       vrf  = VRF_W'(tb_rand(TB_VRF_COUNT, (1 << VRF_W) - 1));
       af   = 1'($urandom());
       addr = tb_rand64();

@@ -50,10 +50,28 @@ function automatic logic [11:0] reg_free_words(int unsigned pool);
   return REG_FREE_WORDS0 + 12'(4 * pool);
 endfunction
 
+// Words of route pool `pool` (node bank 0..10, result bank 11) at the given depths, the
+// build's by default (interface specification, Registers: every node bank is NODE_DEPTH
+// words). Tests take route bank depths only from here.
+function automatic int unsigned route_pool_depth(int unsigned pool,
+                                                 int unsigned node_depth = TB_NODE_DEPTH,
+                                                 int unsigned result_depth = TB_RESULT_DEPTH);
+  return (pool == POOL_RESULT) ? result_depth : node_depth;
+endfunction
+
+// Delete-only scratch block of a route pool: the top 64 words of a node bank, the top 32 of
+// the result bank (interface specification, Registers).
+function automatic int unsigned route_scratch_words(int unsigned pool);
+  return (pool == POOL_RESULT) ? 32 : 64;
+endfunction
+
+function automatic int unsigned route_scratch_base(int unsigned pool);
+  return route_pool_depth(pool) - route_scratch_words(pool);
+endfunction
+
 // Free words of each pool right after init (interface specification, Registers).
 function automatic int unsigned init_free_words(int unsigned pool);
-  if (pool < POOL_RESULT) return TB_NODE_DEPTH - 64;
-  if (pool == POOL_RESULT) return TB_RESULT_DEPTH - 32;
+  if (pool <= POOL_RESULT) return route_pool_depth(pool) - route_scratch_words(pool);
   if (pool < POOL_RULE) return TB_CUT_DEPTH;
   return TB_RULE_ROWS;
 endfunction
