@@ -159,7 +159,10 @@ package param_route_pkg;
       vrfs = '{0, 1, VRF_W'(TB_VRF_COUNT / 2), top - 1, top};
       same[0] = v4(10, 20, 30, 40);
       same[1] = v6(16'h2001, 16'h0db8, 16'hbeef, 16'h0001);
+      // Random keys also go to empty VRFs across the range: every entry was swept at init.
       env.keys.gen.vrfs = vrfs;
+      repeat (8) env.keys.gen.vrfs.push_back(VRF_W'(tb_rand(2, TB_VRF_COUNT - 3)));
+      env.keys.gen.random_pct = 30;
       env.keys.gen.bad_vrf_pct = 3;
       check_build();
       // The same prefixes in every VRF with their own next hops, a default, and a chain of
@@ -332,31 +335,38 @@ package param_route_pkg;
       return {6'd1, 6'd2, 6'(g / 64 + 3), 6'(g % 64), 6'(m), 2'd1, 32'h0};
     endfunction
 
-    task load_group(int unsigned g);
+    task load_group(int unsigned g, logic [VRF_W-1:0] vrf = 0);
       ilx_cmd q[$];
       for (int j = 0; j < MEMBERS; j++) begin
-        q.push_back(env.host.insert(0, af, len, fill_route(g, j), NH_W'({g, 8'(j)} + 1)));
-        if (j % 4 == 0) env.keys.gen.add_target(0, af, len, fill_route(g, j));
+        q.push_back(env.host.insert(vrf, af, len, fill_route(g, j), NH_W'({g, 8'(j)} + 1)));
+        if (j % 4 == 0) env.keys.gen.add_target(vrf, af, len, fill_route(g, j));
         if (q.size() >= 8) env.expect_status(q.pop_front(), ST_OK);
       end
       foreach (q[i]) env.expect_status(q[i], ST_OK);
     endtask
 
-    // Past half the bank: the arrays at the top half are read by lookups from then on.
+    // Past half the bank: the arrays in its top half are read by lookups from then on. Group
+    // g goes to VRF g mod VRF_COUNT, so that no single table is large (the write monitor walks
+    // a table again after each of its visible writes).
     task fill_half();
       int unsigned fw[NUM_POOLS];
       int unsigned g = 0;
       int unsigned top_addr = 0;
+      int unsigned n_vrfs;
       live_block_t blocks[$];
+      env.keys.gen.vrfs.delete();
+      for (int v = 0; v < int'(TB_VRF_COUNT); v++) env.keys.gen.vrfs.push_back(VRF_W'(v));
       quiet_free_words(fw);
       while (route_pool_depth(bank) - route_scratch_words(bank) - fw[bank] <=
-             route_pool_depth(bank) / 2 + SUPERBLOCK && g < MAX_GROUPS) begin
-        load_group(g++);
+             route_pool_depth(bank) / 2 + SUPERBLOCK && g < MAX_GROUPS * TB_VRF_COUNT) begin
+        load_group(g / TB_VRF_COUNT, VRF_W'(g % TB_VRF_COUNT));
+        g++;
         if (g % 16 == 0) begin
           quiet_free_words(fw);
           tb_info($sformatf("%0d groups loaded, bank %0d has %0d free words", g, bank, fw[bank]));
         end
       end
+      n_vrfs = (g < TB_VRF_COUNT) ? g : TB_VRF_COUNT;
       tb_metric({"fill_routes_", af_name(af)}, g * MEMBERS, "info");
       env.check_free_words("bank past half");
       map_occupied();
@@ -367,11 +377,11 @@ package param_route_pkg;
       if (top_addr < route_pool_depth(bank) / 2)
         tb_info($sformatf("bank %0d: no array in the top half (highest at %0d)", bank, top_addr));
       settle(5000);
-      del_expect(0, af, len, fill_route(g - 1, 3), ST_OK);
+      del_expect(VRF_W'((g - 1) % TB_VRF_COUNT), af, len, fill_route((g - 1) / TB_VRF_COUNT, 3), ST_OK);
       del_expect(0, af, len, fill_route(0, 3), ST_OK);
       settle(2000);
       env.check_free_words("deletes");
-      flush_expect(0, af, 0, 0, ST_OK);
+      for (int v = 0; v < int'(n_vrfs); v++) flush_expect(VRF_W'(v), af, 0, 0, ST_OK);
       settle(500);
       env.check_free_words("after the flush");
     endtask

@@ -169,10 +169,11 @@ reports without failing `make test`.
   from the reduced build, where many keys end their walk early and leave banks free for updates;
   the full-size load and churn (`make -C dv perf`) was started once and stopped after 70,000 of
   the 150,000 routes (no OUT_OF_MEMORY by then), so it has no figures.
-- **Parameter range at the top level**: top-level tests run the reduced build, a
-  4-rules-per-bucket build and a 2K-word node bank build; VRF_COUNT 4096 and 16K-word node banks
-  are covered only by the lookup-pipe unit test's default-size build and by `make -C dv perf`,
-  which was not run.
+- **Parameter range at the top level**: the corners run on reduced builds
+  (`dv/tests/param_suite.mk`): VRF_COUNT 64 with 1K-word node banks (`small`), VRF_COUNT 4096
+  (`vrf4k`, 1K-word node banks) and 16K-word node banks (`node16k`, 64 VRFs), the last two with
+  reduced ACL memories; 4 and 8 rules per bucket. A node bank is filled to OUT_OF_MEMORY only at
+  1K words; at 16K one is filled past half. The full-size build runs only in `make -C dv perf`.
 - **ACL cut levels take three cycles**, not the two of the architecture; the ACL result still
   meets the route result at the merge with cycles to spare.
 - **Flush and reclaim walks are sequential**: one VRF entry or node read per update slot, so a
