@@ -97,4 +97,13 @@ S5    major     A corrected error read by every key fills     Route-table record
                 double-bit error in VRF 900 is dropped, and   uncorrectable errors have separate logs; a    lpm_pipe unit test (context of every
                 its record would not name the VRF to flush.   filter of the last 16 logged words per log    event); top ecc_log, ecc_inject
                                                               logs a repeating word once until cleared.
+S6    major     An uncorrectable map word in a rule-row       ACL_REBUILD start rewrites the pool's maps    alloc unit test (ACL repair: a map error in
+                superblock: the block cannot rebuild ACL      out of use as free; the host names its live   a rule-row superblock, the open waiting for
+                maps (the host owns ACL memory), so the       blocks with ACL_CLAIM (claims only under      a deferred free, every BAD_BLOCK case, a
+                superblock is lost until reset; FREE_WORDS    rebuild); ACL_REBUILD end returns them.       claim reading ECC, the end, FREE_WORDS
+                still counts its free words, so the host      FREE_WORDS drops a superblock's free words    before and after, no alloc of a claimed
+                believes rows are there that no ACL_ALLOC     when it goes out of use (a recount scan of    block); commit unit test
+                can return.                                   the map words) and counts them again when     (acl_repair_commands); pool checker and
+                                                              it comes back.                                proofs (conservation over superblocks in
+                                                                                                            use); top ecc_acl_map, route_map_ecc
 ====  ========  ============================================  ============================================  ============================================

@@ -156,6 +156,33 @@ log nothing. CLAIM marks an exact aligned block allocated and answers
 pools run on. An allocation retries while either deferred list holds blocks of
 its pool.
 
+FREE_WORDS counts the superblocks in use only. A read that takes a superblock
+out of use sets a recount: before any other work the pool scans every map
+word in use (one a cycle through the correction stages; ``NUM_SB`` + 7 cycles)
+and loads the counter with their free words; the answer of the operation that
+found the error waits for the recount (an allocation picks again after it).
+
+ACL repair (pools 12..18, ``ALLOC_OP_RB_OPEN``, ``ALLOC_OP_RB_END``, CLAIM):
+
+============  ====================================================================
+step          pool
+============  ====================================================================
+RB_OPEN       waits until no deferred free of the pool is queued; scans the flags
+              and writes an empty map word to every superblock out of use, marking
+              it rebuilt (still out of use); answers the count
+CLAIM         only into a rebuilt superblock of an open repair, else
+              ``ALLOC_BAD_BLOCK``; an unreadable word answers ``ALLOC_ECC`` and
+              drops the rebuilt mark; FREE_WORDS unchanged
+RB_END        scans the rebuilt superblocks: each that reads back clean is in use
+              again with its summary; adds their free words to FREE_WORDS and
+              answers that sum
+============  ====================================================================
+
+An open while open, or an end without one, goes down the operation stages,
+reads nothing and answers ``ALLOC_BAD_BLOCK``; ilx_commit turns that into
+BAD_COMMAND. ACL_REBUILD and ACL_CLAIM use the pool's request port like
+ACL_ALLOC (phase in ``order[0]``).
+
 At init every map is cleared and, in each LPM pool, the delete-only scratch
 block is marked allocated: node banks ``NODE_DEPTH-64`` (order 6), result
 bank ``RESULT_DEPTH-32`` (order 5). Free-word counters exclude scratch. The

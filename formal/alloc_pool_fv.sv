@@ -140,7 +140,7 @@ module alloc_pool_fv
     if (req_wait_q) assume (req_valid && req == req_q);
     if (rel_wait_q) assume (rel_valid && rel_base == rel_base_q && rel_order == rel_order_q);
     if (chk_wait_q) assume (chk_valid && chk_base == chk_base_q && chk_order == chk_order_q);
-    assume (req.op != 2'd3);
+    assume (req.op <= ALLOC_OP_CLAIM);  // route pool: no repair steps
     if (rebuild) assume (init_done && !busy);
     if (rebuild || rebuild_busy) assume (!rel_valid && !chk_valid && !pending);
 `ifdef BASIC_OPS  // alloc, free, release and check only: no claim, map error or rebuild
@@ -204,6 +204,16 @@ module alloc_pool_fv
         free_block[order][base>>order];
   endfunction
 
+  // A recount scan (stages 11..13) follows every read that took a superblock
+  // out of use; an answer held for it comes at its end.
+  logic scanning;
+  logic late_rsp;
+  logic stale_q;  // FREE_WORDS waits for the recount
+  assign scanning = u_pool.stage_q >= 4'd11;
+  logic scan_wait;  // a recount cycle, or the idle cycle that starts it
+  assign scan_wait = scanning || (u_pool.stage_q == 4'd1 && u_pool.recount_q);
+  assign late_rsp = u_pool.stage_q == 4'd13 && u_pool.defer_q;
+
   logic port_fire;
   logic retry_fire;
   logic pick_again;
@@ -255,6 +265,7 @@ module alloc_pool_fv
       used_words <= SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0;
       dead_s <= '0;
       swept_q <= 1'b0;
+      stale_q <= 1'b0;
       op_live <= 1'b0;
       op_age <= '0;
       op_src <= '0;
@@ -265,6 +276,8 @@ module alloc_pool_fv
     end else begin
       swept_q <= u_pool.stage_q == 4'd0 && u_pool.sweep_last && init_done;
       dead_s <= dead_now;
+      if (ecc.valid && ecc.uncorr && !dead_s[ecc.addr[SB_W-1:0]]) stale_q <= 1'b1;
+      else if (u_pool.stage_q == 4'd13) stale_q <= 1'b0;
       if (op_live) op_age <= op_age + 1'b1;
       if (op_live && op_age == 4'(OP_LAT)) op_live <= 1'b0;
       if (port_fire || retry_fire || pick_again || rel_fire || chk_fire) begin
@@ -321,6 +334,7 @@ module alloc_pool_fv
         end
         used_words <= SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0;
         dead_s <= '0;
+        stale_q <= 1'b0;
       end
     end
   end
@@ -333,6 +347,11 @@ module alloc_pool_fv
   localparam int unsigned LOG_DEPTH = $clog2(DEPTH);
   logic [LOG_DEPTH:0][DEPTH-1:0][LOG_DEPTH:0] occ_sum;
   logic [LOG_DEPTH:0] occ_count;
+  int unsigned free_in_use;  // free words of the superblocks in use
+  always_comb begin
+    free_in_use = 0;
+    for (int w = 0; w < DEPTH; w++) free_in_use += 32'(!occ_s[w] && !dead_s[w/SB_WORDS]);
+  end
   always_comb begin
     occ_sum = '0;
     for (int w = 0; w < DEPTH; w++) occ_sum[0][w] = (LOG_DEPTH + 1)'(occ_s[w]);
@@ -352,6 +371,9 @@ module alloc_pool_fv
   int unsigned chk_passed;
   int unsigned rel_retried;  // picks again meanwhile: each took a superblock out of use
   int unsigned chk_retried;
+  int unsigned rel_scan_cycles;  // recount cycles meanwhile
+  int unsigned chk_scan_cycles;
+  localparam int unsigned SCAN_CYCLES = NUM_SB + 7;
   logic        rel_waiting;
   logic        chk_waiting;
   assign rel_waiting = rel_valid & ~rel_ready & init_done;
@@ -365,7 +387,11 @@ module alloc_pool_fv
       chk_passed <= 0;
       rel_retried <= 0;
       chk_retried <= 0;
+      rel_scan_cycles <= 0;
+      chk_scan_cycles <= 0;
     end else begin
+      rel_scan_cycles <= !rel_waiting ? 0 : rel_scan_cycles + 32'(scan_wait);
+      chk_scan_cycles <= !chk_waiting ? 0 : chk_scan_cycles + 32'(scan_wait);
       rel_retried <= !rel_waiting ? 0 : rel_retried + 32'(pick_again);
       chk_retried <= !chk_waiting ? 0 : chk_retried + 32'(pick_again);
       rel_wait_cycles <= rel_waiting ? rel_wait_cycles + 1 : 0;
@@ -407,6 +433,9 @@ module alloc_pool_fv
       c_release_dropped : cover (rel_done && block_dead(op_base, op_order));
       c_check_ecc : cover (chk_rsp_valid && chk_rsp_ecc);
       c_rebuild_after_error : cover (swept_q && rebuilt_dead_q);
+      c_late_free_ecc : cover (late_rsp && rsp_valid && !op_alloc && rsp.status == ALLOC_ECC);
+      c_late_check_ecc : cover (late_rsp && chk_rsp_valid && chk_rsp_ecc);
+      c_recount_done : cover (u_pool.stage_q == 4'd13 && free_words != 0 && dead_s != '0);
     end
   end
 `endif
@@ -500,19 +529,28 @@ module alloc_pool_fv
                 32'(free_words) == DEPTH - (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0) && init_done);
       end
       // responses come from the operation in flight, at fixed latency
-      a_rsp_latency : assert (!rsp_valid || (op_live && op_src == 2'd0 && op_age == 4'(OP_LAT)));
+      a_rsp_latency :
+      assert (!rsp_valid || (op_src == 2'd0 && ((op_live && op_age == 4'(OP_LAT)) || late_rsp)));
       a_rel_latency : assert (!rel_done || (op_live && op_src == 2'd1 && op_age == 4'(OP_LAT)));
       a_chk_latency :
-      assert (!chk_rsp_valid || (op_live && op_src == 2'd2 && op_age == 4'(OP_LAT)));
+      assert (!chk_rsp_valid || (op_src == 2'd2 && ((op_live && op_age == 4'(OP_LAT)) || late_rsp)));
       a_op_done :
       assert (!(op_live && op_age == 4'(OP_LAT)) || rsp_valid || rel_done || chk_rsp_valid ||
-              u_pool.park_q || u_pool.retry_set);
+              u_pool.park_q || u_pool.recount_set);
+      a_late_done : assert (!late_rsp || rsp_valid || chk_rsp_valid);
       a_one_op : assert (!(op_live && (port_fire || retry_fire || pick_again || rel_fire ||
                                        chk_fire)));
       // progress: a waiting release or check is taken within the bound (each
       // pick again takes a superblock out of use, so at most NUM_SB of them)
-      a_rel_accept_bound : assert (rel_wait_cycles <= ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB);
-      a_chk_accept_bound : assert (chk_wait_cycles <= ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB);
+      a_rel_accept_bound :
+      assert (rel_wait_cycles <= ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB + rel_scan_cycles);
+      a_chk_accept_bound :
+      assert (chk_wait_cycles <= ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB + chk_scan_cycles);
+      // a recount scan per superblock that went out of use while waiting
+      a_rel_scan_bound :
+      assert (rel_scan_cycles <= SCAN_CYCLES * (rel_passed + rel_retried + 1));
+      a_chk_scan_bound :
+      assert (chk_scan_cycles <= SCAN_CYCLES * (chk_passed + chk_retried + 1));
       // a pick again still to come counts its superblock already
       assert (rel_retried <= NUM_SB && chk_retried <= NUM_SB);
       assert (64'(rel_retried) + 64'(retry_coming) <= 64'($countones(dead_now)));
@@ -522,26 +560,54 @@ module alloc_pool_fv
       assert (rel_passed == 0 || u_pool.rr_last_q != 2'd1);
       assert (chk_passed == 0 || u_pool.rr_last_q != 2'd2);
       assert (!op_live || u_pool.rr_last_q == op_src);
-      if (rel_wait_cycles != 0) assert (wait_ok(rel_wait_cycles, rel_passed + rel_retried));
-      if (chk_wait_cycles != 0) assert (wait_ok(chk_wait_cycles, chk_passed + chk_retried));
+      if (rel_wait_cycles != 0) begin
+        assert (wait_ok(rel_wait_cycles - rel_scan_cycles, rel_passed + rel_retried));
+      end
+      if (chk_wait_cycles != 0) begin
+        assert (wait_ok(chk_wait_cycles - chk_scan_cycles, chk_passed + chk_retried));
+      end
     end
     // invariants: the operation tracked here is the one in the pool
     if (rst_ni) begin
-      assert (u_pool.stage_q <= 4'd10);  // ST_WRITE
+      assert (u_pool.stage_q <= 4'd13);  // ST_SCAN_END
       assert (u_pool.rr_last_q <= 2'd2);
       if (!init_done) assert (u_pool.stage_q == 4'd0 && !u_pool.rebuild_pend_q && !u_pool.retry_q);
-      assert (op_live == (u_pool.stage_q >= 4'd2));
+      assert (op_live == (u_pool.stage_q >= 4'd2 && u_pool.stage_q <= 4'd10));
+      // recount: out of the way of every operation, one per superblock lost
+      if (scanning) assert (u_pool.recount_q && u_pool.scan_mode_q == 2'd1 && init_done);
+      if (u_pool.recount_q) begin
+        assert ((u_pool.stage_q == 4'd1 || scanning) && !u_pool.rebuild_pend_q);
+      end
+      if (u_pool.defer_q) begin
+        assert (u_pool.recount_q && !op_alloc && op_src != 2'd1 && !u_pool.ok_q &&
+                u_pool.ecc_fail_q && block_dead(op_base, op_order) && !u_pool.park_q);
+      end
+      if (!(u_pool.stage_q == 4'd11 || u_pool.stage_q == 4'd12)) begin
+        assert (!u_pool.scan_rd1_q && !u_pool.scan_rd2_q && !u_pool.scan_rd3_q &&
+                !u_pool.scan_add_q);
+      end
+      if (u_pool.scan_rd1_q) begin
+        assert (!u_pool.out_of_use_q[u_pool.scan_sb1_q] &&
+                (map_rsyndrome_q == '0 || map_rsyndrome_q == UNCORR_SYNDROME));
+      end
+      if (u_pool.scan_rd2_q) begin
+        assert (!u_pool.out_of_use_q[u_pool.scan_sb2_q] &&
+                (u_pool.syndrome_q == '0 || u_pool.syndrome_q == UNCORR_SYNDROME));
+      end
+      if (u_pool.scan_rd3_q) begin
+        assert (!u_pool.corr_q && u_pool.out_of_use_q[u_pool.scan_sb3_q] == u_pool.uncorr_q);
+      end
       if (op_live) begin
         assert (32'(u_pool.stage_q) == 32'(op_age) + 1);
       end
-      if (op_live || u_pool.retry_q) begin
+      if (op_live || u_pool.retry_q || u_pool.defer_q) begin
         assert (u_pool.op_src_q == op_src && u_pool.op_base_q == op_base &&
                 u_pool.op_order_q == op_order && (u_pool.op_kind_q == 2'd0) == op_alloc &&
                 (u_pool.op_kind_q == 2'd3) == op_claim);
       end
       assert (!(op_alloc && op_claim));
       assert (!u_pool.parked_q || u_pool.port_req_q.op == ALLOC_OP_ALLOC);
-      if ((op_live || u_pool.retry_q) && op_src == 2'd0) begin
+      if ((op_live || u_pool.retry_q || u_pool.defer_q) && op_src == 2'd0) begin
         assert ((u_pool.port_req_q.op == ALLOC_OP_ALLOC) == op_alloc &&
                 (u_pool.port_req_q.op == ALLOC_OP_CLAIM) == op_claim &&
                 u_pool.port_req_q.op != 2'd3 &&
@@ -550,16 +616,21 @@ module alloc_pool_fv
       assert (!(u_pool.parked_q && op_live && op_src == 2'd0));
       // pick again: right after the alloc's write stage, nothing else waits in
       if (u_pool.retry_q) begin
-        assert (u_pool.stage_q == 4'd1 && init_done && !u_pool.parked_q && op_src == 2'd0 &&
-                op_alloc && !u_pool.rebuild_pend_q);
+        assert ((u_pool.stage_q == 4'd1 || scanning) && u_pool.recount_q | (u_pool.stage_q == 4'd1)
+                && init_done && !u_pool.parked_q && op_src == 2'd0 && op_alloc &&
+                !u_pool.rebuild_pend_q && !u_pool.defer_q);
       end
       // a rebuild waits one cycle in idle, then sweeps
       if (u_pool.rebuild_pend_q) begin
         assert (u_pool.stage_q == 4'd1 && !u_pool.parked_q && !u_pool.retry_q);
       end
       // one event per unreadable read, in the stage after the correction
-      assert (ecc.valid == (u_pool.stage_q == 4'd7 && u_pool.read_q && u_pool.uncorr_q));
-      if (ecc.valid) assert (ecc.uncorr && ecc.addr == ECC_ADDR_W'(u_pool.sb_q));
+      assert (ecc.valid == ((u_pool.stage_q == 4'd7 && u_pool.read_q && u_pool.uncorr_q) ||
+                            (u_pool.scan_rd3_q && u_pool.uncorr_q)));
+      if (ecc.valid) begin
+        assert (ecc.uncorr && ecc.addr == ECC_ADDR_W'(u_pool.scan_rd3_q ? u_pool.scan_sb3_q :
+                                                                          u_pool.sb_q));
+      end
       // releases free, checks check, the port allocates, frees or claims
       if (op_live) begin
         assert (op_src <= 2'd2);
@@ -692,7 +763,11 @@ module alloc_pool_fv
 `ifdef COUNT
       // never lost: free words plus allocated words (scratch included) is the
       // pool (counting: bounded proof)
-      a_conservation : assert (32'(free_words) + 32'(used_words) == DEPTH);
+      // (FREE_WORDS leaves out superblocks out of use once their recount is done)
+      if (!stale_q && !(ecc.valid && ecc.uncorr)) begin
+        a_conservation : assert (32'(free_words) == free_in_use);
+      end
+      if (dead_s == '0) a_conservation_all : assert (32'(free_words) + 32'(used_words) == DEPTH);
       a_used_words : assert (used_words == 32'(occ_count));
 `endif
 `ifndef COUNT

@@ -121,7 +121,7 @@ module ilx_alloc
   logic                   chk_rsp_ok     [NUM_POOLS];
   logic                   chk_rsp_ecc    [NUM_POOLS];
   logic                   rebuild        [NUM_POOLS];
-  // ACL pools are never rebuilt: their busy bits stay 0 and are not read
+  // ACL pools are repaired by ACL_REBUILD, never swept: their busy bits stay 0
   // verilator lint_off UNUSEDSIGNAL
   logic [  NUM_POOLS-1:0] rebuild_busy;
   // verilator lint_on UNUSEDSIGNAL
@@ -177,7 +177,8 @@ module ilx_alloc
         .POOL_ID      (p),
         .SCRATCH_EN   (SCRATCH_EN),
         .SCRATCH_BASE (SCRATCH_BASE),
-        .SCRATCH_ORDER(SCRATCH_ORDER)
+        .SCRATCH_ORDER(SCRATCH_ORDER),
+        .ACL_EN       (p >= NUM_LPM_POOLS)
     ) u_pool (
         .clk            (clk),
         .rst_ni         (rst_ni),
@@ -214,7 +215,7 @@ module ilx_alloc
     );
 
     // Releases come from the LPM list for route pools, the ACL list for the rest.
-    // Only route pools are rebuilt.
+    // Only route pools are swept by ROUTE_RECLAIM.
     if (p < NUM_LPM_POOLS) begin : g_lpm_rel
       assign rebuild[p] = upd_alloc_rebuild_i;
       assign rel_valid[p] = lpm_pop_valid & (lpm_head.pool == POOL_W'(p));

@@ -1,6 +1,6 @@
 // Buddy allocator of one pool: a map word per 64-word superblock in an external
 // SECDED RAM, a flop summary (largest free aligned order) and an out-of-use flag
-// per superblock; best-fit alloc, exact-block free, claim, map rebuild.
+// per superblock; best-fit alloc, exact-block free, claim, map rebuild, scans.
 module ilx_alloc_pool
   import ilx_pkg::*;
   import ilx_alloc_pkg::*;
@@ -10,6 +10,7 @@ module ilx_alloc_pool
     parameter  bit          SCRATCH_EN    = 1'b0,
     parameter  int unsigned SCRATCH_BASE  = 0,
     parameter  int unsigned SCRATCH_ORDER = 0,
+    parameter  bit          ACL_EN        = 1'b0,                        // host-named repair
     localparam int unsigned NUM_SB        = DEPTH / SB_WORDS,
     localparam int unsigned SB_W          = $clog2(NUM_SB),
     localparam int unsigned MAP_CHECK_W   = secded_check_w(MAP_DATA_W),
@@ -82,7 +83,10 @@ module ilx_alloc_pool
     ST_EVAL,        // alloc: free block vectors; free: exact-block check; claim: all free
     ST_SELECT,      // alloc: first preferred block
     ST_PLACE,       // new map word
-    ST_WRITE        // map write-back, summary, counter, response
+    ST_WRITE,       // map write-back, summary, counter, response
+    ST_SCAN,        // repair and recount: one superblock per cycle
+    ST_SCAN_DRAIN,  // scan reads still in the pipeline
+    ST_SCAN_END     // counter, flags, response
   } stage_e;
 
   typedef enum logic [1:0] {
@@ -91,12 +95,21 @@ module ilx_alloc_pool
     SRC_CHK  = 2'd2
   } src_e;
 
-  typedef enum logic [1:0] {
-    KIND_ALLOC = 2'd0,
-    KIND_FREE  = 2'd1,
-    KIND_CHECK = 2'd2,
-    KIND_CLAIM = 2'd3
+  typedef enum logic [2:0] {
+    KIND_ALLOC   = 3'd0,
+    KIND_FREE    = 3'd1,
+    KIND_CHECK   = 3'd2,
+    KIND_CLAIM   = 3'd3,
+    KIND_RB_OPEN = 3'd4,
+    KIND_RB_END  = 3'd5
   } kind_e;
+
+  // Scans step over every superblock and act on the flagged ones.
+  typedef enum logic [1:0] {
+    SCAN_TAKE   = 2'd0,  // out of use: write an empty map word, put under rebuild
+    SCAN_COUNT  = 2'd1,  // in use: read and sum the free words (FREE_WORDS again)
+    SCAN_RETURN = 2'd2   // under rebuild: read, back in use unless unreadable
+  } scan_e;
 
   stage_e stage_q;
   logic [SB_W-1:0] sweep_sb_q;
@@ -104,6 +117,20 @@ module ilx_alloc_pool
   logic [ORDER_W-1:0] summary_q[NUM_SB];
   logic [ORDER_W-1:0] summary_pad[SB_PAD];
   logic [NUM_SB-1:0] out_of_use_q;  // map word found unreadable: no alloc, free or claim
+  logic [NUM_SB-1:0] rebuilt_q;  // out of use, map rewritten: ACL claims go here
+  logic acl_open_q;  // ACL repair between RB_OPEN and RB_END
+  logic recount_q;  // a superblock went out of use: FREE_WORDS is recounted next
+  logic defer_q;  // the response of the operation that found it waits for the recount
+  scan_e scan_mode_q;
+  logic scan_rd1_q;  // scan read pipeline: RAM output, code word, corrected word
+  logic scan_rd2_q;
+  logic scan_rd3_q;
+  logic [SB_W-1:0] scan_sb1_q;
+  logic [SB_W-1:0] scan_sb2_q;
+  logic [SB_W-1:0] scan_sb3_q;
+  logic scan_add_q;
+  logic [SB_OFF_W:0] scan_free_q;
+  logic [FREE_WORDS_W-1:0] scan_sum_q;  // free words read, or superblocks taken
   logic rebuild_pend_q;
   logic retry_q;  // alloc met an unreadable map word: pick again
   logic [NUM_ORDERS-1:0][NUM_GROUPS-1:0] group_hit_d, group_hit_q;
@@ -125,6 +152,7 @@ module ilx_alloc_pool
   logic           [        SB_W-1:0] sb_q;
   logic                              read_q;  // the map word is read
   logic                              dead_q;  // the base's superblock is out of use
+  logic                              rb_read_q;  // ACL claim reading a superblock under rebuild
   logic                              ecc_fail_q;  // free, claim, check: answer ALLOC_ECC
   logic           [  MAP_CODE_W-1:0] code_q;
   logic           [ MAP_CHECK_W-1:0] syndrome_q;
@@ -156,14 +184,19 @@ module ilx_alloc_pool
   logic                              hold_new;
   logic                              sweep_start;
 
+  logic                              port_wait;
+  logic                              scan_go;
+
   assign idle = (stage_q == ST_IDLE) & init_done_q;
-  // A retry and a rebuild go before new work; a parked alloc may still finish.
-  assign hold_new = retry_q | rebuild_i | rebuild_pend_q;
-  assign want[SRC_PORT] = parked_q ? wake_q : req_valid_i & ~hold_new;
+  // A recount, a retry and a rebuild go before new work; a parked alloc may
+  // still finish. A repair opens once no deferred free of the pool is queued.
+  assign hold_new = recount_q | retry_q | rebuild_i | rebuild_pend_q;
+  assign port_wait = (req_i.op == ALLOC_OP_RB_OPEN) & pending_i;
+  assign want[SRC_PORT] = parked_q ? wake_q : req_valid_i & ~hold_new & ~port_wait;
   assign want[SRC_REL] = rel_valid_i & ~hold_new;
   assign want[SRC_CHK] = chk_valid_i & ~hold_new;
-  assign retry_go = idle & retry_q;
-  assign sweep_start = idle & rebuild_pend_q & ~parked_q & ~retry_q;
+  assign retry_go = idle & retry_q & ~recount_q;
+  assign sweep_start = idle & rebuild_pend_q & ~parked_q & ~retry_q & ~recount_q;
 
   function automatic logic [1:0] next_src(input logic [1:0] src);
     return (src == 2'd2) ? 2'd0 : src + 2'd1;
@@ -197,9 +230,11 @@ module ilx_alloc_pool
   always_comb begin
     acc_src = SRC_PORT;
     unique case (port_req.op)
-      ALLOC_OP_ALLOC: acc_kind = KIND_ALLOC;
-      ALLOC_OP_CLAIM: acc_kind = KIND_CLAIM;
-      default:        acc_kind = KIND_FREE;
+      ALLOC_OP_ALLOC:   acc_kind = KIND_ALLOC;
+      ALLOC_OP_CLAIM:   acc_kind = KIND_CLAIM;
+      ALLOC_OP_RB_OPEN: acc_kind = KIND_RB_OPEN;
+      ALLOC_OP_RB_END:  acc_kind = KIND_RB_END;
+      default:          acc_kind = KIND_FREE;
     endcase
     acc_order = port_req.order;
     acc_base  = port_req.base;
@@ -216,11 +251,22 @@ module ilx_alloc_pool
     end
   end
 
+  // A repair open or end that is legal now runs as a scan; one that is not
+  // (open twice, end without open, not an ACL pool) goes down the operation
+  // stages, reads nothing and answers ALLOC_BAD_BLOCK.
+  logic scan_open;
+  logic scan_end;
+  assign scan_open = ACL_EN & grant[SRC_PORT] & (acc_kind == KIND_RB_OPEN) & ~acl_open_q;
+  assign scan_end = ACL_EN & grant[SRC_PORT] & (acc_kind == KIND_RB_END) & acl_open_q;
+  assign scan_go = idle & (recount_q | scan_open | scan_end);
+
   // ---------------------------------------------------------------------------
   // Stage sequence
   // ---------------------------------------------------------------------------
   logic sweep_last;
+  logic scan_drained;
   assign sweep_last = sweep_sb_q == SB_W'(NUM_SB - 1);
+  assign scan_drained = ~scan_rd1_q & ~scan_rd2_q & ~scan_rd3_q & ~scan_add_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -237,13 +283,21 @@ module ilx_alloc_pool
           end
         end
         ST_IDLE: begin
-          if (sweep_start) begin
+          if (scan_go) begin
+            stage_q <= ST_SCAN;
+            sweep_sb_q <= '0;
+          end else if (sweep_start) begin
             stage_q <= ST_SWEEP;
             sweep_sb_q <= '0;
           end else if (accept || retry_go) begin
             stage_q <= ST_PICK_GROUP;
           end
         end
+        ST_SCAN: begin
+          sweep_sb_q <= sweep_sb_q + 1'b1;
+          if (sweep_last) stage_q <= ST_SCAN_DRAIN;
+        end
+        ST_SCAN_DRAIN: if (scan_drained) stage_q <= ST_SCAN_END;
         ST_PICK_GROUP: stage_q <= ST_PICK_SB;
         ST_PICK_SB:    stage_q <= ST_READ;
         ST_READ:       stage_q <= ST_CAPTURE;
@@ -253,6 +307,7 @@ module ilx_alloc_pool
         ST_SELECT:     stage_q <= ST_PLACE;
         ST_PLACE:      stage_q <= ST_WRITE;
         ST_WRITE:      stage_q <= ST_IDLE;
+        ST_SCAN_END:   stage_q <= ST_IDLE;
         default:       stage_q <= ST_IDLE;
       endcase
     end
@@ -378,13 +433,25 @@ module ilx_alloc_pool
   assign base_valid = (op_base_q < BLOCK_PTR_W'(DEPTH)) & (op_order_q <= ORDER_W'(MAX_ORDER)) &
       ((op_base_q[SB_OFF_W-1:0] & SB_OFF_W'((7'd1 << op_order_q) - 7'd1)) == '0);
 
+  logic base_rebuilt;
+  logic acl_claim;
+
   always_comb begin
     base_dead = 1'b0;
+    base_rebuilt = 1'b0;
     for (int s = 0; s < NUM_SB; s++) begin
-      if (op_base_q[SB_OFF_W+:SB_W] == SB_W'(s)) base_dead = out_of_use_q[s];
+      if (op_base_q[SB_OFF_W+:SB_W] == SB_W'(s)) begin
+        base_dead = out_of_use_q[s];
+        base_rebuilt = rebuilt_q[s];
+      end
     end
     base_dead = base_dead & base_valid;
+    base_rebuilt = base_rebuilt & base_valid;
   end
+
+  // ACL pools claim only into superblocks under rebuild (BAD_BLOCK otherwise);
+  // route pools claim after a full rebuild, into superblocks in use.
+  assign acl_claim = ACL_EN & (op_kind_q == KIND_CLAIM);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,6 +461,7 @@ module ilx_alloc_pool
       sb_q <= '0;
       read_q <= 1'b0;
       dead_q <= 1'b0;
+      rb_read_q <= 1'b0;
       win_mask_q <= '0;
     end else begin
       if (stage_q == ST_PICK_GROUP) begin
@@ -402,7 +470,14 @@ module ilx_alloc_pool
         group_q <= GROUP_IDX_W'(encode64(group_first));
         win_mask_q <= block_mask(op_base_q[SB_OFF_W-1:0], op_order_q);
         dead_q <= 1'b0;
-        if (op_kind_q != KIND_ALLOC) begin
+        rb_read_q <= 1'b0;
+        if (acl_claim) begin
+          sb_q <= op_base_q[SB_OFF_W+:SB_W];
+          read_q <= acl_open_q & base_rebuilt;
+          rb_read_q <= acl_open_q & base_rebuilt;
+        end else if (op_kind_q == KIND_RB_OPEN || op_kind_q == KIND_RB_END) begin
+          read_q <= 1'b0;  // refused repair step: nothing read, nothing changes
+        end else if (op_kind_q != KIND_ALLOC) begin
           sb_q   <= op_base_q[SB_OFF_W+:SB_W];
           read_q <= base_valid & ~base_dead;  // out of use: no read, nothing changes
           dead_q <= base_dead;
@@ -426,7 +501,7 @@ module ilx_alloc_pool
     if (!rst_ni) begin
       code_q <= '0;
       syndrome_q <= '0;
-    end else if (stage_q == ST_CAPTURE && read_q) begin
+    end else if ((stage_q == ST_CAPTURE && read_q) || scan_rd1_q) begin
       code_q <= map_rcode_i;
       syndrome_q <= map_rsyndrome_i;
     end
@@ -447,40 +522,140 @@ module ilx_alloc_pool
       map_q <= '0;
       corr_q <= 1'b0;
       uncorr_q <= 1'b0;
-    end else if (stage_q == ST_CORRECT) begin
-      map_q <= read_q ? ilx_map_word_t'(cor_data) : '0;
-      corr_q <= read_q & cor_corr;
-      uncorr_q <= read_q & cor_uncorr;
+    end else if (stage_q == ST_CORRECT || scan_rd2_q) begin
+      map_q <= (read_q || scan_rd2_q) ? ilx_map_word_t'(cor_data) : '0;
+      corr_q <= (read_q | scan_rd2_q) & cor_corr;
+      uncorr_q <= (read_q | scan_rd2_q) & cor_uncorr;
     end
   end
 
   // One event per map read that found an error. An uncorrectable map word
-  // takes the superblock out of use until the next sweep (reset or rebuild):
-  // an alloc picks again, a free, claim or check answers ALLOC_ECC.
+  // takes the superblock out of use until the next sweep (reset or rebuild) or
+  // ACL repair: an alloc picks again, a free, claim or check answers ALLOC_ECC.
+  logic            op_read_fail;
+  logic            scan_read_fail;
+  logic [SB_W-1:0] read_sb;
+
+  assign op_read_fail = (stage_q == ST_CORRECT) & read_q & cor_uncorr;
+  assign scan_read_fail = scan_rd2_q & cor_uncorr;
+  assign read_sb = scan_rd2_q ? scan_sb2_q : sb_q;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_q <= '0;
     end else begin
-      ecc_q.valid <= (stage_q == ST_CORRECT) & read_q & (cor_corr | cor_uncorr);
-      if (stage_q == ST_CORRECT) begin
+      ecc_q.valid <= (((stage_q == ST_CORRECT) & read_q) | scan_rd2_q) & (cor_corr | cor_uncorr);
+      if (stage_q == ST_CORRECT || scan_rd2_q) begin
         ecc_q.uncorr <= cor_uncorr;
         ecc_q.ram_id <= 6'(RAM_ID_MAP0 + POOL_ID);
-        ecc_q.addr <= ECC_ADDR_W'(sb_q);
+        ecc_q.addr <= ECC_ADDR_W'(read_sb);
         ecc_q.syndrome <= SYNDROME_W'(syndrome_q);
       end
     end
   end
   assign ecc_o = ecc_q;
 
+  // Out of use: set by an unreadable read (a recount follows, see below);
+  // cleared by a sweep, or by the end of a repair for a rebuilt superblock
+  // that reads back clean.
+  logic scan_back;
+  assign scan_back = scan_rd3_q & (scan_mode_q == SCAN_RETURN) & ~uncorr_q;
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_use_q <= '0;
     end else if (sweep_start) begin
       out_of_use_q <= '0;
-    end else if (stage_q == ST_CORRECT && read_q && cor_uncorr) begin
+    end else begin
       for (int s = 0; s < NUM_SB; s++) begin
-        if (sb_q == SB_W'(s)) out_of_use_q[s] <= 1'b1;
+        if ((op_read_fail || scan_read_fail) && read_sb == SB_W'(s)) out_of_use_q[s] <= 1'b1;
+        if (scan_back && scan_sb3_q == SB_W'(s)) out_of_use_q[s] <= 1'b0;
       end
+    end
+  end
+
+  // Under rebuild: out of use superblocks whose maps an ACL repair rewrote. A
+  // claim that reads one back unreadable leaves it out of the repair.
+  logic scan_take;
+  assign scan_take = (stage_q == ST_SCAN) & (scan_mode_q == SCAN_TAKE) & out_of_use_q[sweep_sb_q];
+
+  if (ACL_EN) begin : g_repair
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rebuilt_q  <= '0;
+        acl_open_q <= 1'b0;
+      end else begin
+        for (int s = 0; s < NUM_SB; s++) begin
+          if (scan_take && sweep_sb_q == SB_W'(s)) rebuilt_q[s] <= 1'b1;
+          if (op_read_fail && rb_read_q && sb_q == SB_W'(s)) rebuilt_q[s] <= 1'b0;
+        end
+        if (stage_q == ST_SCAN_END && scan_mode_q == SCAN_TAKE) acl_open_q <= 1'b1;
+        if (stage_q == ST_SCAN_END && scan_mode_q == SCAN_RETURN) begin
+          acl_open_q <= 1'b0;
+          rebuilt_q  <= '0;
+        end
+      end
+    end
+  end else begin : g_no_repair
+    assign rebuilt_q  = '0;
+    assign acl_open_q = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scans: TAKE writes, COUNT and RETURN read one superblock per cycle through
+  // the correction stages the operations use (no operation runs meanwhile).
+  // ---------------------------------------------------------------------------
+  logic scan_read;
+  logic scan_sel;
+
+  always_comb begin
+    unique case (scan_mode_q)
+      SCAN_COUNT:  scan_sel = ~out_of_use_q[sweep_sb_q];
+      SCAN_RETURN: scan_sel = rebuilt_q[sweep_sb_q];
+      default:     scan_sel = 1'b0;
+    endcase
+  end
+  assign scan_read = (stage_q == ST_SCAN) & scan_sel;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_mode_q <= SCAN_COUNT;
+    end else if (scan_go) begin
+      scan_mode_q <= recount_q ? SCAN_COUNT : scan_open ? SCAN_TAKE : SCAN_RETURN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_rd1_q  <= 1'b0;
+      scan_rd2_q  <= 1'b0;
+      scan_rd3_q  <= 1'b0;
+      scan_add_q  <= 1'b0;
+      scan_sb1_q  <= '0;
+      scan_sb2_q  <= '0;
+      scan_sb3_q  <= '0;
+      scan_free_q <= '0;
+    end else begin
+      scan_rd1_q <= scan_read;
+      scan_rd2_q <= scan_rd1_q;
+      scan_rd3_q <= scan_rd2_q;
+      scan_add_q <= scan_rd3_q & ~uncorr_q;
+      if (scan_read) scan_sb1_q <= sweep_sb_q;
+      if (scan_rd1_q) scan_sb2_q <= scan_sb1_q;
+      if (scan_rd2_q) scan_sb3_q <= scan_sb2_q;
+      if (scan_rd3_q) scan_free_q <= (SB_OFF_W + 1)'(SB_WORDS - $countones(map_q.occ));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_sum_q <= '0;
+    end else if (scan_go) begin
+      scan_sum_q <= '0;
+    end else if (scan_take) begin
+      scan_sum_q <= scan_sum_q + 1'b1;
+    end else if (scan_add_q) begin
+      scan_sum_q <= scan_sum_q + FREE_WORDS_W'(scan_free_q);
     end
   end
 
@@ -588,6 +763,8 @@ module ilx_alloc_pool
   // ---------------------------------------------------------------------------
   logic                    write_stage;
   logic                    retry_set;
+  logic                    recount_set;
+  logic                    scan_done;
   logic                    summary_we;
   logic [        SB_W-1:0] summary_waddr;
   logic [     ORDER_W-1:0] summary_wdata;
@@ -597,6 +774,10 @@ module ilx_alloc_pool
   assign block_words = FREE_WORDS_W'(1) << op_order_q;
   // bounded: each retry takes one more superblock out of use
   assign retry_set   = write_stage & (op_kind_q == KIND_ALLOC) & read_q & uncorr_q;
+  // a superblock in use went out of use: its free words leave FREE_WORDS by a
+  // recount, and the answer waits for it (a rebuilt one was out of use already)
+  assign recount_set = write_stage & read_q & uncorr_q & ~rb_read_q;
+  assign scan_done   = stage_q == ST_SCAN_END;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -605,6 +786,19 @@ module ilx_alloc_pool
       retry_q <= 1'b1;
     end else if (retry_go) begin
       retry_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recount_q <= 1'b0;
+      defer_q   <= 1'b0;
+    end else if (recount_set) begin
+      recount_q <= 1'b1;
+      defer_q   <= (op_kind_q != KIND_ALLOC) & (op_src_q != SRC_REL);
+    end else if (scan_done && scan_mode_q == SCAN_COUNT) begin
+      recount_q <= 1'b0;
+      defer_q   <= 1'b0;
     end
   end
 
@@ -617,6 +811,10 @@ module ilx_alloc_pool
       summary_waddr = sweep_sb_q;
       summary_wdata = (SCRATCH_EN && sweep_sb_q == SB_W'(SCRATCH_SB)) ? SCRATCH_SUMMARY :
           ORDER_W'(MAX_ORDER);
+    end else if (scan_back) begin
+      summary_we = 1'b1;
+      summary_waddr = scan_sb3_q;
+      summary_wdata = largest_free_order(map_q.occ);
     end else if (write_stage && read_q && !uncorr_q) begin
       summary_we = 1'b1;  // an unreadable word's summary is masked by its flag
     end
@@ -637,7 +835,13 @@ module ilx_alloc_pool
       free_words_q <= FREE_WORDS_INIT;
     end else if (sweep_start) begin
       free_words_q <= FREE_WORDS_INIT;
-    end else if (write_stage && ok_q && (op_kind_q == KIND_ALLOC || op_kind_q == KIND_CLAIM)) begin
+    end else if (scan_done && scan_mode_q == SCAN_COUNT) begin
+      free_words_q <= scan_sum_q;
+    end else if (scan_done && scan_mode_q == SCAN_RETURN) begin
+      free_words_q <= free_words_q + scan_sum_q;
+    end else if (write_stage && ok_q && (op_kind_q == KIND_ALLOC ||
+                                         (op_kind_q == KIND_CLAIM && !ACL_EN))) begin
+      // an ACL claim lands in a superblock out of use, not counted until RB_END
       free_words_q <= free_words_q - block_words;
     end else if (write_stage && ok_q && op_kind_q == KIND_FREE) begin
       free_words_q <= free_words_q + block_words;
@@ -654,6 +858,11 @@ module ilx_alloc_pool
       map_we_o = 1'b1;
       map_addr_o = sweep_sb_q;
       map_wdata_o = (SCRATCH_EN && sweep_sb_q == SB_W'(SCRATCH_SB)) ? SCRATCH_WORD : '0;
+    end else if (stage_q == ST_SCAN) begin
+      map_ce_o = scan_take | scan_read;
+      map_we_o = scan_take;
+      map_addr_o = sweep_sb_q;
+      map_wdata_o = '0;  // ACL pools hold no reserved block
     end else if (stage_q == ST_READ) begin
       map_ce_o = read_q;
     end else if (write_stage) begin
@@ -662,17 +871,28 @@ module ilx_alloc_pool
     end
   end
 
-  assign rsp_valid_o = write_stage & (op_src_q == SRC_PORT) & ~park_q & ~retry_set;
-  assign rsp_o.status = ok_q ? ALLOC_OK : ecc_fail_q ? ALLOC_ECC :
+  // Responses at the write stage; a repair step at the end of its scan; one
+  // whose read took a superblock out of use at the end of the recount.
+  logic rsp_now;
+  logic rsp_scan;
+  logic rsp_late;
+
+  assign rsp_now = write_stage & ~recount_set;
+  assign rsp_scan = scan_done & (scan_mode_q != SCAN_COUNT);
+  assign rsp_late = scan_done & (scan_mode_q == SCAN_COUNT) & defer_q;
+  assign rsp_valid_o = (op_src_q == SRC_PORT) &
+      ((rsp_now & ~park_q) | rsp_scan | rsp_late);
+  assign rsp_o.status = (rsp_scan | ok_q) ? ALLOC_OK : ecc_fail_q ? ALLOC_ECC :
       (op_kind_q == KIND_ALLOC) ? ALLOC_OOM : ALLOC_BAD_BLOCK;
-  assign rsp_o.base = rsp_base_q;
+  assign rsp_o.base = rsp_scan ? BLOCK_PTR_W'(scan_sum_q) : rsp_base_q;
   assign rel_done_o = write_stage & (op_src_q == SRC_REL);
-  assign chk_rsp_valid_o = write_stage & (op_src_q == SRC_CHK);
+  assign chk_rsp_valid_o = (op_src_q == SRC_CHK) & (rsp_now | rsp_late);
   assign chk_rsp_ok_o = ok_q;
   assign chk_rsp_ecc_o = ecc_fail_q;
 
   assign free_words_o = free_words_q;
   assign init_done_o = init_done_q;
-  assign busy_o = (stage_q != ST_IDLE && stage_q != ST_SWEEP) | parked_q | retry_q | rebuild_busy_o;
+  assign busy_o = (stage_q != ST_IDLE && stage_q != ST_SWEEP) | parked_q | retry_q | recount_q |
+      rebuild_busy_o;
 
 endmodule

@@ -1,5 +1,6 @@
 // Update slots, global epoch and visible-write grant (rule V2); ACL commands in
-// order: alloc/free, staged bank writes drained in update slots, root flips.
+// order: alloc/free, pool repair, staged bank writes drained in update slots,
+// root flips.
 module ilx_commit
   import ilx_pkg::*;
 #(
@@ -173,11 +174,12 @@ module ilx_commit
 
   ilx_acl_cmd_t                                           cmd;
   head_phase_e                                            phase_q;
-  logic                                                   is_alloc;
   logic                                                   is_free;
   logic                                                   is_node;
   logic                                                   is_rule;
   logic                                                   is_flip;
+  logic                                                   is_pool_op;
+  ilx_alloc_op_e                                          pool_op;
   logic                                                   pool_ok;
   logic                                                   order_ok;
   logic                                                   base_ok;
@@ -207,11 +209,22 @@ module ilx_commit
   logic           [      CUT_LEVELS-1:0][ CUT_DATA_W-1:0] cut_req_data;
 
   assign cmd = regs_commit_cmd_i;
-  assign is_alloc = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_ALLOC);
   assign is_free = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_FREE);
   assign is_node = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_WRITE_NODE);
   assign is_rule = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_WRITE_RULE);
   assign is_flip = regs_commit_cmd_valid_i && (cmd.opcode == OP_ACL_FLIP);
+  // ALLOC, REBUILD and CLAIM are one request and one answer of the pool
+  assign is_pool_op = regs_commit_cmd_valid_i && ((cmd.opcode == OP_ACL_ALLOC) ||
+                                                  (cmd.opcode == OP_ACL_REBUILD) ||
+                                                  (cmd.opcode == OP_ACL_CLAIM));
+
+  always_comb begin
+    case (cmd.opcode)
+      OP_ACL_REBUILD: pool_op = cmd.order[0] ? ALLOC_OP_RB_END : ALLOC_OP_RB_OPEN;  // phase
+      OP_ACL_CLAIM:   pool_op = ALLOC_OP_CLAIM;
+      default:        pool_op = ALLOC_OP_ALLOC;
+    endcase
+  end
 
   // Width of a cut field; 0 for a code that names no field.
   function automatic logic [7:0] cut_field_width(input ilx_acl_field_e field);
@@ -279,6 +292,9 @@ module ilx_commit
     case (cmd.opcode)
       OP_ACL_ALLOC: cmd_ok = pool_ok && order_ok;
       OP_ACL_FREE: cmd_ok = pool_ok && order_ok && base_ok;
+      OP_ACL_REBUILD: cmd_ok = pool_ok;
+      // a base past the pool is the pool's BAD_BLOCK
+      OP_ACL_CLAIM: cmd_ok = pool_ok && order_ok;
       OP_ACL_WRITE_NODE:
       cmd_ok = (32'(cmd.pool) < CUT_LEVELS) && (32'(cmd.addr) < CUT_DEPTH) && node_ok;
       OP_ACL_WRITE_RULE: cmd_ok = (32'(cmd.pool) < RULES_PER_BUCKET) && (32'(cmd.addr) < RULE_ROWS);
@@ -287,14 +303,18 @@ module ilx_commit
     endcase
   end
 
-  // Allocator request for ALLOC, held until taken; the answer may come in the
-  // same cycle. The request does not look at ready.
+  // Allocator request for ALLOC, REBUILD and CLAIM, held until taken; the
+  // answer may come in the same cycle. The request does not look at ready.
   logic alloc_issue;
-  assign alloc_issue = is_alloc && cmd_ok && (phase_q == PH_START) && !ord_valid_q;
+  assign alloc_issue = is_pool_op && cmd_ok && (phase_q == PH_START) && !ord_valid_q;
 
   for (genvar p = 0; p < NUM_ACL_POOLS; p++) begin : g_alloc_port
     assign commit_alloc_req_valid_o[p] = alloc_issue && (32'(cmd.pool) == p);
-    assign commit_alloc_req_o[p] = '{op: ALLOC_OP_ALLOC, order: cmd.order, base: '0};
+    assign commit_alloc_req_o[p] = '{
+            op: pool_op,
+            order: (pool_op == ALLOC_OP_CLAIM || pool_op == ALLOC_OP_ALLOC) ? cmd.order : '0,
+            base: (pool_op == ALLOC_OP_CLAIM) ? BLOCK_PTR_W'(cmd.addr) : '0
+        };
   end
 
   always_comb begin
@@ -305,7 +325,7 @@ module ilx_commit
       if (32'(cmd.pool) == p) begin
         alloc_fire = alloc_issue && alloc_commit_req_ready_i[p];
         alloc_rsp = alloc_commit_rsp_i[p];
-        alloc_rsp_hit = is_alloc && cmd_ok && alloc_commit_rsp_valid_i[p];
+        alloc_rsp_hit = is_pool_op && cmd_ok && alloc_commit_rsp_valid_i[p];
       end
     end
     alloc_rsp_hit = alloc_rsp_hit && ((phase_q == PH_WAIT) || alloc_fire);
@@ -367,8 +387,15 @@ module ilx_commit
       ord_cpl_d.status = ST_BAD_COMMAND;
     end else if (alloc_rsp_hit) begin
       ord_load = 1'b1;
-      ord_cpl_d.status = (alloc_rsp.status == ALLOC_OK) ? ST_OK : ST_OUT_OF_MEMORY;
-      ord_cpl_d.data = (alloc_rsp.status == ALLOC_OK) ? 32'(alloc_rsp.base) : '0;
+      // ALLOC: base; REBUILD: superblocks taken, or free words returned
+      ord_cpl_d.data = (alloc_rsp.status == ALLOC_OK && pool_op != ALLOC_OP_CLAIM) ?
+          32'(alloc_rsp.base) : '0;
+      if (alloc_rsp.status == ALLOC_OK) ord_cpl_d.status = ST_OK;
+      else if (pool_op == ALLOC_OP_ALLOC) ord_cpl_d.status = ST_OUT_OF_MEMORY;
+      // a repair opened twice or ended unopened
+      else if (pool_op != ALLOC_OP_CLAIM) ord_cpl_d.status = ST_BAD_COMMAND;
+      else if (alloc_rsp.status == ALLOC_ECC) ord_cpl_d.status = ST_ECC_ERROR;
+      else ord_cpl_d.status = ST_BAD_BLOCK;
     end else if (dfl_rsp_hit) begin
       ord_load = 1'b1;
       // A free into a superblock whose map word is unreadable changes nothing.

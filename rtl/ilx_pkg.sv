@@ -233,6 +233,8 @@ package ilx_pkg;
     OP_ACL_WRITE_RULE = 4'h7,
     OP_ACL_FLIP       = 4'h8,
     OP_ROUTE_RECLAIM  = 4'h9,  // rebuild the LPM allocator maps from the live tries
+    OP_ACL_REBUILD    = 4'hA,  // ACL pool superblocks out of use: start or end their repair
+    OP_ACL_CLAIM      = 4'hB,  // mark a live block allocated during a repair
     OP_CONT           = 4'hF   // continuation beat; never an opcode
   } ilx_opcode_e;
 
@@ -515,16 +517,18 @@ package ilx_pkg;
   localparam int unsigned LPM_DFL_DEPTH = 32;
   localparam int unsigned ACL_DFL_DEPTH = 16;
 
-  typedef enum logic [1:0] {
-    ALLOC_OP_ALLOC = 2'd0,
-    ALLOC_OP_FREE  = 2'd1,  // immediate free (abort of a command never visible)
-    ALLOC_OP_CLAIM = 2'd2   // map rebuild: mark the exact block (base, order) allocated
+  typedef enum logic [2:0] {
+    ALLOC_OP_ALLOC   = 3'd0,
+    ALLOC_OP_FREE    = 3'd1,  // immediate free (abort of a command never visible)
+    ALLOC_OP_CLAIM   = 3'd2,  // map rebuild: mark the exact block (base, order) allocated
+    ALLOC_OP_RB_OPEN = 3'd3,  // ACL pools: clear the maps out of use, open claims
+    ALLOC_OP_RB_END  = 3'd4   // ACL pools: put the rebuilt superblocks back in use
   } ilx_alloc_op_e;
 
   typedef struct packed {
     ilx_alloc_op_e          op;
     logic [ORDER_W-1:0]     order;
-    logic [BLOCK_PTR_W-1:0] base;   // FREE only
+    logic [BLOCK_PTR_W-1:0] base;   // FREE and CLAIM only
   } ilx_alloc_req_t;
 
   typedef enum logic [1:0] {
@@ -536,7 +540,7 @@ package ilx_pkg;
 
   typedef struct packed {
     ilx_alloc_status_e      status;
-    logic [BLOCK_PTR_W-1:0] base;
+    logic [BLOCK_PTR_W-1:0] base;    // ALLOC: block; RB_OPEN: superblocks; RB_END: free words
   } ilx_alloc_rsp_t;
 
   // Deferred free: released once no key older than `epoch` is in flight.

@@ -81,8 +81,9 @@ module ilx_regs_framer
     route_class = 1'b0;
     case (hdr.code)
       OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH, OP_ROUTE_RECLAIM: route_class = 1'b1;
-      OP_ACL_ALLOC, OP_ACL_FREE, OP_ACL_WRITE_NODE, OP_ACL_WRITE_RULE, OP_ACL_FLIP: ;
-      default: known_code = 1'b0;  // OP_NONE, 10..14 and a stray OP_CONT
+      OP_ACL_ALLOC, OP_ACL_FREE, OP_ACL_WRITE_NODE, OP_ACL_WRITE_RULE, OP_ACL_FLIP,
+          OP_ACL_REBUILD, OP_ACL_CLAIM: ;
+      default: known_code = 1'b0;  // OP_NONE, 12..14 and a stray OP_CONT
     endcase
   end
 
@@ -187,7 +188,11 @@ module ilx_regs_framer
           acl_push_cmd_o.pool  = alloc_body.pool;
           acl_push_cmd_o.order = alloc_body.order;
         end
-        OP_ACL_FREE: begin
+        OP_ACL_REBUILD: begin
+          acl_push_cmd_o.pool  = alloc_body.pool;
+          acl_push_cmd_o.order = {2'b00, alloc_body.order[0]};  // phase: 0 start, 1 end
+        end
+        OP_ACL_FREE, OP_ACL_CLAIM: begin
           acl_push_cmd_o.pool  = free_body.pool;
           acl_push_cmd_o.addr  = free_body.base;
           acl_push_cmd_o.order = free_body.order;

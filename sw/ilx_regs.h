@@ -123,7 +123,7 @@
 #define ILX_POOL_CUT(l)           (12u + (unsigned)(l))  /* cut bank l = 0..5 */
 #define ILX_POOL_RULE             18u
 #define ILX_NUM_POOLS             19u
-/* ACL_ALLOC and ACL_FREE pool field: 0..5 cut bank of that level, 6 rule rows */
+/* ACL command pool field: 0..5 cut bank of that level, 6 rule rows */
 #define ILX_ACL_POOL_RULE         6u
 
 /* Opcodes (command code field) */
@@ -136,6 +136,8 @@
 #define ILX_OP_ACL_WRITE_RULE     7u /* two beats */
 #define ILX_OP_ACL_FLIP           8u
 #define ILX_OP_ROUTE_RECLAIM      9u /* no body */
+#define ILX_OP_ACL_REBUILD        10u /* repair of superblocks out of use: start, end */
+#define ILX_OP_ACL_CLAIM          11u /* a live block of the repair */
 #define ILX_OP_CONT               15u /* code of every later beat */
 
 /* Completion status */
@@ -193,6 +195,20 @@
 #define ILX_CMD_FREE_POOL_LSB     47
 #define ILX_CMD_FREE_POOL_W       3
 
+/* ACL_REBUILD: phase 0 start, 1 end; ACL_CLAIM has the ACL_FREE layout */
+#define ILX_CMD_REBUILD_PHASE_LSB 32
+#define ILX_CMD_REBUILD_PHASE_W   1
+#define ILX_CMD_REBUILD_POOL_LSB  35
+#define ILX_CMD_REBUILD_POOL_W    3
+#define ILX_REBUILD_START         0u
+#define ILX_REBUILD_END           1u
+#define ILX_CMD_CLAIM_ORDER_LSB   32
+#define ILX_CMD_CLAIM_ORDER_W     3
+#define ILX_CMD_CLAIM_BASE_LSB    35
+#define ILX_CMD_CLAIM_BASE_W      12
+#define ILX_CMD_CLAIM_POOL_LSB    47
+#define ILX_CMD_CLAIM_POOL_W      3
+
 /* ACL_WRITE_NODE: node is the 40-bit cut node word */
 #define ILX_CMD_NODE_WORD_LSB     32
 #define ILX_CMD_NODE_WORD_W       40
@@ -228,7 +244,9 @@
 #define ILX_CPL_TAG_W             16
 #define ILX_CPL_EPOCH_LSB         24
 #define ILX_CPL_EPOCH_W           32
-#define ILX_CPL_DATA_LSB          56 /* ACL_ALLOC base; ROUTE_RECLAIM live words */
+#define ILX_CPL_DATA_LSB          56 /* ACL_ALLOC base; ROUTE_RECLAIM live words;
+                                        ACL_REBUILD superblocks taken (start) or
+                                        rows returned (end) */
 #define ILX_CPL_DATA_W            32
 
 /* ACL words carried by commands: bit positions (LSB) and widths */

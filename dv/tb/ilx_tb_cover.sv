@@ -734,7 +734,7 @@ module ilx_tb_cover
   cp_cmd_route_reclaim :
   cover property (@(posedge clk) ev.cmd_code[OP_ROUTE_RECLAIM]);
   cp_cmd_unknown_code :
-  cover property (@(posedge clk) ev.cmd_code[0] || (|ev.cmd_code[14:10]));
+  cover property (@(posedge clk) ev.cmd_code[0] || (|ev.cmd_code[14:12]));
   cp_cmd_stray_continuation :
   cover property (@(posedge clk) ev.cmd_code[OP_CONT]);
 

@@ -93,7 +93,7 @@ package cmd_hostile_pkg;
       rule_beats(0, 0, r, rb0, rb1);
       // Unknown opcodes at a packet start.
       for (int code = 0; code < 15; code++) begin
-        if (code >= 1 && code <= 9) continue;  // 9 is ROUTE_RECLAIM
+        if (code >= 1 && code <= 11) continue;  // 9 ROUTE_RECLAIM, 10 and 11 ACL repair
         hostile($sformatf("unknown opcode %0d", code), '{with_hdr(ins, code, 1)}, '{1},
                 ST_BAD_COMMAND);
       end

@@ -74,7 +74,8 @@ module ilx_regs_chk
   a_acl_opcode :
   assert property (acl_valid |-> acl_cmd.opcode inside {OP_ACL_ALLOC, OP_ACL_FREE,
                                                          OP_ACL_WRITE_NODE, OP_ACL_WRITE_RULE,
-                                                         OP_ACL_FLIP});
+                                                         OP_ACL_FLIP, OP_ACL_REBUILD,
+                                                         OP_ACL_CLAIM});
 
   // Framer: one class per beat, and a waiting push holds its command.
   a_one_class :

@@ -5,6 +5,8 @@ class alloc_pool_model;
   int          owner[];      // start word of the block holding the word, or -1
   int          order_of[];   // order of the block starting at the word, or -1
   bit          dead_sb[];    // superblock out of use after an uncorrectable read
+  bit          rb_sb[];      // ACL repair: out of use, map rewritten, claims go here
+  bit          rb_open;
   int unsigned used_words;   // allocated words, reserved block excluded
   int unsigned reserved_words;
 
@@ -13,6 +15,7 @@ class alloc_pool_model;
     owner = new[depth];
     order_of = new[depth];
     dead_sb = new[depth / 64];
+    rb_sb = new[depth / 64];
     reset();
   endfunction
 
@@ -20,6 +23,8 @@ class alloc_pool_model;
     foreach (owner[w]) owner[w] = -1;
     foreach (order_of[w]) order_of[w] = -1;
     foreach (dead_sb[s]) dead_sb[s] = 1'b0;
+    foreach (rb_sb[s]) rb_sb[s] = 1'b0;
+    rb_open = 1'b0;
     used_words = 0;
     reserved_words = 0;
   endfunction
@@ -34,8 +39,49 @@ class alloc_pool_model;
     order_of[base] = order;
   endfunction
 
+  // FREE_WORDS: free words of the superblocks in use.
   function int unsigned free_words();
-    return depth - reserved_words - used_words;
+    int unsigned count = 0;
+    for (int unsigned s = 0; s < depth / 64; s++) if (!dead_sb[s]) count += sb_free(s);
+    return count;
+  endfunction
+
+  function int unsigned sb_free(int unsigned s);
+    int unsigned count = 0;
+    for (int unsigned w = s * 64; w < (s + 1) * 64; w++) count += (owner[w] == -1);
+    return count;
+  endfunction
+
+  // ACL repair open: every superblock out of use is emptied and under rebuild.
+  function int unsigned repair_open();
+    int unsigned count = 0;
+    for (int unsigned s = 0; s < depth / 64; s++) begin
+      rb_sb[s] = dead_sb[s];
+      if (dead_sb[s]) begin
+        count++;
+        for (int unsigned w = s * 64; w < (s + 1) * 64; w++) begin
+          if (order_of[w] >= 0) used_words -= 1 << order_of[w];
+          owner[w] = -1;
+          order_of[w] = -1;
+        end
+      end
+    end
+    rb_open = 1'b1;
+    return count;
+  endfunction
+
+  // ACL repair end: the superblocks still under rebuild are back in use.
+  function int unsigned repair_end();
+    int unsigned count = 0;
+    for (int unsigned s = 0; s < depth / 64; s++) begin
+      if (rb_sb[s]) begin
+        count += sb_free(s);
+        dead_sb[s] = 1'b0;
+        rb_sb[s] = 1'b0;
+      end
+    end
+    rb_open = 1'b0;
+    return count;
   endfunction
 
   function bit block_free(int unsigned base, int unsigned order);

@@ -367,7 +367,7 @@ task automatic test_map_ecc();
   acl_defer(p, 0, 5, status);
   if (status != ALLOC_ECC) error("deferred free into a superblock out of use not ALLOC_ECC");
   pool_op(p, ALLOC_OP_CLAIM, 0, 16, status, base);
-  if (status != ALLOC_ECC) error("claim into a superblock out of use not ALLOC_ECC");
+  if (status != ALLOC_BAD_BLOCK) error("ACL claim without a repair open not ALLOC_BAD_BLOCK");
   wait_cycles(2);
   if (ecc_seen[p] != seen) error("an operation read a superblock out of use");
   // fill the rest: none lands in superblock 0, every alloc answers
@@ -380,9 +380,9 @@ task automatic test_map_ecc();
     error($sformatf("%0d order-6 blocks with superblock 0 out of use", count));
   do pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base); while (status == ALLOC_OK);
   quiesce();
-  // FREE_WORDS still counts the 32 free words of superblock 0 (documented)
-  if (free_words[p] != 32) error($sformatf("free words %0d with superblock 0 out of use, expected 32",
-                                           free_words[p]));
+  // FREE_WORDS leaves out the 32 free words of superblock 0
+  if (free_words[p] != 0) error($sformatf("free words %0d with superblock 0 out of use, expected 0",
+                                          free_words[p]));
   // a rebuild pulse leaves ACL pools alone
   rebuild_pulse();
   quiesce();
@@ -643,6 +643,159 @@ task automatic test_map_ecc_route();
   end_test("map ECC in a route pool", e);
 endtask
 
+// Break one map word of a pool (two bits: uncorrectable until rewritten).
+task automatic break_map(string path, int unsigned sb);
+  @(negedge clk);
+  ilx_sram_fault_pkg::flip(path, sb, 9);
+  ilx_sram_fault_pkg::flip(path, sb, 70);
+  wait_cycles(2);
+endtask
+
+// ACL repair of the rule-row pool: an alloc that reads an unreadable map word
+// takes its superblock out of use and FREE_WORDS drops its free words; the
+// open waits for the pool's deferred frees, rewrites the maps, the host claims
+// its live blocks (every refusal), and the end returns the rest.
+task automatic test_acl_repair();
+  int unsigned e = errors;
+  int unsigned p = POOL_RULE;
+  int unsigned base;
+  int unsigned live[$];
+  int unsigned words;
+  int unsigned seen;
+  int unsigned count;
+  int unsigned bad_sb;
+  longint unsigned t_release;
+  longint unsigned t_open;
+  string path[$];
+  ilx_alloc_status_e status;
+  start_test("ACL repair");
+  reset_dut();
+  wait_init();
+  path = ilx_sram_fault_pkg::find_ram("dut.g_pool[18].u_map");
+  if (path.size() != 1) begin
+    error("map RAM of the rule-row pool not found among the macro models");
+    end_test("ACL repair", e);
+    return;
+  end
+  allow_ecc[p] = 1'b1;
+  // superblock 0: 0/3, 8/3, 16/2 live (20 rows); superblock 1: 64/6
+  for (int i = 0; i < 3; i++) begin
+    pool_op(p, ALLOC_OP_ALLOC, (i < 2) ? 3 : 2, 0, status, base);
+    live.push_back(base);
+  end
+  if (live[0] != 0 || live[1] != 8 || live[2] != 16) error("live blocks not at 0, 8, 16");
+  pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
+  quiesce();
+  words = free_words[p];
+  // the next small alloc picks superblock 0 (best fit) and reads it unreadable
+  break_map(path[0], 0);
+  seen = ecc_seen[p];
+  pool_op(p, ALLOC_OP_ALLOC, 2, 0, status, base);
+  if (status != ALLOC_OK || base / 64 == 0) error("alloc after the map error in superblock 0");
+  expect_ecc(p, seen, 0, 1'b1);
+  quiesce();
+  if (free_words[p] != words - 44 - 4)
+    error($sformatf("free words %0d after superblock 0 went out of use, expected %0d",
+                    free_words[p], words - 48));
+  // a second superblock out of use (a deferred free reads it)
+  pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
+  bad_sb = base / 64;
+  break_map(path[0], bad_sb);
+  acl_defer(p, base, 6, status);
+  if (status != ALLOC_ECC) error("deferred free reading an unreadable word not ALLOC_ECC");
+  quiesce();
+  // claims before the open: refused
+  pool_op(p, ALLOC_OP_CLAIM, 3, 0, status, base);
+  if (status != ALLOC_BAD_BLOCK) error("claim with no repair open not refused");
+  // the open waits for a deferred free of the pool (keys hold it)
+  keys_inflight[epoch_now]++;
+  wait_cycles(2);
+  epoch_now++;
+  hold_keys = 1'b1;
+  wait_cycles(2);
+  acl_defer(p, 64, 6, status);
+  fork
+    begin
+      wait_cycles(200);
+      t_release = $time;
+      keys_inflight.delete();
+      hold_keys = 1'b0;
+    end
+    begin
+      pool_op(p, ALLOC_OP_RB_OPEN, 0, 0, status, count);
+      t_open = $time;
+    end
+  join
+  if (t_open < t_release) error("repair opened with a deferred free queued");
+  if (count != 2) error($sformatf("repair open took %0d superblocks, expected 2", count));
+  quiesce();
+  pool_op(p, ALLOC_OP_RB_OPEN, 0, 0, status, count);  // second open refused
+  // claims: refusals, then the live blocks
+  pool_op(p, ALLOC_OP_CLAIM, 3, 4, status, base);  // not aligned
+  if (status != ALLOC_BAD_BLOCK) error("misaligned claim not refused");
+  pool_op(p, ALLOC_OP_CLAIM, 0, RULE_ROWS, status, base);  // past the pool
+  if (status != ALLOC_BAD_BLOCK) error("claim past the pool not refused");
+  pool_op(p, ALLOC_OP_CLAIM, 6, 64, status, base);  // superblock in use
+  if (status != ALLOC_BAD_BLOCK) error("claim into a superblock in use not refused");
+  foreach (live[i]) pool_op(p, ALLOC_OP_CLAIM, (i < 2) ? 3 : 2, live[i], status, base);
+  pool_op(p, ALLOC_OP_CLAIM, 3, 8, status, base);  // claimed twice
+  if (status != ALLOC_BAD_BLOCK) error("second claim of a block not refused");
+  pool_op(p, ALLOC_OP_CLAIM, 5, 0, status, base);  // overlaps the claimed blocks
+  if (status != ALLOC_BAD_BLOCK) error("claim overlapping claimed blocks not refused");
+  // the other rebuilt word turns unreadable: its claim answers ALLOC_ECC
+  break_map(path[0], bad_sb);
+  seen = ecc_seen[p];
+  pool_op(p, ALLOC_OP_CLAIM, 4, bad_sb * 64, status, base);
+  if (status != ALLOC_ECC) error("claim reading an unreadable rebuilt word not ALLOC_ECC");
+  expect_ecc(p, seen, bad_sb, 1'b1);
+  pool_op(p, ALLOC_OP_CLAIM, 0, bad_sb * 64 + 32, status, base);  // left out: no longer under rebuild
+  if (status != ALLOC_BAD_BLOCK) error("claim into a superblock left out not refused");
+  // frees into a superblock under rebuild change nothing
+  acl_defer(p, 0, 3, status);
+  if (status != ALLOC_ECC) error("deferred free into a superblock under rebuild not ALLOC_ECC");
+  // allocs during the repair use superblocks in use only (model checks)
+  words = free_words[p];
+  count = 0;
+  do begin
+    pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
+    if (status == ALLOC_OK) count++;
+  end while (status == ALLOC_OK);
+  quiesce();
+  if (free_words[p] != words - 64 * count) error("FREE_WORDS changed by claims or repair allocs");
+  words = free_words[p];
+  // end: superblock 0 back with 44 free rows, the other stays out
+  pool_op(p, ALLOC_OP_RB_END, 0, 0, status, count);
+  if (status != ALLOC_OK || count != 44)
+    error($sformatf("repair end: %s, %0d rows returned, expected 44", status.name(), count));
+  quiesce();
+  if (free_words[p] != words + 44)
+    error($sformatf("free words %0d after the repair end, expected %0d", free_words[p],
+                    words + 44));
+  pool_op(p, ALLOC_OP_RB_END, 0, 0, status, count);  // end without open refused
+  // allocs never return a claimed block (model checks each one)
+  do pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base); while (status == ALLOC_OK);
+  quiesce();
+  foreach (live[i]) begin
+    acl_defer(p, live[i], (i < 2) ? 3 : 2, status);
+    if (status != ALLOC_OK) error($sformatf("free of claimed block %0d refused", live[i]));
+  end
+  quiesce();
+  // a second repair brings the other back whole
+  pool_op(p, ALLOC_OP_RB_OPEN, 0, 0, status, count);
+  if (count != 1) error($sformatf("second repair took %0d superblocks, expected 1", count));
+  pool_op(p, ALLOC_OP_RB_END, 0, 0, status, count);
+  if (count != 64) error($sformatf("second repair returned %0d rows, expected 64", count));
+  quiesce();
+  allow_ecc[p] = 1'b0;
+  while (pick_block(p, base, words)) pool_op(p, ALLOC_OP_FREE, words, base, status, base);
+  quiesce();
+  if (free_words[p] != RULE_ROWS) error("rule-row pool not whole after the repairs");
+  // route pools refuse repair steps
+  pool_op(3, ALLOC_OP_RB_OPEN, 0, 0, status, count);
+  pool_op(3, ALLOC_OP_RB_END, 0, 0, status, count);
+  end_test("ACL repair", e);
+endtask
+
 task automatic run_tests();
   test_sweep();
   test_exhaust();
@@ -655,4 +808,5 @@ task automatic run_tests();
   test_rebuild();
   test_map_ecc();
   test_map_ecc_route();
+  test_acl_repair();
 endtask

@@ -114,7 +114,7 @@ module tb_alloc;
     if (test_errors <= 10) $display("%t ERROR: %s", $time, msg);
   endfunction
 
-  // One pool back to its state after init: empty map, scratch reserved.
+  // One pool back to its state after init: empty map, scratch reserved, no repair.
   function automatic void model_pool_reset(int unsigned p);
     model[p].reset();
     if (p < POOL_RESULT) model[p].reserve(NODE_DEPTH - 64, NODE_SCRATCH_ORDER);
@@ -217,6 +217,7 @@ module tb_alloc;
           if (ecc[p].uncorr) begin
             uncorr_seen[p] = 1'b1;
             model[p].dead_sb[ecc[p].addr] = 1'b1;
+            model[p].rb_sb[ecc[p].addr] = 1'b0;  // left out of an ACL repair
           end
           if (!allow_ecc[p]) error($sformatf("pool %0d: unexpected ECC event %p", p, ecc[p]));
           if (ecc[p].ram_id != 6'(RAM_ID_MAP0 + p))
@@ -283,6 +284,11 @@ module tb_alloc;
   function automatic ilx_alloc_status_e expect_status(int unsigned p, ilx_alloc_op_e op,
                                                       int unsigned order, int unsigned base);
     if (!model[p].valid_block(base, order)) return ALLOC_BAD_BLOCK;
+    // ACL pools claim only under an open repair, into a superblock under rebuild
+    if (op == ALLOC_OP_CLAIM && p >= NUM_LPM_POOLS) begin
+      if (!model[p].rb_open || !model[p].rb_sb[base/64]) return ALLOC_BAD_BLOCK;
+      return model[p].block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
+    end
     if (model[p].dead_sb[base/64]) return ALLOC_ECC;
     if (op == ALLOC_OP_CLAIM) return model[p].block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
     return (model[p].is_block(base, order) && !pending[p].exists(base)) ? ALLOC_OK :
@@ -308,6 +314,28 @@ module tb_alloc;
       end else begin
         error($sformatf("pool %0d alloc: status %s", p, status.name()));
       end
+    end else if (op == ALLOC_OP_RB_OPEN || op == ALLOC_OP_RB_END) begin
+      if (p < NUM_LPM_POOLS || model[p].rb_open != (op == ALLOC_OP_RB_END)) begin
+        if (status != ALLOC_BAD_BLOCK)
+          error($sformatf("pool %0d %s: %s, expected ALLOC_BAD_BLOCK", p, op.name(), status.name()));
+      end else if (status != ALLOC_OK) begin
+        error($sformatf("pool %0d %s: %s", p, op.name(), status.name()));
+      end else if (op == ALLOC_OP_RB_OPEN) begin
+        if (pending[p].size() != 0)
+          error($sformatf("pool %0d repair opened with %0d deferred frees queued", p,
+                          pending[p].size()));
+        expect_st = ALLOC_OK;
+        if (rsp_base != model[p].repair_open())
+          error($sformatf("pool %0d repair open: %0d superblocks taken", p, rsp_base));
+      end else begin
+        if (rsp_base != model[p].repair_end())
+          error($sformatf("pool %0d repair end: %0d free words returned", p, rsp_base));
+      end
+    end else if (op == ALLOC_OP_CLAIM && p >= NUM_LPM_POOLS && uncorr_now) begin
+      // the claim read its rebuilt map word back unreadable: left out
+      if (status != ALLOC_ECC || model[p].rb_sb[base/64])
+        error($sformatf("pool %0d claim %0d/%0d reading an unreadable word: %s", p, base, order,
+                        status.name()));
     end else begin
       expect_st = expect_status(p, op, order, base);
       if (status != expect_st) begin

@@ -348,6 +348,9 @@ module tb_commit;
   function automatic bit cmd_is_bad(input ilx_acl_cmd_t acl_cmd);
     case (acl_cmd.opcode)
       OP_ACL_ALLOC: return acl_cmd.pool > 6 || acl_cmd.order > 6;
+      OP_ACL_REBUILD: return acl_cmd.pool > 6;
+      // a claim base past the pool is the allocator's BAD_BLOCK
+      OP_ACL_CLAIM: return acl_cmd.pool > 6 || acl_cmd.order > 6;
       OP_ACL_FREE:
       return acl_cmd.pool > 6 || acl_cmd.order > 6 ||
                int'(acl_cmd.addr) >= ((acl_cmd.pool == 6) ? int'(RULE_ROWS) : int'(CUT_DEPTH));
@@ -538,7 +541,13 @@ module tb_commit;
       alloc_rsp_valid[p] = (alloc_wait_cmd[p] >= 0) && (alloc_due[p] == cyc);
       alloc_rsp[p] = '0;
       if (alloc_rsp_valid[p]) begin
-        alloc_rsp[p].status = (cmds[alloc_wait_cmd[p]].exp_status == ST_OK) ? ALLOC_OK : ALLOC_OOM;
+        case (cmds[alloc_wait_cmd[p]].exp_status)
+          ST_OK:        alloc_rsp[p].status = ALLOC_OK;
+          ST_ECC_ERROR: alloc_rsp[p].status = ALLOC_ECC;
+          // a claim refused, or a repair step the pool refuses
+          ST_BAD_BLOCK, ST_BAD_COMMAND: alloc_rsp[p].status = ALLOC_BAD_BLOCK;
+          default:      alloc_rsp[p].status = ALLOC_OOM;
+        endcase
         alloc_rsp[p].base   = BLOCK_PTR_W'(cmds[alloc_wait_cmd[p]].exp_data);
         alloc_wait_cmd[p]   = -1;
       end
@@ -621,10 +630,18 @@ module tb_commit;
     end
     for (int p = 0; p < int'(NUM_ACL_POOLS); p++) begin
       if (alloc_req_valid[p] && alloc_req_ready[p]) begin
-        check(
-            present && cmd.opcode == OP_ACL_ALLOC && int'(cmd.pool) == p &&
-              alloc_req[p].op == ALLOC_OP_ALLOC && alloc_req[p].order == cmd.order,
-            $sformatf("allocator request on pool %0d does not match the command", p));
+        bit req_ok;
+        case (cmd.opcode)
+          OP_ACL_ALLOC: req_ok = alloc_req[p].op == ALLOC_OP_ALLOC && alloc_req[p].order == cmd.order;
+          OP_ACL_REBUILD:
+          req_ok = alloc_req[p].op == (cmd.order[0] ? ALLOC_OP_RB_END : ALLOC_OP_RB_OPEN);
+          OP_ACL_CLAIM:
+          req_ok = alloc_req[p].op == ALLOC_OP_CLAIM && alloc_req[p].order == cmd.order &&
+              alloc_req[p].base == BLOCK_PTR_W'(cmd.addr);
+          default: req_ok = 0;
+        endcase
+        check(present && int'(cmd.pool) == p && req_ok,
+              $sformatf("allocator request on pool %0d does not match the command", p));
         alloc_wait_cmd[p] = next_cmd;
         alloc_due[p] = cyc + $urandom_range(4, 1);
       end
@@ -693,6 +710,13 @@ module tb_commit;
             end
             OP_ACL_FREE:
             check(cpl.status == rec.exp_status, $sformatf("FREE %0d status %0d", idx, cpl.status));
+            OP_ACL_REBUILD, OP_ACL_CLAIM: begin
+              check(cpl.status == rec.exp_status, $sformatf("REBUILD/CLAIM %0d status %0d", idx,
+                                                            cpl.status));
+              check(cpl.data == ((rec.exp_status == ST_OK && rec.cmd.opcode == OP_ACL_REBUILD) ?
+                                 rec.exp_data : 32'd0), $sformatf("REBUILD/CLAIM %0d data %0h", idx,
+                                                                  cpl.data));
+            end
             OP_ACL_FLIP: begin
               check(cpl.status == ST_OK, $sformatf("FLIP %0d status %0d", idx, cpl.status));
               for (int i = 0; i < idx; i++) begin
@@ -948,6 +972,45 @@ module tb_commit;
     test_acl_commands("acl_free_ecc", 0, 0, 0, 60, 80, 1'b1, 1'b0);
   endtask
 
+  // Pool repair: ACL_REBUILD start/end and ACL_CLAIM go to the named pool's
+  // port with their phase, base and order; the allocator's answers map to OK,
+  // BAD_COMMAND (a step the pool refuses), BAD_BLOCK and ECC_ERROR; range
+  // errors are BAD_COMMAND; they keep their place among ALLOC, FREE, writes
+  // and flips.
+  task automatic add_acl(input ilx_opcode_e opcode, input int pool, input int order,
+                         input int addr, input ilx_status_e answer);
+    ilx_acl_cmd_t acl_cmd;
+    acl_cmd = '0;
+    acl_cmd.opcode = opcode;
+    acl_cmd.pool = 3'(pool);
+    acl_cmd.order = 3'(order);
+    acl_cmd.addr = CUT_PTR_W'(addr);
+    if (opcode == OP_ACL_WRITE_RULE) acl_cmd.rule = ilx_rule_t'({12{$urandom}});
+    directed.push_back(acl_cmd);
+    directed_status.push_back(answer);
+  endtask
+
+  task automatic test_repair_commands();
+    for (int round = 0; round < 3; round++) begin
+      for (int p = 0; p < 7; p++) begin
+        add_acl(OP_ACL_REBUILD, p, 0, 0, ST_OK);  // start
+        add_acl(OP_ACL_CLAIM, p, 3, 8 * p, ST_OK);
+        add_acl(OP_ACL_CLAIM, p, 0, 4095, ST_BAD_BLOCK);  // past the pool: the allocator's
+        add_acl(OP_ACL_CLAIM, p, 2, 64, ST_ECC_ERROR);
+        add_acl(OP_ACL_WRITE_RULE, p, 0, 5 + p, ST_OK);
+        add_acl(OP_ACL_ALLOC, p, 1, 0, ST_OK);
+        add_acl(OP_ACL_REBUILD, p, 0, 0, ST_BAD_COMMAND);  // start twice
+        add_acl(OP_ACL_REBUILD, p, 1, 0, ST_OK);  // end
+        add_acl(OP_ACL_REBUILD, p, 1, 0, ST_BAD_COMMAND);  // end twice
+        add_acl(OP_ACL_FREE, p, 3, 8 * p, ST_OK);
+      end
+      add_acl(OP_ACL_REBUILD, 7, 0, 0, ST_OK);  // pool out of range
+      add_acl(OP_ACL_CLAIM, 7, 0, 0, ST_OK);
+      add_acl(OP_ACL_CLAIM, 2, 7, 0, ST_OK);  // order out of range
+    end
+    test_acl_commands("acl_repair_commands", 0, 0, 0, 60, 80, 1'b1, 1'b0);
+  endtask
+
   // ACL work pending and no route work: reserved slots still come.
   task automatic test_acl_reserved();
     int pulses = 0;
@@ -1015,6 +1078,7 @@ module tb_commit;
     test_acl_commands("acl_flips_vs_route", 200, 0, 40, 80, 90, 1'b1, 1'b1);
     test_node_ranges();
     test_free_status();
+    test_repair_commands();
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
