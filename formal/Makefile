@@ -5,7 +5,7 @@ SBY ?= sby
 
 # <sby file>.<task>; each must end PASS (an undecided proof fails)
 PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count alloc_pool.count_errors \
-          alloc_pool.cover \
+          alloc_pool.cover alloc_pool.acl alloc_pool.acl_cover \
           alloc_dfl.safety4 alloc_dfl.safety32 alloc_dfl.progress4
 
 proof_file = $(word 1,$(subst ., ,$(1)))

@@ -4,13 +4,19 @@
 # when full, fixed latency, accept bound (k-induction); free-word conservation
 # (counting, bounded: 24 cycles from reset with alloc, free, release and check;
 # 18 cycles with claims, map errors and rebuilds too); reachability of the error
-# and rebuild paths (cover, 40 cycles).
+# and rebuild paths (cover, 40 cycles). An ACL pool (no scratch, repairs in
+# place of rebuilds, FREE_WORDS over superblocks in use): allocs only in use,
+# claims only under an open repair, repair counts, conservation (bounded: 32
+# cycles); reachability of a claim, a claim reading an unreadable word and an
+# end returning part of a superblock (cover, 60 cycles).
 [tasks]
 scratch
 noscratch
 count
 count_errors
 cover
+acl
+acl_cover
 
 [options]
 scratch: mode prove
@@ -23,6 +29,10 @@ count_errors: mode bmc
 count_errors: depth 18
 cover: mode cover
 cover: depth 40
+acl: mode bmc
+acl: depth 32
+acl_cover: mode cover
+acl_cover: depth 60
 
 [engines]
 smtbmc yices
@@ -33,6 +43,8 @@ noscratch: read_slang -D FORMAL --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0
 count: read_slang -D FORMAL -D COUNT -D BASIC_OPS --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
 count_errors: read_slang -D FORMAL -D COUNT --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
 cover: read_slang -D FORMAL -D COVER --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+acl: read_slang -D FORMAL -D COUNT --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0 -G ACL_EN=1 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+acl_cover: read_slang -D FORMAL -D COUNT -D COVER --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0 -G ACL_EN=1 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
 prep -top alloc_pool_fv
 
 [files]

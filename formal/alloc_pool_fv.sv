@@ -1,6 +1,7 @@
 // Formal harness of ilx_alloc_pool: two superblocks, a map RAM whose words can
-// turn unreadable, rebuilds, and a shadow of the allocated blocks (start word
-// -> order) and of the superblocks out of use; immediate assertions.
+// turn unreadable, rebuilds (or, with ACL_EN, repairs), and a shadow of the
+// allocated blocks (start word -> order) and of the superblocks out of use;
+// immediate assertions.
 module alloc_pool_fv
   import ilx_pkg::*;
   import ilx_alloc_pkg::*;
@@ -8,7 +9,8 @@ module alloc_pool_fv
     parameter int unsigned DEPTH         = 128,
     parameter bit          SCRATCH_EN    = 1'b1,
     parameter int unsigned SCRATCH_BASE  = 96,
-    parameter int unsigned SCRATCH_ORDER = 5
+    parameter int unsigned SCRATCH_ORDER = 5,
+    parameter bit          ACL_EN        = 1'b0
 ) (
     input logic                   clk,
     input logic                   rst_ni,
@@ -59,7 +61,8 @@ module alloc_pool_fv
       .POOL_ID      (0),
       .SCRATCH_EN   (SCRATCH_EN),
       .SCRATCH_BASE (SCRATCH_BASE),
-      .SCRATCH_ORDER(SCRATCH_ORDER)
+      .SCRATCH_ORDER(SCRATCH_ORDER),
+      .ACL_EN       (ACL_EN)
   ) u_pool (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -140,7 +143,8 @@ module alloc_pool_fv
     if (req_wait_q) assume (req_valid && req == req_q);
     if (rel_wait_q) assume (rel_valid && rel_base == rel_base_q && rel_order == rel_order_q);
     if (chk_wait_q) assume (chk_valid && chk_base == chk_base_q && chk_order == chk_order_q);
-    assume (req.op <= ALLOC_OP_CLAIM);  // route pool: no repair steps
+    if (!ACL_EN) assume (req.op <= ALLOC_OP_CLAIM);  // route pool: no repair steps
+    else assume (req.op <= ALLOC_OP_RB_END && !rebuild);  // ACL pool: repairs, no sweeps
     if (rebuild) assume (init_done && !busy);
     if (rebuild || rebuild_busy) assume (!rel_valid && !chk_valid && !pending);
 `ifdef BASIC_OPS  // alloc, free, release and check only: no claim, map error or rebuild
@@ -158,6 +162,13 @@ module alloc_pool_fv
   logic [            1:0]                 op_src;  // 0 port, 1 release, 2 check
   logic                                   op_alloc;
   logic                                   op_claim;
+  logic                                   op_rb_open;  // ACL repair steps
+  logic                                   op_rb_end;
+  logic [         NUM_SB-1:0]             rb_s;  // under an open repair
+  logic                                   open_s;
+  int unsigned                            free_in_use;  // free words of superblocks in use
+  int unsigned                            dead_used;  // allocated words of those out of use
+  int unsigned                            rb_free;  // free words of those under repair
   logic [         NUM_SB-1:0]             dead_s;  // out of use: map word read unreadable
   logic [         NUM_SB-1:0]             dead_now;  // with this cycle's event
   logic                                   swept_q;  // a rebuild sweep ended last cycle
@@ -271,11 +282,16 @@ module alloc_pool_fv
       op_src <= '0;
       op_alloc <= 1'b0;
       op_claim <= 1'b0;
+      op_rb_open <= 1'b0;
+      op_rb_end <= 1'b0;
+      rb_s <= '0;
+      open_s <= 1'b0;
       op_base <= '0;
       op_order <= '0;
     end else begin
       swept_q <= u_pool.stage_q == 4'd0 && u_pool.sweep_last && init_done;
       dead_s <= dead_now;
+      if (ecc.valid && ecc.uncorr) rb_s[ecc.addr[SB_W-1:0]] <= 1'b0;  // left out of the repair
       if (ecc.valid && ecc.uncorr && !dead_s[ecc.addr[SB_W-1:0]]) stale_q <= 1'b1;
       else if (u_pool.stage_q == 4'd13) stale_q <= 1'b0;
       if (op_live) op_age <= op_age + 1'b1;
@@ -289,6 +305,8 @@ module alloc_pool_fv
         op_src <= 2'd0;
         op_alloc <= (port_fire ? req.op : u_pool.port_req_q.op) == ALLOC_OP_ALLOC;
         op_claim <= (port_fire ? req.op : u_pool.port_req_q.op) == ALLOC_OP_CLAIM;
+        op_rb_open <= (port_fire ? req.op : u_pool.port_req_q.op) == ALLOC_OP_RB_OPEN;
+        op_rb_end <= (port_fire ? req.op : u_pool.port_req_q.op) == ALLOC_OP_RB_END;
         op_base <= port_fire ? req.base : u_pool.port_req_q.base;
         op_order <= port_fire ? req.order : u_pool.port_req_q.order;
       end
@@ -296,6 +314,8 @@ module alloc_pool_fv
         op_src <= 2'd1;
         op_alloc <= 1'b0;
         op_claim <= 1'b0;
+        op_rb_open <= 1'b0;
+        op_rb_end <= 1'b0;
         op_base <= rel_base;
         op_order <= rel_order;
       end
@@ -303,6 +323,8 @@ module alloc_pool_fv
         op_src <= 2'd2;
         op_alloc <= 1'b0;
         op_claim <= 1'b0;
+        op_rb_open <= 1'b0;
+        op_rb_end <= 1'b0;
         op_base <= chk_base;
         op_order <= chk_order;
       end
@@ -315,6 +337,16 @@ module alloc_pool_fv
           start_s[op_base] <= 1'b1;
           order_s[op_base] <= op_order;
           used_words <= used_words + (1 << op_order);
+        end else if (op_rb_open) begin
+          // the maps out of use are rewritten empty and put under repair
+          for (int w = 0; w < DEPTH; w++) if (dead_s[w/SB_WORDS]) start_s[w] <= 1'b0;
+          used_words <= used_words - dead_used;
+          rb_s <= dead_s;
+          open_s <= 1'b1;
+        end else if (op_rb_end) begin
+          dead_s <= dead_now & ~rb_s;
+          rb_s <= '0;
+          open_s <= 1'b0;
         end else begin
           start_s[op_base] <= 1'b0;
           used_words <= used_words - (1 << op_order);
@@ -347,10 +379,15 @@ module alloc_pool_fv
   localparam int unsigned LOG_DEPTH = $clog2(DEPTH);
   logic [LOG_DEPTH:0][DEPTH-1:0][LOG_DEPTH:0] occ_sum;
   logic [LOG_DEPTH:0] occ_count;
-  int unsigned free_in_use;  // free words of the superblocks in use
   always_comb begin
     free_in_use = 0;
-    for (int w = 0; w < DEPTH; w++) free_in_use += 32'(!occ_s[w] && !dead_s[w/SB_WORDS]);
+    dead_used = 0;
+    rb_free = 0;
+    for (int w = 0; w < DEPTH; w++) begin
+      free_in_use += 32'(!occ_s[w] && !dead_s[w/SB_WORDS]);
+      dead_used += 32'(occ_s[w] && dead_s[w/SB_WORDS]);
+      rb_free += 32'(!occ_s[w] && rb_s[w/SB_WORDS]);
+    end
   end
   always_comb begin
     occ_sum = '0;
@@ -373,6 +410,9 @@ module alloc_pool_fv
   int unsigned chk_retried;
   int unsigned rel_scan_cycles;  // recount cycles meanwhile
   int unsigned chk_scan_cycles;
+  int unsigned rel_scans_done;  // recounts ended meanwhile
+  int unsigned chk_scans_done;
+  int unsigned scan_elapsed;  // cycles of the current recount before this one
   localparam int unsigned SCAN_CYCLES = NUM_SB + 7;
   logic        rel_waiting;
   logic        chk_waiting;
@@ -389,7 +429,13 @@ module alloc_pool_fv
       chk_retried <= 0;
       rel_scan_cycles <= 0;
       chk_scan_cycles <= 0;
+      rel_scans_done <= 0;
+      chk_scans_done <= 0;
+      scan_elapsed <= 0;
     end else begin
+      scan_elapsed <= (scan_wait && u_pool.stage_q != 4'd13) ? scan_elapsed + 1 : 0;
+      rel_scans_done <= !rel_waiting ? 0 : rel_scans_done + 32'(u_pool.stage_q == 4'd13);
+      chk_scans_done <= !chk_waiting ? 0 : chk_scans_done + 32'(u_pool.stage_q == 4'd13);
       rel_scan_cycles <= !rel_waiting ? 0 : rel_scan_cycles + 32'(scan_wait);
       chk_scan_cycles <= !chk_waiting ? 0 : chk_scan_cycles + 32'(scan_wait);
       rel_retried <= !rel_waiting ? 0 : rel_retried + 32'(pick_again);
@@ -425,7 +471,7 @@ module alloc_pool_fv
     end
   end
   always_comb begin
-    if (rst_ni) begin
+    if (rst_ni && !ACL_EN) begin
       c_alloc_after_pick_again : cover (rsp_valid && op_alloc && rsp.status == ALLOC_OK && op_retried_q);
       c_free_ecc : cover (rsp_valid && !op_alloc && !op_claim && rsp.status == ALLOC_ECC);
       c_claim_ok : cover (rsp_valid && op_claim && rsp.status == ALLOC_OK);
@@ -436,6 +482,12 @@ module alloc_pool_fv
       c_late_free_ecc : cover (late_rsp && rsp_valid && !op_alloc && rsp.status == ALLOC_ECC);
       c_late_check_ecc : cover (late_rsp && chk_rsp_valid && chk_rsp_ecc);
       c_recount_done : cover (u_pool.stage_q == 4'd13 && free_words != 0 && dead_s != '0);
+    end
+    if (rst_ni && ACL_EN) begin
+      c_acl_claim_ok : cover (rsp_valid && op_claim && rsp.status == ALLOC_OK);
+      c_acl_claim_ecc : cover (rsp_valid && op_claim && rsp.status == ALLOC_ECC);
+      c_acl_end_words : cover (rsp_valid && op_rb_end && rsp.status == ALLOC_OK && rsp.base != 0 &&
+                               rsp.base != 64);
     end
   end
 `endif
@@ -543,14 +595,35 @@ module alloc_pool_fv
       // progress: a waiting release or check is taken within the bound (each
       // pick again takes a superblock out of use, so at most NUM_SB of them)
       a_rel_accept_bound :
-      assert (rel_wait_cycles <= ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB + rel_scan_cycles);
+      assert (64'(rel_wait_cycles) <= 64'(ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB) +
+              64'(rel_scan_cycles));
       a_chk_accept_bound :
-      assert (chk_wait_cycles <= ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB + chk_scan_cycles);
+      assert (64'(chk_wait_cycles) <= 64'(ACCEPT_BOUND + (OP_LAT + 1) * NUM_SB) +
+              64'(chk_scan_cycles));
       // a recount scan per superblock that went out of use while waiting
+      // helpers: the length of a recount, and one per operation that found an
+      // unreadable word
+      if (!scan_wait) assert (scan_elapsed == 0);
+      if (u_pool.stage_q == 4'd1 && u_pool.recount_q) assert (scan_elapsed == 0);
+      if (u_pool.stage_q == 4'd11) assert (scan_elapsed == 32'(u_pool.sweep_sb_q) + 1);
+      if (u_pool.stage_q == 4'd12) begin
+        assert (scan_elapsed <= NUM_SB + 1 + (u_pool.scan_rd1_q ? 0 : u_pool.scan_rd2_q ? 1 :
+                                              u_pool.scan_rd3_q ? 2 : u_pool.scan_add_q ? 3 : 4));
+      end
+      if (u_pool.stage_q == 4'd13) assert (scan_elapsed <= NUM_SB + 6);
+      // (64-bit sums: no wrap)
+      assert (64'(rel_scan_cycles) <= 64'(SCAN_CYCLES) * 64'(rel_scans_done) +
+              64'(scan_wait ? scan_elapsed : 0));
+      assert (64'(chk_scan_cycles) <= 64'(SCAN_CYCLES) * 64'(chk_scans_done) +
+              64'(scan_wait ? scan_elapsed : 0));
+      assert (64'(rel_scans_done) + 64'(scan_wait) + 64'(op_live) <=
+              64'(rel_passed) + 64'(rel_retried) + 1);
+      assert (64'(chk_scans_done) + 64'(scan_wait) + 64'(op_live) <=
+              64'(chk_passed) + 64'(chk_retried) + 1);
       a_rel_scan_bound :
-      assert (rel_scan_cycles <= SCAN_CYCLES * (rel_passed + rel_retried + 1));
+      assert (64'(rel_scan_cycles) <= 64'(SCAN_CYCLES) * (64'(rel_passed) + 64'(rel_retried) + 1));
       a_chk_scan_bound :
-      assert (chk_scan_cycles <= SCAN_CYCLES * (chk_passed + chk_retried + 1));
+      assert (64'(chk_scan_cycles) <= 64'(SCAN_CYCLES) * (64'(chk_passed) + 64'(chk_retried) + 1));
       // a pick again still to come counts its superblock already
       assert (rel_retried <= NUM_SB && chk_retried <= NUM_SB);
       assert (64'(rel_retried) + 64'(retry_coming) <= 64'($countones(dead_now)));
@@ -559,18 +632,20 @@ module alloc_pool_fv
       a_chk_passed : assert (chk_passed <= 2 && (chk_passed < 2 || u_pool.rr_last_q == 2'd1));
       assert (rel_passed == 0 || u_pool.rr_last_q != 2'd1);
       assert (chk_passed == 0 || u_pool.rr_last_q != 2'd2);
-      assert (!op_live || u_pool.rr_last_q == op_src);
+      assert (!(op_live || u_pool.recount_q || u_pool.retry_q) || u_pool.rr_last_q == op_src);
       if (rel_wait_cycles != 0) begin
-        assert (wait_ok(rel_wait_cycles - rel_scan_cycles, rel_passed + rel_retried));
+        assert (rel_scan_cycles <= rel_wait_cycles &&
+                wait_ok(rel_wait_cycles - rel_scan_cycles, rel_passed + rel_retried));
       end
       if (chk_wait_cycles != 0) begin
-        assert (wait_ok(chk_wait_cycles - chk_scan_cycles, chk_passed + chk_retried));
+        assert (chk_scan_cycles <= chk_wait_cycles &&
+                wait_ok(chk_wait_cycles - chk_scan_cycles, chk_passed + chk_retried));
       end
     end
     // invariants: the operation tracked here is the one in the pool
     if (rst_ni) begin
       assert (u_pool.stage_q <= 4'd13);  // ST_SCAN_END
-      assert (u_pool.rr_last_q <= 2'd2);
+      assert (u_pool.rr_last_q <= 2'd2 && u_pool.op_src_q <= 2'd2 && op_src <= 2'd2);
       if (!init_done) assert (u_pool.stage_q == 4'd0 && !u_pool.rebuild_pend_q && !u_pool.retry_q);
       assert (op_live == (u_pool.stage_q >= 4'd2 && u_pool.stage_q <= 4'd10));
       // recount: out of the way of every operation, one per superblock lost
@@ -585,6 +660,16 @@ module alloc_pool_fv
       if (!(u_pool.stage_q == 4'd11 || u_pool.stage_q == 4'd12)) begin
         assert (!u_pool.scan_rd1_q && !u_pool.scan_rd2_q && !u_pool.scan_rd3_q &&
                 !u_pool.scan_add_q);
+      end
+      // scan reads in the pipeline: in sweep order, behind the pointer
+      if (u_pool.scan_rd1_q && u_pool.scan_rd2_q) assert (u_pool.scan_sb2_q < u_pool.scan_sb1_q);
+      if (u_pool.scan_rd2_q && u_pool.scan_rd3_q) assert (u_pool.scan_sb3_q < u_pool.scan_sb2_q);
+      if (u_pool.scan_rd1_q && u_pool.scan_rd3_q) assert (u_pool.scan_sb3_q < u_pool.scan_sb1_q);
+      if (u_pool.stage_q == 4'd11) begin
+        if (u_pool.scan_rd1_q) assert (u_pool.scan_sb1_q < u_pool.sweep_sb_q);
+        if (u_pool.scan_rd2_q) assert (u_pool.scan_sb2_q < u_pool.sweep_sb_q);
+        if (u_pool.scan_rd3_q) assert (u_pool.scan_sb3_q < u_pool.sweep_sb_q);
+        if (u_pool.sweep_sb_q == '0) assert (!u_pool.scan_add_q);
       end
       if (u_pool.scan_rd1_q) begin
         assert (!u_pool.out_of_use_q[u_pool.scan_sb1_q] &&
@@ -606,6 +691,10 @@ module alloc_pool_fv
                 (u_pool.op_kind_q == 2'd3) == op_claim);
       end
       assert (!(op_alloc && op_claim));
+      if (!ACL_EN) begin
+        assert (!op_rb_open && !op_rb_end && rb_s == '0 && !open_s && !u_pool.rb_read_q &&
+                u_pool.rebuilt_q == '0 && !u_pool.acl_open_q);
+      end
       assert (!u_pool.parked_q || u_pool.port_req_q.op == ALLOC_OP_ALLOC);
       if ((op_live || u_pool.retry_q || u_pool.defer_q) && op_src == 2'd0) begin
         assert ((u_pool.port_req_q.op == ALLOC_OP_ALLOC) == op_alloc &&
@@ -769,6 +858,44 @@ module alloc_pool_fv
       end
       if (dead_s == '0) a_conservation_all : assert (32'(free_words) + 32'(used_words) == DEPTH);
       a_used_words : assert (used_words == 32'(occ_count));
+      // the open waits for the pool's deferred frees
+      if (ACL_EN && port_fire && req.op == ALLOC_OP_RB_OPEN) a_acl_open_wait : assert (!pending);
+      if (ACL_EN && rsp_valid) begin
+        // ACL repair: allocs only in use, claims only under an open repair into
+        // free words, the open takes every superblock out of use, the end
+        // returns the free words under repair
+        if (op_alloc && rsp.status == ALLOC_OK) begin
+          a_acl_alloc_in_use :
+          assert (!dead_s[rsp.base[SB_OFF_W+:SB_W]] && !u_pool.rebuilt_q[rsp.base[SB_OFF_W+:SB_W]]
+                  && shadow_block_free(rsp.base, op_order));
+        end
+        if (op_claim && rsp.status == ALLOC_OK) begin
+          a_acl_claim_rebuilt :
+          assert (valid_block(op_base, op_order) && open_s && rb_s[op_base[SB_OFF_W+:SB_W]] &&
+                  shadow_block_free(op_base, op_order));
+        end
+        if (op_claim && rsp.status != ALLOC_OK) begin
+          a_acl_claim_refused :
+          assert (rsp.status == ALLOC_BAD_BLOCK || (rsp.status == ALLOC_ECC && open_s &&
+                                                   valid_block(op_base, op_order) &&
+                                                   dead_s[op_base[SB_OFF_W+:SB_W]]));
+          if (rsp.status == ALLOC_BAD_BLOCK) begin
+            a_acl_claim_bad :
+            assert (!(valid_block(op_base, op_order) && open_s && rb_s[op_base[SB_OFF_W+:SB_W]] &&
+                      shadow_block_free(op_base, op_order)));
+          end
+        end
+        if (op_rb_open) begin
+          a_acl_open :
+          assert (rsp.status == (open_s ? ALLOC_BAD_BLOCK : ALLOC_OK) &&
+                  (open_s || 32'(rsp.base) == $countones(dead_s)));
+        end
+        if (op_rb_end) begin
+          a_acl_end :
+          assert (rsp.status == (open_s ? ALLOC_OK : ALLOC_BAD_BLOCK) &&
+                  (!open_s || 32'(rsp.base) == rb_free));
+        end
+      end
 `endif
 `ifndef COUNT
       // invariants: map words and summaries agree with the shadow (outside a

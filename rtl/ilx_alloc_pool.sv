@@ -189,10 +189,11 @@ module ilx_alloc_pool
 
   assign idle = (stage_q == ST_IDLE) & init_done_q;
   // A recount, a retry and a rebuild go before new work; a parked alloc may
-  // still finish. A repair opens once no deferred free of the pool is queued.
+  // still finish, but not ahead of a recount. A repair opens once no deferred
+  // free of the pool is queued.
   assign hold_new = recount_q | retry_q | rebuild_i | rebuild_pend_q;
   assign port_wait = (req_i.op == ALLOC_OP_RB_OPEN) & pending_i;
-  assign want[SRC_PORT] = parked_q ? wake_q : req_valid_i & ~hold_new & ~port_wait;
+  assign want[SRC_PORT] = parked_q ? wake_q & ~recount_q : req_valid_i & ~hold_new & ~port_wait;
   assign want[SRC_REL] = rel_valid_i & ~hold_new;
   assign want[SRC_CHK] = chk_valid_i & ~hold_new;
   assign retry_go = idle & retry_q & ~recount_q;
@@ -257,15 +258,15 @@ module ilx_alloc_pool
   logic scan_open;
   logic scan_end;
   assign scan_open = ACL_EN & grant[SRC_PORT] & (acc_kind == KIND_RB_OPEN) & ~acl_open_q;
-  assign scan_end = ACL_EN & grant[SRC_PORT] & (acc_kind == KIND_RB_END) & acl_open_q;
-  assign scan_go = idle & (recount_q | scan_open | scan_end);
+  assign scan_end  = ACL_EN & grant[SRC_PORT] & (acc_kind == KIND_RB_END) & acl_open_q;
+  assign scan_go   = idle & (recount_q | scan_open | scan_end);
 
   // ---------------------------------------------------------------------------
   // Stage sequence
   // ---------------------------------------------------------------------------
   logic sweep_last;
   logic scan_drained;
-  assign sweep_last = sweep_sb_q == SB_W'(NUM_SB - 1);
+  assign sweep_last   = sweep_sb_q == SB_W'(NUM_SB - 1);
   assign scan_drained = ~scan_rd1_q & ~scan_rd2_q & ~scan_rd3_q & ~scan_add_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -880,8 +881,7 @@ module ilx_alloc_pool
   assign rsp_now = write_stage & ~recount_set;
   assign rsp_scan = scan_done & (scan_mode_q != SCAN_COUNT);
   assign rsp_late = scan_done & (scan_mode_q == SCAN_COUNT) & defer_q;
-  assign rsp_valid_o = (op_src_q == SRC_PORT) &
-      ((rsp_now & ~park_q) | rsp_scan | rsp_late);
+  assign rsp_valid_o = (op_src_q == SRC_PORT) & ((rsp_now & ~park_q) | rsp_scan | rsp_late);
   assign rsp_o.status = (rsp_scan | ok_q) ? ALLOC_OK : ecc_fail_q ? ALLOC_ECC :
       (op_kind_q == KIND_ALLOC) ? ALLOC_OOM : ALLOC_BAD_BLOCK;
   assign rsp_o.base = rsp_scan ? BLOCK_PTR_W'(scan_sum_q) : rsp_base_q;

@@ -82,7 +82,8 @@ module ilx_regs_framer
     case (hdr.code)
       OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH, OP_ROUTE_RECLAIM: route_class = 1'b1;
       OP_ACL_ALLOC, OP_ACL_FREE, OP_ACL_WRITE_NODE, OP_ACL_WRITE_RULE, OP_ACL_FLIP,
-          OP_ACL_REBUILD, OP_ACL_CLAIM: ;
+          OP_ACL_REBUILD, OP_ACL_CLAIM:
+      route_class = 1'b0;
       default: known_code = 1'b0;  // OP_NONE, 12..14 and a stray OP_CONT
     endcase
   end

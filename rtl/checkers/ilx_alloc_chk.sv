@@ -3,7 +3,9 @@
 `ifndef SYNTHESIS
 module ilx_alloc_chk
   import ilx_pkg::*;
-(
+#(
+    parameter int unsigned SCAN_CYCLES = 64  // longest scan of any pool
+) (
     input logic                         clk,
     input logic                         rst_ni,
     input logic                         upd_alloc_dfl_valid_i,
@@ -29,7 +31,10 @@ module ilx_alloc_chk
     input logic           [        4:0] acl_count,
     input logic                         acl_push_valid,
     input logic                         acl_push_ready,
-    input logic                         chk_busy_q
+    input logic                         chk_busy_q,
+    input logic                         req_valid_i                 [NUM_POOLS],
+    input logic                         req_ready_o                 [NUM_POOLS],
+    input ilx_alloc_req_t               req_i                       [NUM_POOLS]
 );
   localparam int unsigned OP_PERIOD = 10;
   // The head's pool finishes its operation, then serves at most its request
@@ -54,36 +59,48 @@ module ilx_alloc_chk
       (commit_alloc_epoch_i != acl_head_epoch || !key_alloc_older_inflight_i);
 
   // Progress: a releasable head leaves within the bound, plus one operation
-  // time per unreadable map word met meanwhile (an alloc that meets one picks
-  // again).
+  // time and one recount scan per unreadable map word met meanwhile (an alloc
+  // that meets one picks again), and one scan per ACL repair step taken.
   int unsigned lpm_wait;
   int unsigned acl_wait;
   int unsigned lpm_uncorr;
   int unsigned acl_uncorr;
   int unsigned uncorr_now;
+  int unsigned repair_now;
+  int unsigned lpm_repairs;
+  int unsigned acl_repairs;
   always_comb begin
     uncorr_now = 0;
+    repair_now = 0;
     for (int p = 0; p < NUM_POOLS; p++) begin
       uncorr_now += 32'(alloc_regs_ecc_o[p].valid && alloc_regs_ecc_o[p].uncorr);
+      repair_now += 32'(req_valid_i[p] && req_ready_o[p] &&
+                        (req_i[p].op == ALLOC_OP_RB_OPEN || req_i[p].op == ALLOC_OP_RB_END));
     end
   end
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      lpm_wait   <= 0;
-      acl_wait   <= 0;
+      lpm_wait <= 0;
+      acl_wait <= 0;
       lpm_uncorr <= 0;
       acl_uncorr <= 0;
+      lpm_repairs <= 0;
+      acl_repairs <= 0;
     end else begin
-      lpm_wait   <= (lpm_releasable && !lpm_pop) ? lpm_wait + 1 : 0;
-      acl_wait   <= (acl_releasable && !acl_pop) ? acl_wait + 1 : 0;
+      lpm_repairs <= (lpm_releasable && !lpm_pop) ? lpm_repairs + repair_now : 0;
+      acl_repairs <= (acl_releasable && !acl_pop) ? acl_repairs + repair_now : 0;
+      lpm_wait <= (lpm_releasable && !lpm_pop) ? lpm_wait + 1 : 0;
+      acl_wait <= (acl_releasable && !acl_pop) ? acl_wait + 1 : 0;
       lpm_uncorr <= (lpm_releasable && !lpm_pop) ? lpm_uncorr + uncorr_now : 0;
       acl_uncorr <= (acl_releasable && !acl_pop) ? acl_uncorr + uncorr_now : 0;
     end
   end
   a_lpm_release_bound :
-  assert property (lpm_wait <= RELEASE_BOUND + OP_PERIOD * lpm_uncorr);
+  assert property (lpm_wait <= RELEASE_BOUND + (OP_PERIOD + SCAN_CYCLES) * lpm_uncorr +
+      SCAN_CYCLES * lpm_repairs);
   a_acl_release_bound :
-  assert property (acl_wait <= RELEASE_BOUND + OP_PERIOD * acl_uncorr);
+  assert property (acl_wait <= RELEASE_BOUND + (OP_PERIOD + SCAN_CYCLES) * acl_uncorr +
+      SCAN_CYCLES * acl_repairs);
 
   // Room reporting and list flow control.
   a_dfl_space :
@@ -126,7 +143,9 @@ module ilx_alloc_chk
   assert property (alloc_upd_rebuild_busy_o |-> alloc_busy_o);
 endmodule
 
-bind ilx_alloc ilx_alloc_chk u_ilx_alloc_chk (
+bind ilx_alloc ilx_alloc_chk #(
+    .SCAN_CYCLES(((NODE_DEPTH > RESULT_DEPTH) ? NODE_DEPTH : RESULT_DEPTH) / 64 + CUT_DEPTH / 64 + 8)
+) u_ilx_alloc_chk (
     .clk                         (clk),
     .rst_ni                      (rst_ni),
     .upd_alloc_dfl_valid_i       (upd_alloc_dfl_valid_i),
@@ -152,6 +171,9 @@ bind ilx_alloc ilx_alloc_chk u_ilx_alloc_chk (
     .acl_count                   (acl_count),
     .acl_push_valid              (acl_push_valid),
     .acl_push_ready              (acl_push_ready),
-    .chk_busy_q                  (chk_busy_q)
+    .chk_busy_q                  (chk_busy_q),
+    .req_valid_i                 (req_valid_i),
+    .req_ready_o                 (req_ready_o),
+    .req_i                       (req_i)
 );
 `endif

@@ -273,10 +273,10 @@ module ilx_alloc_pool_chk
           occ_s[w]   <= 1'b0;
           start_s[w] <= 1'b0;
         end
-        dead_s <= '0;
+        dead_s  <= '0;
         stale_s <= 1'b0;
-        used_s <= 0;
-        free_s <= DEPTH - RESERVED;
+        used_s  <= 0;
+        free_s  <= DEPTH - RESERVED;
         if (SCRATCH_EN) begin
           for (int unsigned w = SCRATCH_BASE; w < SCRATCH_BASE + (1 << SCRATCH_ORDER); w++) begin
             occ_s[w] <= 1'b1;
@@ -375,15 +375,20 @@ module ilx_alloc_pool_chk
         op_base, op_order
     ));
     a_claim_refused :
-    assert property (claim_rsp && !claim_ok_rsp |->
-        (rsp_o.status == ALLOC_ECC && block_rebuilt(op_base, op_order)) ||
-        (rsp_o.status == ALLOC_BAD_BLOCK && !(block_rebuilt(op_base, op_order) &&
-                                               shadow_free(op_base, op_order))));
+    assert property (claim_rsp && !claim_ok_rsp |-> (rsp_o.status == ALLOC_ECC && block_rebuilt(
+        op_base, op_order
+    )) || (rsp_o.status == ALLOC_BAD_BLOCK && !(block_rebuilt(
+        op_base, op_order
+    ) && shadow_free(
+        op_base, op_order
+    ))));
     // repair steps: an open takes every superblock out of use, waits for the
     // deferred frees of the pool; an end returns the free words under repair
     a_rb_open_data :
     assert property (rsp_valid_o && req_op == ALLOC_OP_RB_OPEN && rsp_o.status == ALLOC_OK |->
-        !open_s && 32'(rsp_o.base) == $countones(dead_s));
+        !open_s && 32'(rsp_o.base) == $countones(
+        dead_s
+    ));
     a_rb_end_data :
     assert property (rsp_valid_o && req_op == ALLOC_OP_RB_END && rsp_o.status == ALLOC_OK |->
         open_s && 32'(rsp_o.base) == rb_free());
@@ -392,8 +397,15 @@ module ilx_alloc_pool_chk
         rsp_o.status == ALLOC_BAD_BLOCK && open_s == (req_op == ALLOC_OP_RB_OPEN));
     a_rb_open_no_pending :
     assert property (req_valid_i && req_ready_o && req_i.op == ALLOC_OP_RB_OPEN |-> !pending_i);
+    // (a repair end drops them at its last cycle; a claim reading its word
+    // unreadable drops one a cycle before its event)
+    logic [NUM_SB-1:0] rb_now;
+    always_comb begin
+      rb_now = rb_s;
+      if (ecc_valid && ecc_uncorr) rb_now[ecc_addr[SB_W-1:0]] = 1'b0;
+    end
     a_rebuilt_flags :
-    assert property (!(scanning && scan_mode_q == 2'd0) |-> rebuilt_q == rb_s &&
+    assert property (!(scanning && scan_mode_q != 2'd1) |-> rebuilt_q == rb_now &&
         acl_open_q == open_s);
     a_rebuilt_out_of_use :
     assert property ((rebuilt_q & ~out_of_use_q) == '0);

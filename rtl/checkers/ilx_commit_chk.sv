@@ -1,5 +1,6 @@
 // Assertions for ilx_commit: reserved-slot spacing, epoch and visible-write
-// grant (V2), flip ordering, staging queues and write-port handshakes.
+// grant (V2), flip ordering, staging queues, write-port handshakes and the
+// allocator requests and answers of ACL_ALLOC, ACL_REBUILD and ACL_CLAIM.
 `ifndef SYNTHESIS
 // disable iff samples the asynchronous reset: assertion-only use
 // verilator lint_off SYNCASYNCNET
@@ -30,7 +31,7 @@ module ilx_commit_chk
     input logic                           alloc_commit_dfl_ready_i,
     input ilx_dfl_entry_t                 commit_alloc_dfl_o,
     // verilator lint_off UNUSEDSIGNAL
-    input ilx_root_wr_t                   commit_acl_root_wr_o,         // valid only
+    input ilx_root_wr_t                   commit_acl_root_wr_o,                        // valid only
     // verilator lint_on UNUSEDSIGNAL
     input logic                           flip_req,
     input logic                           all_stages_empty,
@@ -40,7 +41,9 @@ module ilx_commit_chk
     input logic           [NUM_BANKS-1:0] stage_ready,
     input logic           [NUM_BANKS-1:0] stage_req_valid,
     input logic           [NUM_BANKS-1:0] stage_ack,
-    input logic                           node_ok
+    input logic                           node_ok,
+    input logic                           commit_alloc_req_valid_o   [NUM_ACL_POOLS],
+    input ilx_alloc_req_t                 commit_alloc_req_o         [NUM_ACL_POOLS]
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -108,6 +111,28 @@ module ilx_commit_chk
     a_ack_has_req :
     assert property (stage_ack[b] |-> stage_req_valid[b]);
   end
+  // Pool requests carry the command at the head: its pool, and the operation,
+  // order and base its opcode names (ACL_REBUILD phase in order[0]).
+  for (genvar p = 0; p < NUM_ACL_POOLS; p++) begin : g_pool_req
+    a_pool_req_cmd :
+    assert property (commit_alloc_req_valid_o[p] |-> regs_commit_cmd_valid_i &&
+        32'(regs_commit_cmd_i.pool) == p && ((regs_commit_cmd_i.opcode == OP_ACL_ALLOC &&
+        commit_alloc_req_o[p].op == ALLOC_OP_ALLOC &&
+        commit_alloc_req_o[p].order == regs_commit_cmd_i.order) ||
+        (regs_commit_cmd_i.opcode == OP_ACL_REBUILD && commit_alloc_req_o[p].op ==
+        (regs_commit_cmd_i.order[0] ? ALLOC_OP_RB_END : ALLOC_OP_RB_OPEN)) ||
+        (regs_commit_cmd_i.opcode == OP_ACL_CLAIM && commit_alloc_req_o[p].op == ALLOC_OP_CLAIM &&
+        commit_alloc_req_o[p].order == regs_commit_cmd_i.order &&
+        commit_alloc_req_o[p].base == BLOCK_PTR_W'(regs_commit_cmd_i.addr))));
+  end
+  // Completions of the repair commands: only the statuses they can have.
+  a_rebuild_status :
+  assert property (commit_regs_cpl_valid_o && commit_regs_cpl_o.opcode == OP_ACL_REBUILD |->
+      commit_regs_cpl_o.status inside {ST_OK, ST_BAD_COMMAND});
+  a_claim_status :
+  assert property (commit_regs_cpl_valid_o && commit_regs_cpl_o.opcode == OP_ACL_CLAIM |->
+      commit_regs_cpl_o.status inside {ST_OK, ST_BAD_BLOCK, ST_ECC_ERROR, ST_BAD_COMMAND} &&
+      commit_regs_cpl_o.data == '0);
   // Stream rules at the command input, completion output and free request.
   m_cmd_hold :
   assert property (regs_commit_cmd_valid_i && !commit_regs_cmd_ready_o |=>
@@ -159,6 +184,8 @@ bind ilx_commit ilx_commit_chk #(
     .stage_ready                (stage_ready),
     .stage_req_valid            (stage_req_valid),
     .stage_ack                  (stage_ack),
-    .node_ok                    (node_ok)
+    .node_ok                    (node_ok),
+    .commit_alloc_req_valid_o   (commit_alloc_req_valid_o),
+    .commit_alloc_req_o         (commit_alloc_req_o)
 );
 `endif

@@ -123,6 +123,15 @@ class alloc_pool_model;
     return "";
   endfunction
 
+  // Checks an OK claim of an ACL repair (its superblock is out of use).
+  function string claim(int unsigned base, int unsigned order);
+    if (!rb_open || !rb_sb[base/64]) return $sformatf("claim %0d outside a repair", base);
+    if (!block_free(base, order)) return $sformatf("claim %0d/%0d overlaps", base, order);
+    mark(base, order);
+    used_words += 1 << order;
+    return "";
+  endfunction
+
   function int first_owned(int unsigned base, int unsigned order);
     for (int unsigned w = base; w < base + (1 << order); w++) if (owner[w] != -1) return owner[w];
     return -1;

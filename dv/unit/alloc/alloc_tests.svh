@@ -643,11 +643,12 @@ task automatic test_map_ecc_route();
   end_test("map ECC in a route pool", e);
 endtask
 
-// Break one map word of a pool (two bits: uncorrectable until rewritten).
-task automatic break_map(string path, int unsigned sb);
+// Break one map word of the rule-row pool (two bits: uncorrectable until
+// rewritten). Its map (16 words) is flops inside the RAM wrapper, not a macro.
+task automatic break_rule_map(int unsigned sb);
   @(negedge clk);
-  ilx_sram_fault_pkg::flip(path, sb, 9);
-  ilx_sram_fault_pkg::flip(path, sb, 70);
+  dut.g_pool[POOL_RULE].u_map.g_flops.mem_q[sb][9] ^= 1'b1;
+  dut.g_pool[POOL_RULE].u_map.g_flops.mem_q[sb][70] ^= 1'b1;
   wait_cycles(2);
 endtask
 
@@ -666,17 +667,10 @@ task automatic test_acl_repair();
   int unsigned bad_sb;
   longint unsigned t_release;
   longint unsigned t_open;
-  string path[$];
   ilx_alloc_status_e status;
   start_test("ACL repair");
   reset_dut();
   wait_init();
-  path = ilx_sram_fault_pkg::find_ram("dut.g_pool[18].u_map");
-  if (path.size() != 1) begin
-    error("map RAM of the rule-row pool not found among the macro models");
-    end_test("ACL repair", e);
-    return;
-  end
   allow_ecc[p] = 1'b1;
   // superblock 0: 0/3, 8/3, 16/2 live (20 rows); superblock 1: 64/6
   for (int i = 0; i < 3; i++) begin
@@ -688,7 +682,7 @@ task automatic test_acl_repair();
   quiesce();
   words = free_words[p];
   // the next small alloc picks superblock 0 (best fit) and reads it unreadable
-  break_map(path[0], 0);
+  break_rule_map(0);
   seen = ecc_seen[p];
   pool_op(p, ALLOC_OP_ALLOC, 2, 0, status, base);
   if (status != ALLOC_OK || base / 64 == 0) error("alloc after the map error in superblock 0");
@@ -700,7 +694,7 @@ task automatic test_acl_repair();
   // a second superblock out of use (a deferred free reads it)
   pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
   bad_sb = base / 64;
-  break_map(path[0], bad_sb);
+  break_rule_map(bad_sb);
   acl_defer(p, base, 6, status);
   if (status != ALLOC_ECC) error("deferred free reading an unreadable word not ALLOC_ECC");
   quiesce();
@@ -743,7 +737,7 @@ task automatic test_acl_repair();
   pool_op(p, ALLOC_OP_CLAIM, 5, 0, status, base);  // overlaps the claimed blocks
   if (status != ALLOC_BAD_BLOCK) error("claim overlapping claimed blocks not refused");
   // the other rebuilt word turns unreadable: its claim answers ALLOC_ECC
-  break_map(path[0], bad_sb);
+  break_rule_map(bad_sb);
   seen = ecc_seen[p];
   pool_op(p, ALLOC_OP_CLAIM, 4, bad_sb * 64, status, base);
   if (status != ALLOC_ECC) error("claim reading an unreadable rebuilt word not ALLOC_ECC");

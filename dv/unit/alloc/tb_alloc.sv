@@ -342,7 +342,7 @@ module tb_alloc;
         error($sformatf("pool %0d %s %0d/%0d: %s, expected %s", p, op.name(), base, order,
                         status.name(), expect_st.name()));
       end else if (status == ALLOC_OK && op == ALLOC_OP_CLAIM) begin
-        msg = model[p].take(base, order);
+        msg = (p >= NUM_LPM_POOLS) ? model[p].claim(base, order) : model[p].take(base, order);
         if (msg != "") error($sformatf("pool %0d claim %0d/%0d: %s", p, base, order, msg));
       end else if (status == ALLOC_OK) begin
         model[p].release_block(base, order);

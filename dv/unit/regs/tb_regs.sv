@@ -246,10 +246,14 @@ module tb_regs;
         cmd.pool  = 3'($urandom);
         cmd.order = 3'($urandom);
       end
-      OP_ACL_FREE: begin
+      OP_ACL_FREE, OP_ACL_CLAIM: begin
         cmd.pool  = 3'($urandom);
         cmd.addr  = 12'($urandom);
         cmd.order = 3'($urandom);
+      end
+      OP_ACL_REBUILD: begin
+        cmd.pool  = 3'($urandom);
+        cmd.order = 3'($urandom_range(0, 1));  // the phase, in order[0]
       end
       OP_ACL_WRITE_NODE: begin
         cmd.pool = 3'($urandom);
@@ -282,10 +286,14 @@ module tb_regs;
         beat[34:32] = cmd.order;
         beat[37:35] = cmd.pool;
       end
-      OP_ACL_FREE: begin
+      OP_ACL_FREE, OP_ACL_CLAIM: begin
         beat[34:32] = cmd.order;
         beat[46:35] = cmd.addr;
         beat[49:47] = cmd.pool;
+      end
+      OP_ACL_REBUILD: begin
+        beat[32] = cmd.order[0];
+        beat[37:35] = cmd.pool;
       end
       OP_ACL_WRITE_NODE: begin
         beat[71:32] = cmd.node;

@@ -37,7 +37,7 @@ function automatic bit route_code(input int code);
 endfunction
 
 function automatic void send_good_random();
-  int code = $urandom_range(1, 9);
+  int code = $urandom_range(1, 11);
   if (route_code(code)) send_good_route(code);
   else send_good_acl(code);
 endfunction
@@ -97,6 +97,8 @@ task automatic test_header_codes();
   check(hdr_value("OP_ACL_WRITE_RULE") == OP_ACL_WRITE_RULE, "header OP_ACL_WRITE_RULE");
   check(hdr_value("OP_ACL_FLIP") == OP_ACL_FLIP, "header OP_ACL_FLIP");
   check(hdr_value("OP_ROUTE_RECLAIM") == OP_ROUTE_RECLAIM, "header OP_ROUTE_RECLAIM");
+  check(hdr_value("OP_ACL_REBUILD") == OP_ACL_REBUILD, "header OP_ACL_REBUILD");
+  check(hdr_value("OP_ACL_CLAIM") == OP_ACL_CLAIM, "header OP_ACL_CLAIM");
   check(hdr_value("OP_CONT") == OP_CONT, "header OP_CONT");
   check(hdr_value("ST_OK") == ST_OK, "header ST_OK");
   check(hdr_value("ST_REPLACED") == ST_REPLACED, "header ST_REPLACED");
@@ -427,7 +429,7 @@ task automatic test_ready_before_init();
 endtask
 
 task automatic test_dispatch_all_opcodes();
-  for (int code = 1; code <= 9; code++) begin
+  for (int code = 1; code <= 11; code++) begin
     for (int n = 0; n < 6; n++) begin
       if (route_code(code)) send_good_route(code);
       else send_good_acl(code);
@@ -444,10 +446,10 @@ task automatic test_framing();
   ilx_acl_cmd_t rule;
   int bad_beats[] = '{0, 2, 3};
   int bad_cont[] = '{0, 1, 7, 14};
-  int unknown[] = '{0, 10, 11, 12, 13, 14};
+  int unknown[] = '{0, 12, 13, 14};
 
   // wrong beat count: one-beat opcodes with beats 0, 2, 3
-  for (int code = 1; code <= 9; code++) begin
+  for (int code = 1; code <= 11; code++) begin
     if (code == OP_ACL_WRITE_RULE) continue;
     foreach (bad_beats[i]) begin
       tag = new_tag();
@@ -480,7 +482,7 @@ task automatic test_framing();
   send_good_random();
 
   // late tlast: a one-beat command running into a second beat that looks good
-  for (int code = 1; code <= 9; code++) begin
+  for (int code = 1; code <= 11; code++) begin
     if (code == OP_ACL_WRITE_RULE) continue;
     tag = new_tag();
     cpl_expected.push_back(bad_cpl(code, tag));
