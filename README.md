@@ -49,8 +49,10 @@ lookups run at full rate.
   rebuilds the node and result allocator maps from the live tries under full-rate lookups (so
   blocks under unreadable words come back without a reset).
 - Buddy allocator per bank (orders 0–6) in bitmap form with best fit, exact-block free check,
-  free-word counters, retry while deferred blocks are pending; a superblock whose map word is
-  unreadable is taken out of use and allocation goes elsewhere.
+  free-word counters over the superblocks in use, retry while deferred blocks are pending; a
+  superblock whose map word is unreadable is taken out of use and allocation goes elsewhere;
+  ACL_REBUILD and ACL_CLAIM give ACL pools such superblocks back with the live blocks the host
+  names.
 - SECDED (Hsiao) on every RAM; correctable errors corrected, uncorrectable ones flagged in the
   result, and every event counted and logged: separate 16-record logs for corrected and
   uncorrectable errors, records of route RAMs naming the VRF and family, and a filter per log
@@ -183,19 +185,22 @@ reports without failing `make test`.
 - **Scratch block after a double-bit error**: if a scratch word goes bad before its move-out, the
   delete completes and that bank's scratch is retired until its array is superseded or flushed; a
   delete in that bank that then finds the bank full completes OUT_OF_MEMORY.
-- **Allocator superblocks out of use**: FREE_WORDS still counts the free words such a superblock
-  held, and in the ACL pools (12..18) it stays out of use until reset (the host owns ACL memory,
-  so there is no rebuild from tables).
+- **FREE_WORDS after a map error** drops the superblock's free words by a recount scan of the
+  pool's map words (up to the pool's superblock count + 7 cycles, 1,543 in the full result bank);
+  for those cycles the register still shows the old count, though the answer of the operation
+  that found the error waits for the scan.
 - **FIFO double-bit errors**: an uncorrectable word in the command, completion or result FIFO is
   logged but its data passes on unmarked (a command beat is still parsed).
 - **route_scratch_reuse** also passes on the RTL from before the scratch review (the design already
   held scratch busy); the rule is shown by the route engine unit test and the `upd_scratch` proof.
 - **Bounded proofs**: free-word conservation is proved to 24 cycles from reset, and to 18 with
-  claims, map errors and rebuilds; deferred-free release progress to 28. The other proofs are
+  claims, map errors and rebuilds; the ACL pool repair (claims only under an open repair, repair
+  counts, conservation) to 32 cycles, which is short of a whole error-open-claim-end sequence
+  (the cover task reaches one); deferred-free release progress to 28. The other proofs are
   unbounded (k-induction). The allocator proofs use two superblocks.
 - **Mutant m10 waived** by argument (equivalent at the outputs), not proved with eqy or mcy.
 - **Branch coverage per instance** (printed, not gated) is below 90%: allocator pools of the ACL
-  banks never see CLAIM or a rebuild, and builds that run one test add instances that are mostly
+  banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add instances that are mostly
   unexercised. The gated figure merges points over instances and builds.
 - **CI time**: `.ci/run` on a clean clone took 64 minutes on this machine's eight cores (lint,
   elab and test 16, formal 14, coverage 20, mutants 15), against the half-hour aim; on two cores
