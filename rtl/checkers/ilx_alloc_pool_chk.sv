@@ -375,7 +375,8 @@ module ilx_alloc_pool_chk
         op_base, op_order
     ));
     a_claim_refused :
-    assert property (claim_rsp && !claim_ok_rsp |-> (rsp_o.status == ALLOC_ECC && block_rebuilt(
+    assert property (claim_rsp && !claim_ok_rsp |-> (rsp_o.status == ALLOC_ECC && open_s &&
+        block_dead(
         op_base, op_order
     )) || (rsp_o.status == ALLOC_BAD_BLOCK && !(block_rebuilt(
         op_base, op_order

@@ -97,6 +97,7 @@ module tb_alloc;
   bit               allow_ecc      [NUM_POOLS];
   int unsigned      ecc_seen       [NUM_POOLS];
   bit               uncorr_seen    [NUM_POOLS];
+  int unsigned      uncorr_events  [NUM_POOLS];
   ilx_ecc_evt_t     last_ecc       [NUM_POOLS];
   semaphore         upd_port = new(1);
   semaphore         commit_port = new(1);
@@ -128,6 +129,7 @@ module tb_alloc;
       allow_ecc[p] = 1'b0;
       ecc_seen[p] = 0;
       uncorr_seen[p] = 1'b0;
+      uncorr_events[p] = 0;
     end
     lpm_fifo.delete();
     acl_fifo.delete();
@@ -216,6 +218,7 @@ module tb_alloc;
           last_ecc[p] = ecc[p];
           if (ecc[p].uncorr) begin
             uncorr_seen[p] = 1'b1;
+            uncorr_events[p]++;
             model[p].dead_sb[ecc[p].addr] = 1'b1;
             model[p].rb_sb[ecc[p].addr] = 1'b0;  // left out of an ACL repair
           end
@@ -244,6 +247,7 @@ module tb_alloc;
                          output ilx_alloc_status_e status, output int unsigned rsp_base);
     int unsigned cycles;
     bit          uncorr_before;
+    int unsigned events_before;
     outstanding++;
     @(negedge clk);
     req[p] = '{op: op, order: ORDER_W'(order), base: BLOCK_PTR_W'(base)};
@@ -256,6 +260,7 @@ module tb_alloc;
     @(negedge clk);
     req_valid[p] = 1'b0;
     uncorr_before = uncorr_seen[p];
+    events_before = uncorr_events[p];
     cycles = 0;
     while (!abort_traffic) begin
       @(posedge clk);
@@ -276,7 +281,7 @@ module tb_alloc;
     end
     status = rsp[p].status;
     rsp_base = rsp[p].base;
-    check_rsp(p, op, order, base, status, rsp_base, uncorr_seen[p] && !uncorr_before);
+    check_rsp(p, op, order, base, status, rsp_base, uncorr_events[p] != events_before);
   endtask
 
   // Expected answer of a free or claim from the model: ALLOC_ECC when the
