@@ -408,8 +408,9 @@ module ilx_alloc_pool_chk
     a_rebuilt_flags :
     assert property (!(scanning && scan_mode_q != 2'd1) |-> rebuilt_q == rb_now &&
         acl_open_q == open_s);
+    // (a repair end puts them back in use as its scan goes, flags drop at its end)
     a_rebuilt_out_of_use :
-    assert property ((rebuilt_q & ~out_of_use_q) == '0);
+    assert property (!(scanning && scan_mode_q == 2'd2) |-> (rebuilt_q & ~out_of_use_q) == '0);
   end else begin : g_route_claim
     a_claim_free :
     assert property (claim_ok_rsp |-> valid_block(
