@@ -121,7 +121,7 @@ the requirements'.
 | RTL line / branch coverage (branches merged over instances) | 99.3% / 99.1% | ≥ 90% | `make coverage` |
 | test-plan cover points hit | 95 of 95 | all | `make coverage` |
 | deliberate one-line RTL faults killed | 29 of 30 (m10 waived) | 30, at most 2 waived | `make mutants` |
-| allocator, reclamation and scratch proofs | 9 of 9 pass (5 unbounded, 3 bounded, 1 cover) | all | `make formal` |
+| allocator, reclamation and scratch proofs | 9 of 9 pass (5 unbounded, 3 bounded, 1 cover); the ACL repair tasks `acl` and `acl_cover` added since were not in that run | all | `make formal` |
 
 The churn mix is that of `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
 flushes on a loaded reduced table). The route command time is from the command's first beat
