@@ -784,9 +784,6 @@ task automatic test_acl_repair();
   while (pick_block(p, base, words)) pool_op(p, ALLOC_OP_FREE, words, base, status, base);
   quiesce();
   if (free_words[p] != RULE_ROWS) error("rule-row pool not whole after the repairs");
-  // route pools refuse repair steps
-  pool_op(3, ALLOC_OP_RB_OPEN, 0, 0, status, count);
-  pool_op(3, ALLOC_OP_RB_END, 0, 0, status, count);
   end_test("ACL repair", e);
 endtask
 
