@@ -97,6 +97,7 @@ module tb_alloc;
   bit               allow_ecc      [NUM_POOLS];
   int unsigned      ecc_seen       [NUM_POOLS];
   bit               uncorr_seen    [NUM_POOLS];
+  int unsigned      uncorr_events  [NUM_POOLS];
   ilx_ecc_evt_t     last_ecc       [NUM_POOLS];
   semaphore         upd_port = new(1);
   semaphore         commit_port = new(1);
@@ -118,7 +119,7 @@ module tb_alloc;
     if (test_errors <= 10) $display("%t ERROR: %s", $time, msg);
   endfunction
 
-  // One pool back to its state after init: empty map, scratch reserved.
+  // One pool back to its state after init: empty map, scratch reserved, no repair.
   function automatic void model_pool_reset(int unsigned p);
     model[p].reset();
     if (p < POOL_RESULT) model[p].reserve(pool_depth(p) - 64, NODE_SCRATCH_ORDER);
@@ -132,6 +133,7 @@ module tb_alloc;
       allow_ecc[p] = 1'b0;
       ecc_seen[p] = 0;
       uncorr_seen[p] = 1'b0;
+      uncorr_events[p] = 0;
     end
     lpm_fifo.delete();
     acl_fifo.delete();
@@ -220,7 +222,9 @@ module tb_alloc;
           last_ecc[p] = ecc[p];
           if (ecc[p].uncorr) begin
             uncorr_seen[p] = 1'b1;
+            uncorr_events[p]++;
             model[p].dead_sb[ecc[p].addr] = 1'b1;
+            model[p].rb_sb[ecc[p].addr] = 1'b0;  // left out of an ACL repair
           end
           if (!allow_ecc[p]) error($sformatf("pool %0d: unexpected ECC event %p", p, ecc[p]));
           if (ecc[p].ram_id != 6'(RAM_ID_MAP0 + p))
@@ -247,6 +251,7 @@ module tb_alloc;
                          output ilx_alloc_status_e status, output int unsigned rsp_base);
     int unsigned cycles;
     bit          uncorr_before;
+    int unsigned events_before;
     outstanding++;
     @(negedge clk);
     req[p] = '{op: op, order: ORDER_W'(order), base: BLOCK_PTR_W'(base)};
@@ -259,6 +264,7 @@ module tb_alloc;
     @(negedge clk);
     req_valid[p] = 1'b0;
     uncorr_before = uncorr_seen[p];
+    events_before = uncorr_events[p];
     cycles = 0;
     while (!abort_traffic) begin
       @(posedge clk);
@@ -279,7 +285,7 @@ module tb_alloc;
     end
     status = rsp[p].status;
     rsp_base = rsp[p].base;
-    check_rsp(p, op, order, base, status, rsp_base, uncorr_seen[p] && !uncorr_before);
+    check_rsp(p, op, order, base, status, rsp_base, uncorr_events[p] != events_before);
   endtask
 
   // Expected answer of a free or claim from the model: ALLOC_ECC when the
@@ -287,6 +293,11 @@ module tb_alloc;
   function automatic ilx_alloc_status_e expect_status(int unsigned p, ilx_alloc_op_e op,
                                                       int unsigned order, int unsigned base);
     if (!model[p].valid_block(base, order)) return ALLOC_BAD_BLOCK;
+    // ACL pools claim only under an open repair, into a superblock under rebuild
+    if (op == ALLOC_OP_CLAIM && p >= NUM_LPM_POOLS) begin
+      if (!model[p].rb_open || !model[p].rb_sb[base/64]) return ALLOC_BAD_BLOCK;
+      return model[p].block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
+    end
     if (model[p].dead_sb[base/64]) return ALLOC_ECC;
     if (op == ALLOC_OP_CLAIM) return model[p].block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
     return (model[p].is_block(base, order) && !pending[p].exists(base)) ? ALLOC_OK :
@@ -312,13 +323,35 @@ module tb_alloc;
       end else begin
         error($sformatf("pool %0d alloc: status %s", p, status.name()));
       end
+    end else if (op == ALLOC_OP_RB_OPEN || op == ALLOC_OP_RB_END) begin
+      if (p < NUM_LPM_POOLS || model[p].rb_open != (op == ALLOC_OP_RB_END)) begin
+        if (status != ALLOC_BAD_BLOCK)
+          error($sformatf("pool %0d %s: %s, expected ALLOC_BAD_BLOCK", p, op.name(), status.name()));
+      end else if (status != ALLOC_OK) begin
+        error($sformatf("pool %0d %s: %s", p, op.name(), status.name()));
+      end else if (op == ALLOC_OP_RB_OPEN) begin
+        if (pending[p].size() != 0)
+          error($sformatf("pool %0d repair opened with %0d deferred frees queued", p,
+                          pending[p].size()));
+        expect_st = ALLOC_OK;
+        if (rsp_base != model[p].repair_open())
+          error($sformatf("pool %0d repair open: %0d superblocks taken", p, rsp_base));
+      end else begin
+        if (rsp_base != model[p].repair_end())
+          error($sformatf("pool %0d repair end: %0d free words returned", p, rsp_base));
+      end
+    end else if (op == ALLOC_OP_CLAIM && p >= NUM_LPM_POOLS && uncorr_now) begin
+      // the claim read its rebuilt map word back unreadable: left out
+      if (status != ALLOC_ECC || model[p].rb_sb[base/64])
+        error($sformatf("pool %0d claim %0d/%0d reading an unreadable word: %s", p, base, order,
+                        status.name()));
     end else begin
       expect_st = expect_status(p, op, order, base);
       if (status != expect_st) begin
         error($sformatf("pool %0d %s %0d/%0d: %s, expected %s", p, op.name(), base, order,
                         status.name(), expect_st.name()));
       end else if (status == ALLOC_OK && op == ALLOC_OP_CLAIM) begin
-        msg = model[p].take(base, order);
+        msg = (p >= NUM_LPM_POOLS) ? model[p].claim(base, order) : model[p].take(base, order);
         if (msg != "") error($sformatf("pool %0d claim %0d/%0d: %s", p, base, order, msg));
       end else if (status == ALLOC_OK) begin
         model[p].release_block(base, order);
