@@ -86,7 +86,12 @@ point                          observed                                         
                                                                                         route_reclaim_deep,
                                                                                         route_reclaim_vrf,
                                                                                         route_map_ecc
-``cp_cmd_unknown_code``        a packet starting with code 0 or 10..14                  cmd_hostile
+``cp_cmd_acl_rebuild``         ACL_REBUILD                                              ecc_acl_rebuild,
+                                                                                        ecc_acl_rebuild_free,
+                                                                                        cmd_hostile
+``cp_cmd_acl_claim``           ACL_CLAIM                                                ecc_acl_rebuild,
+                                                                                        cmd_hostile
+``cp_cmd_unknown_code``        a packet starting with code 0 or 12..14                  cmd_hostile
 ``cp_cmd_stray_continuation``  a packet starting with the continuation code 0xF         cmd_hostile
 ============================== ======================================================== ============================
 
@@ -171,6 +176,30 @@ point                          observed                                         
 ``cp_acl_level5_cut_written``  ACL_WRITE_NODE OK of a level-5 node of kind cut          acl_deep_cut
 ``cp_acl_level5_hit``          ACL hit of a key whose walk of the host-written tree     acl_deep_cut,
                                ends at a level-5 cut                                    acl_deep_cut_rpb4
+============================== ======================================================== ============================
+
+ACL allocator repair, queue errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================== ======================================================== ============================
+point                          observed                                                 tests
+============================== ======================================================== ============================
+``cp_acl_rebuild_start_ok``    ACL_REBUILD start OK with data (superblocks) > 0         ecc_acl_rebuild,
+                                                                                        ecc_acl_rebuild_free
+``cp_acl_rebuild_end_ok``      ACL_REBUILD end OK with data (free words) > 0            ecc_acl_rebuild,
+                                                                                        ecc_acl_rebuild_free
+``cp_acl_rebuild_bad_command`` ACL_REBUILD BAD_COMMAND (start twice, end without start, ecc_acl_rebuild, cmd_hostile
+                               pool 7)
+``cp_acl_claim_ok``            ACL_CLAIM OK                                             ecc_acl_rebuild
+``cp_acl_claim_bad_block``     ACL_CLAIM BAD_BLOCK                                      ecc_acl_rebuild, cmd_hostile
+``cp_acl_claim_ecc_error``     ACL_CLAIM ECC_ERROR (map word bad again under the        ecc_acl_rebuild
+                               rebuild)
+``cp_result_fifo_marked``      result with lpm_ecc, acl_ecc and every answer field 0    ecc_result_fifo
+``cp_cmd_fifo_ue_packet``      ACL_WRITE_RULE ECC_ERROR (a beat uncorrectable in the    ecc_cmd_fifo
+                               command FIFO)
+``cp_cpl_fifo_ecc``            completion with bit 88 (ecc) set                         ecc_cpl_fifo
+``cp_fifo_ue_logged``          uncorrectable record of a FIFO (RAM id 46..48) read      ecc_result_fifo,
+                                                                                        ecc_cmd_fifo, ecc_cpl_fifo
 ============================== ======================================================== ============================
 
 ECC log (register reads)

@@ -117,6 +117,26 @@ package ilx_acl_tb_pkg;
     return {b, acl_header(OP_ACL_FLIP, 1) [31:0]};
   endfunction
 
+  // ACL_REBUILD: phase [32] (0 start, 1 end), pool [37:35].
+  function automatic logic [AXIS_W-1:0] rebuild_beat(int unsigned pool, bit phase_end);
+    logic [AXIS_W-1:0] b;
+    b = acl_header(OP_ACL_REBUILD_CODE, 1);
+    b[32] = phase_end;
+    b[37:35] = 3'(pool);
+    return b;
+  endfunction
+
+  // ACL_CLAIM: order [34:32], base [46:35], pool [49:47] (as ACL_FREE).
+  function automatic logic [AXIS_W-1:0] claim_beat(int unsigned pool, int unsigned base,
+                                                   int unsigned order);
+    logic [AXIS_W-1:0] b;
+    b = acl_header(OP_ACL_CLAIM_CODE, 1);
+    b[34:32] = 3'(order);
+    b[46:35] = 12'(base);
+    b[49:47] = 3'(pool);
+    return b;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // ACL host
   // ---------------------------------------------------------------------------
@@ -142,6 +162,10 @@ package ilx_acl_tb_pkg;
     longint unsigned commit_cycles;  // last replacement: first ALLOC to FLIP completion
     ilx_acl_image images[int unsigned];  // per table: the live tree as written
     ilx_acl_root_t roots[int unsigned];
+    // With track_blocks set: every block the host holds (allocated, not yet freed), by pool
+    // and base. An ACL_ALLOC that returns a block overlapping one of them is an error.
+    bit track_blocks;
+    int unsigned held_order[NUM_ACL_POOLS][int unsigned];
 
     function new(ilx_env env, ilx_ref_acl model);
       this.env = env;
@@ -182,6 +206,7 @@ package ilx_acl_tb_pkg;
     function void on_reset();
       foreach (in_flight[b]) in_flight[b].delete();
       foreach (held_rows[p]) held_rows[p] = 0;
+      foreach (held_order[p]) held_order[p].delete();
       live_blocks.delete();
     endfunction
 
@@ -277,7 +302,56 @@ package ilx_acl_tb_pkg;
         if (base % (1 << order) != 0)
           tb_error($sformatf("ACL_ALLOC pool %0d order %0d: base %0d not aligned", pool, order, base
                    ));
+        if (track_blocks) begin
+          int found;
+          found = held_overlap(pool, base, order);
+          if (found >= 0)
+            tb_error($sformatf(
+                     "ACL_ALLOC pool %0d order %0d returned base %0d: overlaps held block %0d/%0d",
+                     pool,
+                     order,
+                     base,
+                     found,
+                     held_order[pool][found]
+                     ));
+          held_order[pool][base] = order;
+        end
       end
+    endtask
+
+    // Base of a held block of `pool` that overlaps [base, base + 2^order), or -1.
+    function int held_overlap(int unsigned pool, int unsigned base, int unsigned order);
+      int unsigned blocks[int unsigned];
+      blocks = held_order[pool];
+      foreach (blocks[b])
+      if (b < base + (1 << order) && base < b + (1 << blocks[b])) return int'(b);
+      return -1;
+    endfunction
+
+    // Words of `pool` held by the host in superblock sb.
+    function int unsigned held_in_superblock(int unsigned pool, int unsigned sb);
+      int unsigned blocks[int unsigned];
+      int unsigned n;
+      blocks = held_order[pool];
+      n = 0;
+      foreach (blocks[b]) if (b / SUPERBLOCK == sb) n += 1 << blocks[b];
+      return n;
+    endfunction
+
+    task rebuild(int unsigned pool, bit phase_end, output ilx_cmd c);
+      logic [AXIS_W-1:0] beats[$];
+      bit lasts[$];
+      beats.push_back(rebuild_beat(pool, phase_end));
+      lasts.push_back(1);
+      send(beats, lasts, c);
+    endtask
+
+    task claim(int unsigned pool, int unsigned base, int unsigned order, output ilx_cmd c);
+      logic [AXIS_W-1:0] beats[$];
+      bit lasts[$];
+      beats.push_back(claim_beat(pool, base, order));
+      lasts.push_back(1);
+      send(beats, lasts, c);
     endtask
 
     task free(int unsigned pool, int unsigned base, int unsigned order, output ilx_cmd c);
@@ -288,6 +362,7 @@ package ilx_acl_tb_pkg;
       send(beats, lasts, c);
       n_frees++;
       held_rows[pool] -= 1 << order;
+      if (track_blocks) held_order[pool].delete(base);
     endtask
 
     // Tables of flips in flight, applied to the model by on_cpl.
@@ -336,6 +411,13 @@ package ilx_acl_tb_pkg;
     // of the old epoch could still read the rows would show this rule in their results.
     int unsigned scribble_rows;
     acl_held_block_t scribbled[$];
+    // Single-beat packets sent right behind the frees of the old tree (their records in
+    // post_flip_cmds), and the statuses of those frees; free_ecc_ok accepts ECC_ERROR for
+    // frees into a superblock whose allocator map word is unreadable.
+    logic [AXIS_W-1:0] post_flip_beats[$];
+    ilx_cmd post_flip_cmds[$];
+    ilx_status_e free_status[$];
+    bit free_ecc_ok;
 
     task scribble();
       ilx_rule_t junk;
@@ -409,6 +491,8 @@ package ilx_acl_tb_pkg;
       ilx_cmd frees[$];
       longint unsigned t0;
       comp = new(rules_per_bucket, TB_CUT_DEPTH, (max_buckets != 0) ? max_buckets : TB_RULE_ROWS);
+      free_status.delete();
+      post_flip_cmds.delete();
       st = ST_OK;
       flip_cmd = null;
       if (!comp.compile(rules, default_action)) begin
@@ -469,6 +553,16 @@ package ilx_acl_tb_pkg;
         frees.push_back(c);
       end
       live_blocks[table_id] = taken;
+      foreach (post_flip_beats[i]) begin
+        logic [AXIS_W-1:0] pf_beats[$];
+        bit pf_lasts[$];
+        ilx_cmd c;
+        pf_beats.push_back(post_flip_beats[i]);
+        pf_lasts.push_back(1);
+        send(pf_beats, pf_lasts, c);
+        post_flip_cmds.push_back(c);
+      end
+      post_flip_beats.delete();
       if (scribble_rows != 0) scribble();
       wait_cmd(flip_cmd);
       commit_cycles = tb_cycle - t0;
@@ -485,7 +579,8 @@ package ilx_acl_tb_pkg;
       wait_writes();
       foreach (frees[i]) begin
         wait_cmd(frees[i]);
-        if (frees[i].status != ST_OK)
+        free_status.push_back(frees[i].status);
+        if (frees[i].status != ST_OK && !(free_ecc_ok && frees[i].status == ST_ECC_ERROR))
           tb_error($sformatf(
                    "ACL_FREE pool %0d base %0d order %0d: %s",
                    old[i].pool,

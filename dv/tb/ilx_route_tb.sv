@@ -199,9 +199,12 @@ package ilx_route_tb_pkg;
 
     // The uncorrectable log holds records of exactly the given words (RAM id, address), at
     // least one; route-table RAMs name table t, other RAMs no table.
+    ecc_record_t last_ue[$];  // records popped by the last expect_ue_records
+
     task expect_ue_records(int unsigned ram_ids[$], int unsigned addrs[$], int t, string what);
       ecc_record_t recs[$];
       read_log(1, recs);
+      last_ue = recs;
       if (recs.size() == 0) tb_error($sformatf("%s: no record in the uncorrectable log", what));
       foreach (recs[i]) begin
         bit known = 0;

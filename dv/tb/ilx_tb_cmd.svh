@@ -19,10 +19,12 @@ class ilx_cmd;
   bit raw;  // hand-built packet (hostile framing): status is checked by the test
   bit allow_oom;  // OUT_OF_MEMORY is an acceptable outcome
   bit allow_ecc;  // ECC_ERROR is an acceptable outcome
+  bit allow_cpl_ecc;  // the test made this completion's FIFO word uncorrectable
   // completion
   ilx_status_e status;
   epoch_t epoch;
   logic [31:0] data;
+  bit cpl_ecc;  // completion bit 88: the word was uncorrectable in the completion FIFO
   bit changed;  // made a visible change (claims its epoch)
   longint unsigned t_queued;
   longint unsigned t_first;  // first beat accepted
@@ -40,6 +42,11 @@ class ilx_cmd;
       OP_ROUTE_FLUSH:
       s = $sformatf("FLUSH vrf %0d %s default %0d/%0h", vrf, af_name(af), default_valid, nh);
       OP_ROUTE_RECLAIM: s = "RECLAIM";
+      OP_ACL_REBUILD_CODE:
+      s = $sformatf("ACL_REBUILD pool %0d phase %0d", beats[0][37:35], beats[0][32]);
+      OP_ACL_CLAIM_CODE:
+      s = $sformatf("ACL_CLAIM pool %0d base %0d order %0d", beats[0][49:47], beats[0][46:35],
+                    beats[0][34:32]);
       default: s = $sformatf("opcode %0d", opcode);
     endcase
     return $sformatf("cmd #%0d tag %0h %s", idx, tag, s);
@@ -63,6 +70,7 @@ class ilx_cmd_host;
   // knobs
   int unsigned cmd_gap_pct = 0;  // idle cycles between beats
   int unsigned cpl_stall_pct = 0;  // completion tready low
+  bit cpl_hold;  // completion tready held low
   int unsigned max_outstanding = 0;  // 0: no limit on commands sent but not complete
   bit allow_ecc_error;  // ECC_ERROR acceptable for every route command (ECC tests)
 
@@ -274,8 +282,9 @@ class ilx_cmd_host;
     c = by_tag[b.tag];
     by_tag.delete(b.tag);
     c.status = b.status;
-    c.epoch  = epoch_t'(b.epoch);
-    c.data   = b.data;
+    c.epoch = epoch_t'(b.epoch);
+    c.data = b.data;
+    c.cpl_ecc = vif.cpl_tdata[CPL_ECC_BIT];
     c.t_done = tb_cycle;
     if (tb_verbose)
       tb_info($sformatf(
@@ -285,7 +294,11 @@ class ilx_cmd_host;
       tb_error($sformatf("completion before the command was sent: %s", c.describe()));
     if (b.opcode != ilx_opcode_e'(c.beats[0][3:0]))
       tb_error($sformatf("completion opcode %0d for %s", b.opcode, c.describe()));
-    if (b.pad != '0) tb_error($sformatf("completion reserved bits set for %s", c.describe()));
+    if (vif.cpl_tdata[AXIS_W-1:CPL_ECC_BIT+1] != '0)
+      tb_error($sformatf("completion reserved bits set for %s", c.describe()));
+    if (c.cpl_ecc && !c.allow_cpl_ecc)
+      tb_error($sformatf("completion of %s has its ecc bit set, nothing was injected", c.describe()
+               ));
     if (c.epoch > epoch_lo) epoch_lo = c.epoch;
     if (!c.raw && is_route_op(c.opcode)) route_cpl(c);
     if (!c.raw && c.opcode == OP_ACL_FLIP && c.status == ST_OK) claim(c);
@@ -425,7 +438,7 @@ class ilx_cmd_host;
       vif.cpl_tready <= 1'b0;
       return;
     end
-    vif.cpl_tready <= !tb_chance(cpl_stall_pct);
+    vif.cpl_tready <= !cpl_hold && !tb_chance(cpl_stall_pct);
     if (cur_valid) return;  // hold the beat until it is taken
     if (cur != null && cur_beat >= cur.beats.size()) cur = null;
     if (cur == null && send_q.size() != 0 &&

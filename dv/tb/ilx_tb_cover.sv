@@ -55,6 +55,11 @@ module ilx_tb_cover
   localparam logic [11:0] REG_FREE_WORDS0 = 12'h100;
 
   localparam int unsigned RAM_ID_MAP_LAST = RAM_ID_RESULT_FIFO - 1;  // map of pool 18
+  // ACL allocator repair opcodes and the completion FIFO error bit (interface specification,
+  // Commands).
+  localparam logic [3:0] CODE_ACL_REBUILD = 4'hA;
+  localparam logic [3:0] CODE_ACL_CLAIM = 4'hB;
+  localparam int unsigned CPL_ECC_BIT = 88;
 
   typedef logic [VRF_W:0] table_id_t;  // {vrf, af}
   typedef logic [VRF_W+1+LEVEL_W+PREFIX_W-1:0] node_id_t;  // {vrf, af, level, path bits}
@@ -116,6 +121,17 @@ module ilx_tb_cover
     logic delete_scratch_again;
     logic acl_level5_cut_written;
     logic acl_level5_hit;
+    // ACL allocator repair, queue errors
+    logic acl_rebuild_start_ok;
+    logic acl_rebuild_end_ok;
+    logic acl_rebuild_bad_command;
+    logic acl_claim_ok;
+    logic acl_claim_bad_block;
+    logic acl_claim_ecc_error;
+    logic result_fifo_marked;
+    logic cmd_fifo_ue_packet;
+    logic cpl_fifo_ecc;
+    logic fifo_ue_logged;
     // ECC log
     logic ce_log_nonempty;
     logic ce_log_overflow;
@@ -392,6 +408,7 @@ module ilx_tb_cover
     ilx_cmd_flip_body_t pb;
     bit visible = 0;
     known = pending.exists(cpl.tag) && pending[cpl.tag].code == cpl.opcode;
+    e.cpl_fifo_ecc = beat[CPL_ECC_BIT];
     if (known) begin
       cmd = pending[cpl.tag];
       pending.delete(cpl.tag);
@@ -482,8 +499,19 @@ module ilx_tb_cover
         acl_allocs_since_flip = 0;
         acl_oom_since_flip = 0;
       end
-      default: ;
+      default:
+      if (cmd.code == CODE_ACL_REBUILD) begin
+        e.acl_rebuild_start_ok = cpl.status == ST_OK && !cmd.beat0[32] && cpl.data != 0;
+        e.acl_rebuild_end_ok = cpl.status == ST_OK && cmd.beat0[32] && cpl.data != 0;
+        e.acl_rebuild_bad_command = cpl.status == ST_BAD_COMMAND;
+      end else if (cmd.code == CODE_ACL_CLAIM) begin
+        e.acl_claim_ok = cpl.status == ST_OK;
+        e.acl_claim_bad_block = cpl.status == ST_BAD_BLOCK;
+        e.acl_claim_ecc_error = cpl.status == ST_ECC_ERROR;
+      end
     endcase
+    // Only an uncorrectable command FIFO beat makes a rule write fail ECC_ERROR.
+    e.cmd_fifo_ue_packet = cpl.status == ST_ECC_ERROR && cmd.code == OP_ACL_WRITE_RULE;
     if (cpl.status == ST_BAD_COMMAND && cmd.code != OP_ACL_WRITE_NODE) e.bad_command_framing = 1;
     if (visible) begin
       claimed_epoch[longint'(cpl.epoch)] = 1;
@@ -543,6 +571,8 @@ module ilx_tb_cover
           end
           if (prdata[29:24] inside {[RAM_ID_MAP0 + ROUTE_POOLS : RAM_ID_MAP_LAST]})
             e.map_ue_acl_logged = 1;
+          if (prdata[29:24] inside {RAM_ID_RESULT_FIFO, RAM_ID_CMD_FIFO, RAM_ID_CPL_FIFO})
+            e.fifo_ue_logged = 1;
         end
       end
       REG_CE_HEAD1: begin
@@ -631,6 +661,10 @@ module ilx_tb_cover
         // Only a bad node word leaves a route answer beside lpm_ecc (a bad VRF entry or
         // result word gives route_hit 0).
         e.node_ue_lookup = err.lpm_ecc && result.route_hit;
+        // The marked form of an uncorrectable result FIFO entry.
+        e.result_fifo_marked = err.lpm_ecc && err.acl_ecc && !result.route_hit &&
+            result.next_hop == '0 && result.route_len == '0 && !result.acl_hit &&
+            result.acl_rule == '0 && result.acl_action == '0;
         if (err.lpm_ecc) route_ue_seen = 1;
       end
 
@@ -734,7 +768,11 @@ module ilx_tb_cover
   cp_cmd_route_reclaim :
   cover property (@(posedge clk) ev.cmd_code[OP_ROUTE_RECLAIM]);
   cp_cmd_unknown_code :
-  cover property (@(posedge clk) ev.cmd_code[0] || (|ev.cmd_code[14:10]));
+  cover property (@(posedge clk) ev.cmd_code[0] || (|ev.cmd_code[14:12]));
+  cp_cmd_acl_rebuild :
+  cover property (@(posedge clk) ev.cmd_code[CODE_ACL_REBUILD]);
+  cp_cmd_acl_claim :
+  cover property (@(posedge clk) ev.cmd_code[CODE_ACL_CLAIM]);
   cp_cmd_stray_continuation :
   cover property (@(posedge clk) ev.cmd_code[OP_CONT]);
 
@@ -822,6 +860,27 @@ module ilx_tb_cover
   cover property (@(posedge clk) ev.acl_level5_cut_written);
   cp_acl_level5_hit :
   cover property (@(posedge clk) ev.acl_level5_hit);
+
+  cp_acl_rebuild_start_ok :
+  cover property (@(posedge clk) ev.acl_rebuild_start_ok);
+  cp_acl_rebuild_end_ok :
+  cover property (@(posedge clk) ev.acl_rebuild_end_ok);
+  cp_acl_rebuild_bad_command :
+  cover property (@(posedge clk) ev.acl_rebuild_bad_command);
+  cp_acl_claim_ok :
+  cover property (@(posedge clk) ev.acl_claim_ok);
+  cp_acl_claim_bad_block :
+  cover property (@(posedge clk) ev.acl_claim_bad_block);
+  cp_acl_claim_ecc_error :
+  cover property (@(posedge clk) ev.acl_claim_ecc_error);
+  cp_result_fifo_marked :
+  cover property (@(posedge clk) ev.result_fifo_marked);
+  cp_cmd_fifo_ue_packet :
+  cover property (@(posedge clk) ev.cmd_fifo_ue_packet);
+  cp_cpl_fifo_ecc :
+  cover property (@(posedge clk) ev.cpl_fifo_ecc);
+  cp_fifo_ue_logged :
+  cover property (@(posedge clk) ev.fifo_ue_logged);
 
   cp_ce_log_nonempty :
   cover property (@(posedge clk) ev.ce_log_nonempty);

@@ -375,3 +375,98 @@ class ilx_mem_mon;
 endclass
 
 ilx_mem_mon mem_mon = new();
+
+// RAM access log: reads and writes at the macro ports of the RAMs a test watches (by wrapper
+// path as ilx_sram_fault_pkg names it), put together into codewords of the wrapper's words
+// by the tiling of the interface specification (SRAM macros).
+typedef struct {
+  time t;
+  longint unsigned cycle;
+  bit write;
+  int unsigned word;
+  logic [511:0] code;  // writes: codeword {check, data}
+} ilx_ram_access_t;
+
+class ilx_ram_log;
+  ilx_macro_t macros[$];
+  bit watched[$];  // per macro
+  ilx_ram_access_t raw[$];
+  int unsigned raw_macro[$];
+
+  function int unsigned register_macro(string tap_path, int unsigned depth, int unsigned width);
+    ilx_macro_t m;
+    int row_at;
+    int col_at;
+    int close_at;
+    m.path = tap_path;
+    m.depth = depth;
+    m.width = width;
+    m.ram_path = "";
+    m.tile_row = 0;
+    m.tile_col = 0;
+    row_at = ilx_mem_mon::find_text(tap_path, ".g_tile_row[", 0);
+    col_at = ilx_mem_mon::find_text(tap_path, ".g_tile_col[", 0);
+    if (row_at >= 0 && col_at > row_at) begin
+      m.ram_path = tap_path.substr(0, row_at - 1);
+      if (m.ram_path.len() > 9 && m.ram_path.substr(
+              m.ram_path.len() - 9, m.ram_path.len() - 1
+          ) == ".g_macros")
+        m.ram_path = m.ram_path.substr(0, m.ram_path.len() - 10);
+      close_at   = ilx_mem_mon::find_text(tap_path, "]", row_at);
+      m.tile_row = tap_path.substr(row_at + 12, close_at - 1).atoi();
+      close_at   = ilx_mem_mon::find_text(tap_path, "]", col_at);
+      m.tile_col = tap_path.substr(col_at + 12, close_at - 1).atoi();
+    end
+    macros.push_back(m);
+    watched.push_back(0);
+    return macros.size() - 1;
+  endfunction
+
+  // Start logging the RAM whose wrapper path is `ram_path`; returns the number of macros.
+  function int unsigned watch(string ram_path);
+    int unsigned n;
+    n = 0;
+    foreach (macros[i])
+    if (macros[i].ram_path == ram_path) begin
+      watched[i] = 1;
+      n++;
+    end
+    return n;
+  endfunction
+
+  function void unwatch_all();
+    foreach (watched[i]) watched[i] = 0;
+    raw.delete();
+    raw_macro.delete();
+  endfunction
+
+  function void record(int unsigned id, bit write, int unsigned addr, logic [255:0] wdata);
+    ilx_ram_access_t a;
+    a.t = $time;
+    a.cycle = tb_cycle;
+    a.write = write;
+    a.word = macros[id].tile_row * macros[id].depth + addr;
+    a.code = 512'(wdata) << (macros[id].tile_col * macros[id].width);
+    raw.push_back(a);
+    raw_macro.push_back(id);
+  endfunction
+
+  // Accesses of one RAM in order, the columns of one word at one edge merged.
+  function void accesses(string ram_path, ref ilx_ram_access_t out[$]);
+    out.delete();
+    foreach (raw[i]) begin
+      bit merged;
+      if (macros[raw_macro[i]].ram_path != ram_path) continue;
+      merged = 0;
+      for (int j = out.size() - 1; j >= 0 && out[j].t == raw[i].t; j--)
+      if (out[j].write == raw[i].write && out[j].word == raw[i].word) begin
+        out[j].code |= raw[i].code;
+        merged = 1;
+        break;
+      end
+      if (!merged) out.push_back(raw[i]);
+    end
+  endfunction
+endclass
+
+ilx_ram_log ram_log = new();

@@ -66,6 +66,30 @@ module ilx_tb;
       .wdata(wdata)
   );
 
+  // Reads and writes of watched RAMs (FIFO error tests) reach the RAM access log.
+  bind ilx_sram_sp_model ilx_tb_mon_ram #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_tb_ram_tap (
+      .clk  (clk),
+      .wen  (ce && we),
+      .waddr(addr),
+      .wdata(wdata),
+      .ren  (ce && !we),
+      .raddr(addr)
+  );
+  bind ilx_sram_1r1w_model ilx_tb_mon_ram #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_tb_ram_tap (
+      .clk  (clk),
+      .wen  (wen),
+      .waddr(waddr),
+      .wdata(wdata),
+      .ren  (ren),
+      .raddr(raddr)
+  );
+
   ilx_env  env;
   ilx_test test;
   string   test_name;

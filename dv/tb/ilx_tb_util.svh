@@ -58,6 +58,12 @@ function automatic int unsigned init_free_words(int unsigned pool);
   return TB_RULE_ROWS;
 endfunction
 
+// Opcodes and completion fields of the interface specification (Commands) that the RTL
+// package does not name.
+localparam ilx_opcode_e OP_ACL_REBUILD_CODE = ilx_opcode_e'(4'hA);
+localparam ilx_opcode_e OP_ACL_CLAIM_CODE = ilx_opcode_e'(4'hB);
+localparam int unsigned CPL_ECC_BIT = 88;
+
 longint unsigned tb_cycle;  // clock edges since time 0
 int unsigned tb_errors;
 int unsigned tb_max_errors = 20;

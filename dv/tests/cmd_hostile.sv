@@ -1,6 +1,7 @@
 // Hostile command framing and bad fields under lookups: unknown opcodes, wrong beat counts,
-// early and late tlast, stray continuation beats, ACL fields out of range, bad lengths and
-// VRFs. Each gets its one documented completion and changes nothing: the epoch, FREE_WORDS
+// early and late tlast, stray continuation beats, ACL fields out of range, allocator repair
+// commands with nothing to repair, bad lengths and VRFs. Each gets its one documented
+// completion and changes nothing: the epoch, FREE_WORDS
 // and every lookup (checked against the models) stay as they were, and the next good
 // command is framed normally.
 package cmd_hostile_pkg;
@@ -93,7 +94,7 @@ package cmd_hostile_pkg;
       rule_beats(0, 0, r, rb0, rb1);
       // Unknown opcodes at a packet start.
       for (int code = 0; code < 15; code++) begin
-        if (code >= 1 && code <= 9) continue;  // 9 is ROUTE_RECLAIM
+        if (code >= 1 && code <= 11) continue;  // 9 ROUTE_RECLAIM, 10 ACL_REBUILD, 11 ACL_CLAIM
         hostile($sformatf("unknown opcode %0d", code), '{with_hdr(ins, code, 1)}, '{1},
                 ST_BAD_COMMAND);
       end
@@ -138,6 +139,16 @@ package cmd_hostile_pkg;
         rule_beats(0, TB_RULE_ROWS, r, rb0, rb1);
         hostile("write rule row past RULE_ROWS", '{rb0, rb1}, '{0, 1}, ST_BAD_COMMAND);
       end
+      // ACL allocator repair: fields out of range, an end with no rebuild open, a claim with
+      // no rebuild open.
+      hostile("rebuild start pool 7", '{rebuild_beat(7, 0)}, '{1}, ST_BAD_COMMAND);
+      hostile("rebuild end pool 7", '{rebuild_beat(7, 1)}, '{1}, ST_BAD_COMMAND);
+      for (int p = 0; p <= ACL_POOL_RULE; p++)
+        hostile($sformatf("rebuild end of pool %0d, none open", p), '{rebuild_beat(p, 1)}, '{1},
+                ST_BAD_COMMAND);
+      hostile("claim pool 7", '{claim_beat(7, 0, 0)}, '{1}, ST_BAD_COMMAND);
+      hostile("claim order 7", '{claim_beat(0, 0, 7)}, '{1}, ST_BAD_COMMAND);
+      hostile("claim with no rebuild open", '{claim_beat(ACL_POOL_RULE, 8, 3)}, '{1}, ST_BAD_BLOCK);
       // ACL_FREE of anything but an allocated block.
       hostile("free of a block never allocated", '{free_beat(ACL_POOL_RULE, 8, 3)}, '{1},
               ST_BAD_BLOCK);

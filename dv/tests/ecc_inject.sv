@@ -825,7 +825,7 @@ package ecc_inject_pkg;
 
     // Double-bit errors in every map word of the level-5 cut pool: an allocation that reads
     // one takes that superblock out of use and goes elsewhere, so with every word bad it
-    // finds no room. FREE_WORDS keeps counting the words the superblocks held.
+    // finds no room. FREE_WORDS counts no superblock out of use: it reads 0.
     task phase_map_double();
       string ram;
       ecc_site_t sites[$];
@@ -863,10 +863,13 @@ package ecc_inject_pkg;
       drain_log(sites, 1, "double-bit allocator map words");
       wait_for_quiet();
       env.apb.rd(reg_free_words(POOL_CUT0 + 5), fw1);
-      if (fw1 != fw0)
-        tb_error(
-            $sformatf(
-            "FREE_WORDS[%0d] %0d -> %0d with its superblocks out of use", POOL_CUT0 + 5, fw0, fw1));
+      if (fw1 != 0)
+        tb_error($sformatf(
+                 "FREE_WORDS[%0d] %0d -> %0d with every superblock out of use, expected 0",
+                 POOL_CUT0 + 5,
+                 fw0,
+                 fw1
+                 ));
     endtask
 
     // ROUTE_RECLAIM rebuilds the route maps from the live tries: the blocks left under the
@@ -1254,11 +1257,12 @@ package ecc_inject_pkg;
 
   // ACL allocator map words that cannot be read (interface specification, Route commands:
   // allocator map errors): ACL_FREE into such a superblock completes ECC_ERROR and changes
-  // nothing; ACL_ALLOC keeps succeeding from other superblocks; FREE_WORDS keeps counting
-  // what the superblocks held.
+  // nothing; ACL_ALLOC keeps succeeding from other superblocks; FREE_WORDS no longer counts
+  // a superblock out of use.
   class ecc_acl_map_test extends ecc_inject_test;
     localparam int unsigned POOL = 5;  // level-5 cut bank: its map is a macro
     acl_held_block_t held[$];
+    bit out_of_use[int unsigned];  // superblocks named by a UE record of the pool's map
 
     function new();
       super.new("ecc_acl_map");
@@ -1272,18 +1276,47 @@ package ecc_inject_pkg;
       return n;
     endfunction
 
+    // Free words of the superblocks in use.
+    function int unsigned want_free(int unsigned fw0);
+      int unsigned n;
+      n = fw0 - held_words();
+      foreach (out_of_use[s]) begin
+        n -= SUPERBLOCK;
+        foreach (held[i]) if (held[i].base / SUPERBLOCK == s) n += 1 << held[i].order;
+      end
+      return n;
+    endfunction
+
     task expect_free_words(int unsigned fw0, string what);
       logic [31:0] fw;
       wait_for_quiet();
       env.apb.rd(reg_free_words(POOL_CUT0 + POOL), fw);
-      if (fw != fw0 - held_words())
+      if (fw != want_free(fw0))
         tb_error($sformatf(
-                 "%s: FREE_WORDS[%0d] = %0d, expected %0d",
+                 "%s: FREE_WORDS[%0d] = %0d, expected %0d (%0d superblocks out of use)",
                  what,
                  POOL_CUT0 + POOL,
                  fw,
-                 fw0 - held_words()
+                 want_free(
+                     fw0
+                 ),
+                 out_of_use.num()
                  ));
+    endtask
+
+    // UE records of the pool's map: each must name one of `bad`; the superblocks they name
+    // are out of use.
+    task drain_map_log(int unsigned bad[$], string what, bit need_one);
+      ecc_record_t recs [$];
+      ecc_site_t   sites[$];
+      foreach (bad[i]) sites.push_back(site(RAM_ID_MAP0 + POOL_CUT0 + POOL, bad[i]));
+      ecc_drain(1, recs);
+      foreach (recs[i]) begin
+        void'(match_record(recs[i], sites, 1, what));
+        check_filter(recs[i], 1, what);
+        if (recs[i].ram_id == RAM_ID_MAP0 + POOL_CUT0 + POOL) out_of_use[recs[i].addr] = 1;
+      end
+      if (recs.size() == 0 && need_one) tb_error($sformatf("%s: no record in the UE log", what));
     endtask
 
     // Allocation that must succeed outside the superblocks in `bad`.
@@ -1344,7 +1377,8 @@ package ecc_inject_pkg;
       free_expect(0, ST_ECC_ERROR, "free into a superblock with a bad map word");
       read_counts(c1, u1);
       if (u1 <= u0) tb_error("ECC_UNCORR_COUNT did not move after a free read a bad map word");
-      drain_log('{site(RAM_ID_MAP0 + POOL_CUT0 + POOL, s0)}, 1, "bad map word read by a free");
+      drain_map_log('{s0}, "bad map word read by a free", 1);
+      if (!out_of_use.exists(s0)) tb_error("no UE record for the map word the free read");
       expect_free_words(fw0, "after the refused free");
       bad.push_back(s0);
       // Allocations go elsewhere.
@@ -1357,9 +1391,8 @@ package ecc_inject_pkg;
       bad.push_back(s1);
       for (int i = 0; i < 4; i++) alloc_ok(0, bad, base);
       for (int i = 0; i < 2; i++) alloc_ok(6, bad, base);
-      drain_log(
-          '{site(RAM_ID_MAP0 + POOL_CUT0 + POOL, s0), site(RAM_ID_MAP0 + POOL_CUT0 + POOL, s1)}, 1,
-          "second bad map word", 0);
+      // s1 is out of use once an allocation has read its word (its record says so).
+      drain_map_log('{s0, s1}, "second bad map word", 0);
       expect_free_words(fw0, "after the second bad superblock");
       // Frees: refused in either bad superblock, accepted elsewhere.
       for (int i = held.size() - 1; i >= 0; i--) begin
@@ -1369,13 +1402,12 @@ package ecc_inject_pkg;
         free_expect(i, in_bad ? ST_ECC_ERROR : ST_OK, $sformatf(
                     "free into superblock %0d (bad %0d)", held[i].base / SUPERBLOCK, in_bad));
       end
+      drain_map_log('{s0, s1}, "frees into bad superblocks", 0);
       expect_free_words(fw0, "after the frees");
       for (int i = 0; i < 4; i++) alloc_ok(6, bad, base);
       for (int i = 0; i < 8; i++) alloc_ok(0, bad, base);
+      drain_map_log('{s0, s1}, "end", 0);
       expect_free_words(fw0, "after allocating again");
-      drain_log(
-          '{site(RAM_ID_MAP0 + POOL_CUT0 + POOL, s0), site(RAM_ID_MAP0 + POOL_CUT0 + POOL, s1)}, 1,
-          "end", 0);
       tb_metric("ecc_acl_map_words_stuck", held_words(), "info");
     endtask
   endclass

@@ -1,7 +1,8 @@
 // Uncorrectable allocator map words of a route pool: every superblock holding live arrays
 // gets a double-bit error; route churn keeps completing with no OUT_OF_MEMORY and right
 // answers, frees into those superblocks change nothing, the error is logged with RAM id
-// 27 + pool, and ROUTE_RECLAIM makes FREE_WORDS exact again.
+// 27 + pool, FREE_WORDS no longer counts a superblock once it is out of use, and
+// ROUTE_RECLAIM makes FREE_WORDS exact again.
 package route_map_ecc_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
@@ -55,13 +56,28 @@ package route_map_ecc_pkg;
       end
     endtask
 
-    // FREE_WORDS while superblocks are out of use: the words their arrays held at the flip
-    // stay counted as used, whatever was freed into them since.
+    bit out_of_use[int unsigned];  // bad superblocks an access has read (named in the log)
+
+    // Scratch words of the pool in superblock s.
+    function int unsigned scratch_in(int unsigned s);
+      int unsigned base, size, n;
+      base = (pool == POOL_RESULT) ? TB_RESULT_DEPTH - 32 : TB_NODE_DEPTH - 64;
+      size = (pool == POOL_RESULT) ? 32 : 64;
+      n = 0;
+      for (int unsigned w = s * SUPERBLOCK; w < (s + 1) * SUPERBLOCK; w++)
+      if (w >= base && w < base + size) n++;
+      return n;
+    endfunction
+
+    // FREE_WORDS while superblocks are out of use: a superblock out of use counts no free
+    // word, whatever was freed into it since; the others are exact.
     task expect_held_free_words(string where);
       live_block_t blocks[$];
       int unsigned held[NUM_LPM_POOLS];
       int unsigned live_in_bad = 0;
+      int unsigned live_in_out = 0;
       int unsigned at_flip = 0;
+      int unsigned out_words = 0;
       env.quiesce();
       live_blocks(blocks);
       foreach (blocks[i])
@@ -80,15 +96,18 @@ package route_map_ecc_pkg;
                      blocks[i].base / SUPERBLOCK
                      ));
           live_in_bad += blocks[i].words;
+          if (out_of_use.exists(blocks[i].base / SUPERBLOCK)) live_in_out += blocks[i].words;
         end
       foreach (held_at_flip[s]) at_flip += held_at_flip[s];
+      foreach (out_of_use[s]) out_words += SUPERBLOCK - scratch_in(s);
       foreach (held[p]) held[p] = 0;
-      held[pool] = at_flip - live_in_bad;
+      held[pool] = out_words - live_in_out;
       tb_info($sformatf(
-              "%s: %0d words in bad superblocks at the flip, %0d still live",
+              "%s: %0d words in bad superblocks at the flip, %0d still live; %0d superblocks out of use",
               where,
               at_flip,
-              live_in_bad
+              live_in_bad,
+              out_of_use.num()
               ));
       expect_route_free(held, where);
     endtask
@@ -132,7 +151,10 @@ package route_map_ecc_pkg;
       env.apb.rd(REG_ECC_UNCORR_COUNT, u1);
       if (u1 <= u0) tb_error("ECC_UNCORR_COUNT did not move after the map words went bad");
       expect_ue_records(ids, addrs, -1, "allocator map words");
+      foreach (last_ue[i])
+        if (last_ue[i].ram_id == RAM_ID_MAP0 + pool) out_of_use[last_ue[i].addr] = 1;
       expect_held_free_words("out-of-use superblocks");
+      out_of_use.delete();
       // ROUTE_RECLAIM rebuilds the maps: FREE_WORDS exact, every superblock in use again.
       reclaim_checked("reclaim after map errors");
       env.apb.rd(REG_ECC_UNCORR_COUNT, u1);

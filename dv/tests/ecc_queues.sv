@@ -1,0 +1,548 @@
+// Uncorrectable words in the block's queues under full-rate lookups (interface specification,
+// Errors on lookup, Commands, Completion, ECC log): a result FIFO entry gives its result the
+// marked form in its place in the stream; a command FIFO beat makes its packet complete
+// ECC_ERROR, not executed, its beats dropped through tlast; a completion FIFO word leaves
+// with bit 88 set. Each is logged with RAM id 46, 47 or 48 at the entry, and every other
+// key and command is answered as the models say. The entry that holds a given result, beat
+// or completion is found from the writes at the RAM's macro ports.
+package ecc_queues_pkg;
+  import ilx_pkg::*;
+  import ilx_tb_pkg::*;
+  import ilx_acl_pkg::*;
+  import ilx_acl_tb_pkg::*;
+  import ecc_inject_pkg::*;
+
+  class ecc_queue_test extends ecc_inject_test;
+    string ram;
+    ilx_rule_t rules[$];
+
+    function new(string name);
+      super.new(name);
+      max_cycles = 1_500_000;
+    endfunction
+
+    task setup(string ram_suffix, string what);
+      ilx_status_e st;
+      ilx_cmd fc;
+      ilx_sram_fault_pkg::path_list_t hits;
+      ram_paths_all = ilx_sram_fault_pkg::ram_paths();
+      hits = ilx_sram_fault_pkg::find_ram(ram_suffix);
+      if (hits.size() != 1) begin
+        tb_error($sformatf(
+                 "%s (%s) is not one macro-based RAM in this build (%0d found): its bits cannot be flipped",
+                 what,
+                 ram_suffix,
+                 hits.size()
+                 ));
+        return;
+      end
+      ram = hits[0];
+      if (ram_log.watch(ram) == 0) tb_error($sformatf("no macro tap on %s", ram));
+      env.keys.gen.vrfs = '{0, 1};
+      add_route(0, 0, 0, '0, 20'hD0);
+      add_route(0, 0, 8, 64'h0A00_0000_0000_0000, 20'hA);
+      add_route(0, 0, 24, 64'h0A01_0200_0000_0000, 20'hC);
+      add_route(0, 1, 32, 64'h2001_0DB8_0000_0000, 20'h61);
+      add_route(1, 0, 16, 64'hC0A8_0000_0000_0000, 20'h81);
+      acl_table = 4;
+      make_rules(44, 120, rules);
+      acl.replace(acl_table, rules, 16'h4444, st, fc);
+      acl_keys.aim(acl_table, rules);
+      env.wait_cycles(300);
+    endtask
+
+    // Latest write of every word of the watched RAM and whether it was read since.
+    function void resident(ref logic [511:0] code[int unsigned], ref bit unread[int unsigned]);
+      ilx_ram_access_t acc[$];
+      code.delete();
+      unread.delete();
+      ram_log.accesses(ram, acc);
+      foreach (acc[i])
+      if (acc[i].write) begin
+        code[acc[i].word]   = acc[i].code;
+        unread[acc[i].word] = 1;
+      end else if (unread.exists(acc[i].word)) unread[acc[i].word] = 0;
+    endfunction
+
+    // UE records: exactly the words in `words` of RAM `ram_id`, each once, table valid 0.
+    task expect_entries(int unsigned ram_id, int unsigned words[$], string what);
+      ecc_record_t recs[$];
+      bit seen[int unsigned];
+      ecc_drain(1, recs);
+      foreach (recs[i]) begin
+        bit known;
+        known = 0;
+        foreach (words[k]) if (recs[i].ram_id == ram_id && recs[i].addr == words[k]) known = 1;
+        if (!known) tb_error($sformatf("%s: UE record %s not injected", what, record_str(recs[i])));
+        if (!recs[i].uncorr || recs[i].table_valid)
+          tb_error($sformatf(
+                   "%s: UE record %s: uncorrectable 1 and table valid 0 expected",
+                   what,
+                   record_str(
+                       recs[i]
+                   )
+                   ));
+        if (seen.exists(recs[i].addr))
+          tb_error($sformatf("%s: entry %0d logged twice", what, recs[i].addr));
+        seen[recs[i].addr] = 1;
+      end
+      foreach (words[k])
+        if (!seen.exists(words[k]))
+          tb_error($sformatf("%s: no UE record for RAM %0d entry %0d", what, ram_id, words[k]));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // Result FIFO: the output is held until the FIFO is full, a few unread entries get a
+  // double-bit error in their next_hop bits, the output runs again.
+  // ---------------------------------------------------------------------------------------
+  class ecc_result_fifo_test extends ecc_queue_test;
+    localparam int unsigned ROUNDS = 8;
+    ilx_result_t want_marked[logic [TAG_W-1:0]];  // tag -> the entry as written
+    longint unsigned n_marked;
+
+    function new();
+      super.new("ecc_result_fifo");
+    endfunction
+
+    // Every result off the port: a marked one must be an injected entry in the marked form.
+    task result_monitor();
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.rst_ni !== 1'b1 || !(env.vif.result_valid && env.vif.result_ready)) continue;
+        check_result(env.vif.result);
+      end
+    endtask
+
+    function void check_result(ilx_result_t r);
+      ilx_result_t w;
+      if (!want_marked.exists(r.tag)) begin
+        if (r.errors.lpm_ecc || r.errors.acl_ecc)
+          tb_error($sformatf(
+                   "tag %0h: lpm_ecc %0d acl_ecc %0d, no entry of it was made bad",
+                   r.tag,
+                   r.errors.lpm_ecc,
+                   r.errors.acl_ecc
+                   ));
+        return;
+      end
+      w = want_marked[r.tag];
+      want_marked.delete(r.tag);
+      n_marked++;
+      // Interface: lpm_ecc and acl_ecc, every answer field 0, tag and epoch as read.
+      if (!(r.errors.lpm_ecc && r.errors.acl_ecc && !r.route_hit && r.next_hop == 0 &&
+            r.route_len == 0 && !r.acl_hit && r.acl_rule == 0 && r.acl_action == 0 &&
+            r.epoch == w.epoch))
+        tb_error($sformatf(
+                 "tag %0h from a bad result FIFO entry: lpm_ecc %0d acl_ecc %0d hit %0d nh %0h len %0d acl %0h/%0d/%0d epoch %0h; expected both flags, answer fields 0, epoch %0h",
+                 r.tag,
+                 r.errors.lpm_ecc,
+                 r.errors.acl_ecc,
+                 r.route_hit,
+                 r.next_hop,
+                 r.route_len,
+                 r.acl_action,
+                 r.acl_rule,
+                 r.acl_hit,
+                 r.epoch,
+                 w.epoch
+                 ));
+    endfunction
+
+    virtual task run();
+      logic [31:0] c0, u0, c1, u1;
+      setup("u_result_fifo.u_ram", "result FIFO");
+      if (tb_errors != 0) return;
+      fork
+        result_monitor();
+      join_none
+      env.sb.lpm_ecc_ok = 1;  // marked results are checked by result_monitor
+      clear_filters();
+      for (int round = 0; round < ROUNDS && !tb_stop_request; round++) begin
+        logic [511:0] code[int unsigned];
+        bit unread[int unsigned];
+        int unsigned cand[$];
+        int unsigned words[$];
+        int unsigned n;
+        ram_log.raw.delete();
+        env.sink.hold = 1;
+        env.wait_cycles(200 + tb_rand(0, 50));
+        resident(code, unread);
+        foreach (unread[w]) if (unread[w]) cand.push_back(w);
+        if (cand.size() < 8) begin
+          tb_error($sformatf(
+                   "round %0d: only %0d results wait in the held result FIFO", round, cand.size()));
+          env.sink.hold = 0;
+          break;
+        end
+        cand.shuffle();
+        n = 1 + round % 3;
+        read_counts(c0, u0);
+        for (int i = 0; i < n; i++) begin
+          ilx_result_t w;
+          int unsigned b;
+          w = ilx_result_t'(code[cand[i]][RESULT_W-1:0]);
+          if (!tag_in_flight(w.tag)) begin
+            tb_error($sformatf(
+                     "round %0d: result FIFO entry %0d holds tag %0h in bits [83:68], no key in flight has it (entry layout is not the result struct)",
+                     round,
+                     cand[i],
+                     w.tag
+                     ));
+            continue;
+          end
+          want_marked[w.tag] = w;
+          words.push_back(cand[i]);
+          b = tb_rand(0, 19);
+          // Two bits of next_hop [67:48]: tag and epoch read back unchanged.
+          flip_bits(ram, cand[i], '{48 + b, 48 + (b + 1 + tb_rand(0, 17)) % 20});
+        end
+        tb_info($sformatf(
+                "round %0d: %0d of %0d waiting entries made uncorrectable: %p",
+                round,
+                words.size(),
+                cand.size(),
+                words
+                ));
+        env.wait_cycles(2);
+        env.sink.hold = 0;
+        env.wait_cycles(400);
+        if (want_marked.size() != 0)
+          foreach (want_marked[t])
+          tb_error($sformatf("round %0d: tag %0h never left marked", round, t));
+        want_marked.delete();
+        read_counts(c1, u1);
+        if (u1 < u0 + words.size())
+          tb_error($sformatf(
+                   "round %0d: ECC_UNCORR_COUNT %0d -> %0d for %0d bad entries",
+                   round,
+                   u0,
+                   u1,
+                   words.size()
+                   ));
+        expect_entries(RAM_ID_RESULT_FIFO, words, $sformatf("result FIFO round %0d", round));
+        begin
+          logic [31:0] irq;
+          env.apb.rd(REG_IRQ_STATUS, irq);
+          if (!irq[1])
+            tb_error(
+                $sformatf(
+                "round %0d: IRQ_STATUS[1] clear after an uncorrectable result FIFO entry", round));
+          env.apb.wr(REG_IRQ_STATUS, 32'h2);
+        end
+        clear_filters();
+        // Random backpressure between rounds; lookups stay right.
+        env.wait_cycles(tb_rand(500, 1500));
+      end
+      ram_log.unwatch_all();
+      tb_metric("ecc_result_fifo_marked", n_marked, "info");
+    endtask
+
+    function bit tag_in_flight(logic [TAG_W-1:0] tag);
+      foreach (env.sb.inflight[i]) if (env.sb.inflight[i].key.tag == tag) return 1;
+      return 0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // Command FIFO: route inserts queue behind the route engine; chosen beats of packets
+  // behind them are made uncorrectable while they wait: an insert, both beats of one rule
+  // write, the second beat of another. Each of those packets completes ECC_ERROR with its
+  // code and tag and does nothing; every other packet does what it was sent for.
+  // ---------------------------------------------------------------------------------------
+  class ecc_cmd_fifo_test extends ecc_queue_test;
+    int tdata_at = -1;  // codeword bit of tdata[0] in an entry (0 or 1), found from the writes
+
+    function new();
+      super.new("ecc_cmd_fifo");
+    endfunction
+
+    // Entry that holds `beat` (written, not yet read), or -1.
+    function int find_beat(logic [AXIS_W-1:0] beat);
+      logic [511:0] code[int unsigned];
+      bit unread[int unsigned];
+      resident(code, unread);
+      foreach (code[w])
+      if (unread[w])
+        for (int off = 0; off <= 1; off++)
+        if ((tdata_at < 0 || tdata_at == off) && code[w][off+:AXIS_W] == beat) begin
+          tdata_at = off;
+          return int'(w);
+        end
+      return -1;
+    endfunction
+
+    // Waits until the beat is in the FIFO, then makes its entry uncorrectable with two bits
+    // of tdata[255:224], zero in every packet here. Returns the entry, -1 if it went by.
+    task break_beat(logic [AXIS_W-1:0] beat, string what, output int entry);
+      entry = -1;
+      for (int i = 0; i < 4000 && entry < 0; i++) begin
+        @(posedge env.vif.clk);
+        entry = find_beat(beat);
+      end
+      if (entry < 0) begin
+        tb_error($sformatf("%s: beat never seen waiting in the command FIFO", what));
+        return;
+      end
+      flip_bits(ram, entry, '{tdata_at + 230, tdata_at + 241});
+      tb_info($sformatf("%s: command FIFO entry %0d made uncorrectable", what, entry));
+    endtask
+
+    // Rule writes to one row of a rule block the host owns; a write that reaches the bank
+    // shows at its macro ports.
+    function int unsigned bank_writes(string bank_ram, int unsigned row);
+      ilx_ram_access_t acc[$];
+      int unsigned n;
+      n = 0;
+      ram_log.accesses(bank_ram, acc);
+      foreach (acc[i]) if (acc[i].write && acc[i].word == row) n++;
+      return n;
+    endfunction
+
+    function ilx_rule_t probe_rule(int unsigned n);
+      ilx_rule_t r;
+      r = '0;
+      r.valid = 1;
+      r.sport_hi = '1;
+      r.dport_hi = '1;
+      r.prio = PRIO_W'(n);
+      r.action = ACTION_W'(16'hC000 + n);
+      r.rule_num = RULE_NUM_W'(n);
+      return r;
+    endfunction
+
+    virtual task run();
+      ilx_cmd ins[$];
+      ilx_cmd bad_ins, rule_b0, rule_b1, rule_ok, tail;
+      logic [AXIS_W-1:0] b0, b1, c0b, c1b, g0, g1;
+      logic [31:0] cc0, u0, cc1, u1;
+      int unsigned row, bank;
+      int entry;
+      int unsigned words[$];
+      string bank_ram;
+      ilx_status_e st;
+      setup("u_cmd_fifo.u_ram", "command FIFO");
+      if (tb_errors != 0) return;
+      fork
+        port_monitor();
+      join_none
+      // A rule row of the host's own, outside every table.
+      acl.alloc(ACL_POOL_RULE, 0, st, row);
+      if (st != ST_OK) tb_error($sformatf("rule row: %s", st.name()));
+      bank = 2;
+      bank_ram = find_one("u_bucket", "", bank);
+      if (bank_ram == "" || ram_log.watch(bank_ram) == 0)
+        tb_error("rule bank 2 is not a macro with a tap");
+      clear_filters();
+      for (int round = 0; round < 3 && !tb_stop_request; round++) begin
+        ins.delete();
+        words.delete();
+        ram_log.raw.delete();
+        read_counts(cc0, u0);
+        // A burst the route engine takes one by one.
+        for (int i = 0; i < 24; i++) begin
+          logic [63:0] p;
+          p = {8'd30, 8'(round), 8'(i), 40'h0};
+          ins.push_back(env.host.insert(0, 0, 24, p, NH_W'(20'h3000 + 32 * round + i)));
+          env.keys.gen.add_target(0, 0, 24, p);
+        end
+        bad_ins = ins[14];
+        bad_ins.allow_ecc = 1;
+        rule_beats(bank, row, probe_rule(3 * round), b0, b1);
+        rule_b1 = env.host.packet('{b0, b1}, '{0, 1}, 1);  // second beat bad
+        rule_beats(bank, row, probe_rule(3 * round + 1), c0b, c1b);
+        rule_b0 = env.host.packet('{c0b, c1b}, '{0, 1}, 1);  // first beat bad
+        rule_beats(bank, row, probe_rule(3 * round + 2), g0, g1);
+        rule_ok = env.host.packet('{g0, g1}, '{0, 1}, 1);  // good, and seen at the bank
+        tail = env.host.insert(1, 1, 48, {16'h2001, 16'h0DB8, 8'(round), 24'h0},
+                               NH_W'(20'h4000 + round));
+        env.keys.gen.add_target(1, 1, 48, {16'h2001, 16'h0DB8, 8'(round), 24'h0});
+        // The host writes the tag into beat 0 when it queues the packet.
+        break_beat(bad_ins.beats[0], $sformatf("round %0d insert", round), entry);
+        if (entry >= 0) words.push_back(entry);
+        break_beat(rule_b1.beats[1], $sformatf("round %0d rule write beat 1", round), entry);
+        if (entry >= 0) words.push_back(entry);
+        break_beat(rule_b0.beats[0], $sformatf("round %0d rule write beat 0", round), entry);
+        if (entry >= 0) words.push_back(entry);
+        foreach (ins[i]) acl.wait_cmd(ins[i]);
+        acl.wait_cmd(rule_b1);
+        acl.wait_cmd(rule_b0);
+        acl.wait_cmd(rule_ok);
+        acl.wait_cmd(tail);
+        if (bad_ins.status != ST_ECC_ERROR)
+          tb_error($sformatf(
+                   "round %0d: insert with a bad beat: %s, expected ECC_ERROR",
+                   round,
+                   bad_ins.status.name()
+                   ));
+        foreach (ins[i])
+        if (i != 14 && ins[i].status != ST_OK)
+          tb_error($sformatf(
+                   "round %0d: insert %0d behind the bad beat: %s", round, i, ins[i].status.name()
+                   ));
+        if (rule_b1.status != ST_ECC_ERROR || rule_b0.status != ST_ECC_ERROR)
+          tb_error($sformatf(
+                   "round %0d: rule writes with a bad beat: %s (beat 1), %s (beat 0), expected ECC_ERROR",
+                   round,
+                   rule_b1.status.name(),
+                   rule_b0.status.name()
+                   ));
+        if (rule_ok.status != ST_OK)
+          tb_error($sformatf("round %0d: good rule write: %s", round, rule_ok.status.name()));
+        if (tail.status != ST_OK)
+          tb_error($sformatf(
+                   "round %0d: insert after the bad packets: %s", round, tail.status.name()));
+        // Only the good rule write reached the bank.
+        if (bank_writes(bank_ram, row) != 1)
+          tb_error($sformatf(
+                   "round %0d: %0d writes to rule bank %0d row %0d, expected 1 (the good one)",
+                   round,
+                   bank_writes(
+                       bank_ram, row
+                   ),
+                   bank,
+                   row
+                   ));
+        read_counts(cc1, u1);
+        if (u1 < u0 + words.size())
+          tb_error($sformatf(
+                   "round %0d: ECC_UNCORR_COUNT %0d -> %0d for %0d bad entries",
+                   round,
+                   u0,
+                   u1,
+                   words.size()
+                   ));
+        env.wait_cycles(300);
+        expect_entries(RAM_ID_CMD_FIFO, words, $sformatf("command FIFO round %0d", round));
+        clear_filters();
+        begin
+          int unsigned want[NUM_POOLS];
+          expect_free_words_lpm(lost_total, $sformatf("round %0d", round));
+          acl_free_prediction(want);
+          expect_free_words_acl(want, $sformatf("round %0d", round));
+        end
+      end
+      ram_log.unwatch_all();
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // Completion FIFO: completions are held at the port; chosen ones get a double-bit error in
+  // their data field while they wait and leave with bit 88 set, the rest as read.
+  // ---------------------------------------------------------------------------------------
+  class ecc_cpl_fifo_test extends ecc_queue_test;
+    function new();
+      super.new("ecc_cpl_fifo");
+    endfunction
+
+    // Entry holding the completion of c (not yet read) and its data field's lowest codeword
+    // bit: the beat layout (opcode [3:0], tag [23:8], data [87:56]) or the field order of
+    // the completion struct (opcode [87:84], tag [79:64], data [31:0]). -1 when not found.
+    function int find_cpl(ilx_cmd c, output int data_at);
+      logic [511:0] code[int unsigned];
+      bit unread[int unsigned];
+      resident(code, unread);
+      data_at = -1;
+      foreach (code[w])
+      if (unread[w]) begin
+        if (code[w][23:8] == c.tag && code[w][3:0] == c.beats[0][3:0]) begin
+          data_at = 56;
+          return int'(w);
+        end
+        if (code[w][79:64] == c.tag && code[w][87:84] == c.beats[0][3:0]) begin
+          data_at = 0;
+          return int'(w);
+        end
+      end
+      return -1;
+    endfunction
+
+    virtual task run();
+      ilx_cmd q[$];
+      int unsigned targets[$];
+      int unsigned words[$];
+      logic [31:0] c0, u0, c1, u1;
+      setup("u_cpl_fifo.u_ram", "completion FIFO");
+      if (tb_errors != 0) return;
+      fork
+        port_monitor();
+      join_none
+      clear_filters();
+      for (int round = 0; round < 4 && !tb_stop_request; round++) begin
+        q.delete();
+        words.delete();
+        targets.delete();
+        ram_log.raw.delete();
+        read_counts(c0, u0);
+        env.host.cpl_hold = 1;
+        for (int i = 0; i < 8; i++) begin
+          logic [63:0] p;
+          p = {8'd40, 8'(round), 8'(i), 40'h0};
+          q.push_back(env.host.insert(0, 0, 24, p, NH_W'(20'h5000 + 16 * round + i)));
+          env.keys.gen.add_target(0, 0, 24, p);
+        end
+        // Wait for all eight completions to sit in the FIFO.
+        for (int t = 0; t < 20000; t++) begin
+          int found;
+          int data_at;
+          env.wait_cycles(1);
+          found = 0;
+          foreach (q[i]) if (find_cpl(q[i], data_at) >= 0) found++;
+          if (found == q.size()) break;
+        end
+        targets = '{1, 4 + round % 3};
+        foreach (targets[k]) begin
+          int w;
+          int data_at;
+          w = find_cpl(q[targets[k]], data_at);
+          if (w < 0) begin
+            tb_error($sformatf(
+                     "round %0d: completion of %s never seen waiting in the FIFO",
+                     round,
+                     q[targets[k]].describe()
+                     ));
+            continue;
+          end
+          // Data bits 4 and 19: an insert's data is 0, so it reads back 0x80010.
+          flip_bits(ram, w, '{data_at + 4, data_at + 19});
+          q[targets[k]].allow_cpl_ecc = 1;
+          words.push_back(w);
+        end
+        env.wait_cycles(2);
+        env.host.cpl_hold = 0;
+        foreach (q[i]) acl.wait_cmd(q[i]);
+        foreach (targets[k]) begin
+          ilx_cmd c;
+          c = q[targets[k]];
+          if (!c.cpl_ecc)
+            tb_error($sformatf(
+                     "round %0d: %s: completion bit 88 clear after a double-bit error in its FIFO word",
+                     round,
+                     c.describe()
+                     ));
+          if (c.data != 32'h0008_0010)
+            tb_error($sformatf(
+                     "round %0d: %s: data %0h, expected 80010 as read", round, c.describe(), c.data
+                     ));
+        end
+        read_counts(c1, u1);
+        if (u1 < u0 + words.size())
+          tb_error($sformatf(
+                   "round %0d: ECC_UNCORR_COUNT %0d -> %0d for %0d bad entries",
+                   round,
+                   u0,
+                   u1,
+                   words.size()
+                   ));
+        env.wait_cycles(300);
+        expect_entries(RAM_ID_CPL_FIFO, words, $sformatf("completion FIFO round %0d", round));
+        clear_filters();
+      end
+      ram_log.unwatch_all();
+    endtask
+  endclass
+
+  ecc_result_fifo_test ecc_result_fifo_inst = new();
+  ecc_cmd_fifo_test ecc_cmd_fifo_inst = new();
+  ecc_cpl_fifo_test ecc_cpl_fifo_inst = new();
+endpackage
