@@ -434,10 +434,14 @@ class ilx_ram_log;
     return n;
   endfunction
 
-  function void unwatch_all();
-    foreach (watched[i]) watched[i] = 0;
+  function void clear();
     raw.delete();
     raw_macro.delete();
+  endfunction
+
+  function void unwatch_all();
+    foreach (watched[i]) watched[i] = 0;
+    clear();
   endfunction
 
   function void record(int unsigned id, bit write, int unsigned addr, logic [255:0] wdata);

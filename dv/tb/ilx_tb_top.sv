@@ -103,6 +103,9 @@ module ilx_tb;
       $finish;
     end
     tb_verbose = $test$plusargs("VERBOSE");
+    // Diagnosis only: +NO_RTL_ASSERTIONS turns the design's bound checkers off, so that a run
+    // stopped by one shows what the ports do after it.
+    if ($test$plusargs("NO_RTL_ASSERTIONS")) $assertoff(0, dut);
     if ($test$plusargs("LIST_RAMS")) begin
       #1;
       foreach (mem_mon.macros[i])

@@ -164,7 +164,7 @@ package ecc_queues_pkg;
         int unsigned cand[$];
         int unsigned words[$];
         int unsigned n;
-        ram_log.raw.delete();
+        ram_log.clear();
         env.sink.hold = 1;
         env.wait_cycles(200 + tb_rand(0, 50));
         resident(code, unread);
@@ -337,7 +337,7 @@ package ecc_queues_pkg;
       for (int round = 0; round < 3 && !tb_stop_request; round++) begin
         ins.delete();
         words.delete();
-        ram_log.raw.delete();
+        ram_log.clear();
         read_counts(cc0, u0);
         // A burst the route engine takes one by one.
         for (int i = 0; i < 24; i++) begin
@@ -346,8 +346,10 @@ package ecc_queues_pkg;
           ins.push_back(env.host.insert(0, 0, 24, p, NH_W'(20'h3000 + 32 * round + i)));
           env.keys.gen.add_target(0, 0, 24, p);
         end
+        // Completed by the framer, not the route engine: outside the route class's order,
+        // so the host leaves it to this test (raw) and the model sees no change.
         bad_ins = ins[14];
-        bad_ins.allow_ecc = 1;
+        bad_ins.raw = 1;
         rule_beats(bank, row, probe_rule(3 * round), b0, b1);
         rule_b1 = env.host.packet('{b0, b1}, '{0, 1}, 1);  // second beat bad
         rule_beats(bank, row, probe_rule(3 * round + 1), c0b, c1b);
@@ -472,7 +474,7 @@ package ecc_queues_pkg;
         q.delete();
         words.delete();
         targets.delete();
-        ram_log.raw.delete();
+        ram_log.clear();
         read_counts(c0, u0);
         env.host.cpl_hold = 1;
         for (int i = 0; i < 8; i++) begin

@@ -434,15 +434,25 @@ package ecc_rebuild_pkg;
       if (u1 != u0)
         tb_error($sformatf("ECC_UNCORR_COUNT %0d -> %0d: the start left a map word bad", u0, u1));
       // s1 goes bad again under the rebuild: its claim answers ECC_ERROR and it is left out.
-      clear_filters();
-      break_map(s1, 2);
-      if (in_s1.size() != 0)
-        claim_expect(pool, in_s1[0].base, in_s1[0].order, ST_ECC_ERROR, "claim in s1, map bad");
-      else claim_expect(pool, s1 * SUPERBLOCK, 0, ST_ECC_ERROR, "claim in s1, map bad");
-      expect_map_records('{s1}, "map word bad under the rebuild");
-      // End: s0 in use again with the free words it holds; s1 stays out.
-      rebuild_expect(1, ST_OK, SUPERBLOCK - held_in(s0), "end");
-      out_of_use.delete(s0);
+      // (+NO_CLAIM_ECC leaves this step out, to see the rest of the run when it fails.)
+      if (!$test$plusargs("NO_CLAIM_ECC")) begin
+        clear_filters();
+        break_map(s1, 2);
+        if (in_s1.size() != 0)
+          claim_expect(pool, in_s1[0].base, in_s1[0].order, ST_ECC_ERROR, "claim in s1, map bad");
+        else claim_expect(pool, s1 * SUPERBLOCK, 0, ST_ECC_ERROR, "claim in s1, map bad");
+        expect_map_records('{s1}, "map word bad under the rebuild");
+        // End: s0 in use again with the free words it holds; s1 stays out.
+        rebuild_expect(1, ST_OK, SUPERBLOCK - held_in(s0), "end");
+        out_of_use.delete(s0);
+      end else begin
+        foreach (in_s1[i]) claim_expect(pool, in_s1[i].base, in_s1[i].order, ST_OK, "block in s1");
+        rebuild_expect(1, ST_OK, 2 * SUPERBLOCK - held_in(s0) - held_in(s1), "end");
+        out_of_use.delete(s0);
+        out_of_use.delete(s1);
+        break_map(s1, 2);
+        detect_by_free(s1, "s1 bad again");
+      end
       check_free("after the first rebuild");
       expect_no_change("end twice", rebuild_beat(pool, 1), ST_BAD_COMMAND);
       // Second rebuild: s1 comes back (its map rewritten clean by the start).
@@ -594,6 +604,52 @@ package ecc_rebuild_pkg;
     endtask
   endclass
 
+  // The shortest repair: an unused superblock goes out of use, the start takes it in, the
+  // end (no claim) gives all 64 words back; then the same with one claim.
+  class ecc_acl_rebuild_empty_test extends ecc_acl_rebuild_test;
+    function new();
+      super.new("ecc_acl_rebuild_empty");
+    endfunction
+
+    virtual task run();
+      int unsigned s;
+      int unsigned base;
+      setup();
+      if (tb_errors != 0) return;
+      s = SUPERBLOCKS - 1;
+      if (held_in(s) != 0) begin
+        tb_error($sformatf("superblock %0d of pool %0d is in use by the table", s, pool));
+        return;
+      end
+      clear_filters();
+      break_map(s, 0);
+      detect_by_free(s, "unused superblock");
+      expect_map_records('{s}, "unused superblock");
+      check_free("out of use");
+      rebuild_expect(0, ST_OK, 1, "start");
+      check_free("rebuild open");
+      rebuild_expect(1, ST_OK, SUPERBLOCK, "end with no claim");
+      out_of_use.delete(s);
+      check_free("after the end");
+      // Again with one block claimed; the host holds it from here on.
+      clear_filters();
+      break_map(s, 1);
+      detect_by_free(s, "unused superblock again");
+      expect_map_records('{s}, "unused superblock again");
+      rebuild_expect(0, ST_OK, 1, "second start");
+      base = s * SUPERBLOCK + 8;
+      claim_expect(pool, base, 3, ST_OK, "one block");
+      acl.held_order[pool][base] = 3;
+      acl.held_rows[pool] += 8;
+      rebuild_expect(1, ST_OK, SUPERBLOCK - 8, "end after one claim");
+      out_of_use.delete(s);
+      check_free("after the second end");
+      fill_and_free("fill after the repairs");
+      check_free("end");
+    endtask
+  endclass
+
   ecc_acl_rebuild_test ecc_acl_rebuild_inst = new();
+  ecc_acl_rebuild_empty_test ecc_acl_rebuild_empty_inst = new();
   ecc_acl_rebuild_free_test ecc_acl_rebuild_free_inst = new();
 endpackage
