@@ -154,6 +154,13 @@ reports without failing `make test`.
   about 8 prefixes per occupied /18 rather than the 10 the sizing assumed, and VPN tries cost more
   per prefix. Fixing it needs deeper banks for those levels (wider child pointers); not done. A
   full-size load would end in OUT_OF_MEMORY inserts; `make -C dv perf` (`fit_full`) was not run.
+- **ACL allocator repair stops on its checker** (`ecc_acl_rebuild`, `ecc_acl_rebuild_free`,
+  `ecc_acl_rebuild_empty` fail): every ACL_REBUILD end that returns a superblock trips the pool
+  checker's `a_rebuilt_out_of_use`, and an ACL_CLAIM whose map word went bad again under the
+  rebuild trips `a_rebuilt_flags`; the runs stop there. Not yet fixed.
+- **Completion FIFO errors not injected at the top level** (`ecc_cpl_fifo` fails): the FIFO is
+  held in flops (under 4,096 bits) and the macro fault models cannot flip its bits; bit 88 is
+  covered only by the ilx_regs unit test.
 - **make pnr not built**: `syn/config.mk` holds the reduced-size ORFS configuration, but no layout
   was run, there is no `pnr` target, and the gate-level test of the synthesized netlist from X in
   Icarus was not written.
