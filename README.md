@@ -159,7 +159,7 @@ reports without failing `make test`.
 - **ACL allocator repair stops on its checker** (`ecc_acl_rebuild`, `ecc_acl_rebuild_free`,
   `ecc_acl_rebuild_empty` fail): every ACL_REBUILD end that returns a superblock trips the pool
   checker's `a_rebuilt_out_of_use`, and an ACL_CLAIM whose map word went bad again under the
-  rebuild trips `a_rebuilt_flags`; the runs stop there. With the checkers off
+  rebuild trips `a_claim_refused`; the runs stop there. With the checkers off
   (`+NO_RTL_ASSERTIONS`) all three pass at the ports, so the checker or a state the ports do not
   show is wrong. Not yet fixed.
 - **Completion FIFO errors not injected at the top level** (`ecc_cpl_fifo` fails): the FIFO is
