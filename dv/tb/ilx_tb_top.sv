@@ -66,6 +66,30 @@ module ilx_tb;
       .wdata(wdata)
   );
 
+  // Reads and writes of watched RAMs (FIFO error tests) reach the RAM access log.
+  bind ilx_sram_sp_model ilx_tb_mon_ram #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_tb_ram_tap (
+      .clk  (clk),
+      .wen  (ce && we),
+      .waddr(addr),
+      .wdata(wdata),
+      .ren  (ce && !we),
+      .raddr(addr)
+  );
+  bind ilx_sram_1r1w_model ilx_tb_mon_ram #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_tb_ram_tap (
+      .clk  (clk),
+      .wen  (wen),
+      .waddr(waddr),
+      .wdata(wdata),
+      .ren  (ren),
+      .raddr(raddr)
+  );
+
   ilx_env  env;
   ilx_test test;
   string   test_name;
@@ -79,6 +103,9 @@ module ilx_tb;
       $finish;
     end
     tb_verbose = $test$plusargs("VERBOSE");
+    // Diagnosis only: +NO_RTL_ASSERTIONS turns the design's bound checkers off, so that a run
+    // stopped by one shows what the ports do after it.
+    if ($test$plusargs("NO_RTL_ASSERTIONS")) $assertoff(0, dut);
     if ($test$plusargs("LIST_RAMS")) begin
       #1;
       foreach (mem_mon.macros[i])
