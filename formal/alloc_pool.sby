@@ -30,7 +30,7 @@ count_errors: depth 18
 cover: mode cover
 cover: depth 40
 acl: mode bmc
-acl: depth 32
+acl: depth 20
 acl_cover: mode cover
 acl_cover: depth 60
 

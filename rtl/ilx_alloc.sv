@@ -32,6 +32,8 @@ module ilx_alloc
     // idle and the LPM list is empty); busy from the next cycle to the end
     input  logic                                 upd_alloc_rebuild_i,
     output logic                                 alloc_upd_rebuild_busy_o,
+    // pools 0..11 idle: no operation, release, parked alloc, retry or recount
+    output logic                                 alloc_upd_route_idle_o,
     // reclamation condition
     input  logic              [     EPOCH_W-1:0] commit_alloc_epoch_i,
     input  logic                                 key_alloc_older_inflight_i,
@@ -328,6 +330,7 @@ module ilx_alloc
   // ---------------------------------------------------------------------------
   assign alloc_init_done_o = &pool_init_done;
   assign alloc_upd_rebuild_busy_o = |rebuild_busy[NUM_LPM_POOLS-1:0];
+  assign alloc_upd_route_idle_o = ~|pool_busy[NUM_LPM_POOLS-1:0];
   assign alloc_busy_o = (lpm_count != '0) | (acl_count != '0) | chk_busy_q | (|pool_busy);
 
 endmodule

@@ -20,7 +20,8 @@ module ilx_alloc_dfl
     input  logic           [EPOCH_W-1:0] epoch_i,
     input  logic                         older_inflight_i
 );
-  // Flop storage (at most 32 x 57 bits); entries past the count are don't-care.
+  // Flop storage (at most 32 x 57 bits), reset: the head's pool and epoch feed
+  // the release handshake even while the list is empty.
   ilx_dfl_entry_t               entries_q[DEPTH];
   logic           [  PTR_W-1:0] wr_ptr_q;
   logic           [  PTR_W-1:0] rd_ptr_q;
@@ -41,8 +42,12 @@ module ilx_alloc_dfl
   assign pop = pop_valid_o & pop_ready_i;
   assign count_o = count_q;
 
-  always_ff @(posedge clk) begin
-    if (push) entries_q[wr_ptr_q] <= push_i;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < DEPTH; i++) entries_q[i] <= '0;
+    end else if (push) begin
+      entries_q[wr_ptr_q] <= push_i;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin

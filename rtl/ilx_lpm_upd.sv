@@ -50,6 +50,7 @@ module ilx_lpm_upd
     // map rebuild for ROUTE_RECLAIM: busy from the cycle after the pulse
     output logic                              upd_alloc_rebuild_o,
     input  logic                              alloc_upd_rebuild_busy_i,
+    input  logic                              alloc_upd_route_idle_i,
     // visible-write grant and epoch (ilx_commit)
     output logic                              upd_commit_vis_req_o,
     input  logic                              commit_upd_vis_gnt_i,
@@ -167,6 +168,7 @@ module ilx_lpm_upd
       .walk_words_i        (walk_words),
       .rebuild_o           (upd_alloc_rebuild_o),
       .rebuild_busy_i      (alloc_upd_rebuild_busy_i),
+      .alloc_idle_i        (alloc_upd_route_idle_i),
       .scratch_mark_valid_o(scratch_mark_valid),
       .scratch_mark_pool_o (scratch_mark_pool),
       .scratch_mark_epoch_o(scratch_mark_epoch),

@@ -75,6 +75,7 @@ module ilx_lpm_upd_ctrl
     // allocator map rebuild (reclaim): busy from the cycle after the pulse
     output logic rebuild_o,
     input logic rebuild_busy_i,
+    input logic alloc_idle_i,  // route pools idle: the last release has reached its map
     // scratch tracking (ilx_lpm_upd_scratch)
     output logic scratch_mark_valid_o,
     output logic [LPM_POOL_W-1:0] scratch_mark_pool_o,
@@ -256,7 +257,11 @@ module ilx_lpm_upd_ctrl
       // maps hold only live blocks and leaks; the sweep clears them, the walk
       // claims what the live tries reach.
       S_RCL_WAIT: begin
-        if (!walk_busy_i && (dfl_space_i == 6'(LPM_DFL_DEPTH))) state_d = S_RCL_PULSE;
+        // An empty list is not enough: its last entry may still be in a pool's
+        // read-modify-write, which the sweep must not overtake.
+        if (!walk_busy_i && (dfl_space_i == 6'(LPM_DFL_DEPTH)) && alloc_idle_i) begin
+          state_d = S_RCL_PULSE;
+        end
       end
       S_RCL_PULSE: state_d = S_RCL_SWEEP;
       S_RCL_SWEEP: if (!rebuild_busy_i) state_d = S_RCL_START;

@@ -86,6 +86,7 @@ module ilx_top
   logic upd_busy;
   logic upd_alloc_rebuild;  // ROUTE_RECLAIM: rebuild the maps of pools 0..11
   logic alloc_upd_rebuild_busy;
+  logic alloc_upd_route_idle;
 
   // ilx_alloc
   logic alloc_req_valid[NUM_POOLS];
@@ -248,6 +249,7 @@ module ilx_top
       .alloc_upd_dfl_space_i   (alloc_upd_dfl_space),
       .upd_alloc_rebuild_o     (upd_alloc_rebuild),
       .alloc_upd_rebuild_busy_i(alloc_upd_rebuild_busy),
+      .alloc_upd_route_idle_i  (alloc_upd_route_idle),
       .upd_commit_vis_req_o    (upd_commit_vis_req),
       .commit_upd_vis_gnt_i    (commit_upd_vis_gnt),
       .commit_upd_epoch_i      (commit_epoch),
@@ -295,6 +297,7 @@ module ilx_top
       .alloc_commit_dfl_rsp_o      (alloc_commit_dfl_rsp),
       .upd_alloc_rebuild_i         (upd_alloc_rebuild),
       .alloc_upd_rebuild_busy_o    (alloc_upd_rebuild_busy),
+      .alloc_upd_route_idle_o      (alloc_upd_route_idle),
       .commit_alloc_epoch_i        (commit_epoch),
       .key_alloc_older_inflight_i  (key_older_inflight),
       .alloc_regs_free_words_o     (alloc_regs_free_words),

@@ -17,6 +17,7 @@ module ilx_alloc_chk
     input logic                         alloc_commit_dfl_rsp_valid_o,
     input logic                         upd_alloc_rebuild_i,
     input logic                         alloc_upd_rebuild_busy_o,
+    input logic                         alloc_upd_route_idle_o,
     input logic           [EPOCH_W-1:0] commit_alloc_epoch_i,
     input logic                         key_alloc_older_inflight_i,
     input logic                         alloc_busy_o,
@@ -141,6 +142,11 @@ module ilx_alloc_chk
   assert property (upd_alloc_rebuild_i |=> alloc_upd_rebuild_busy_o);
   a_rebuild_busy_all :
   assert property (alloc_upd_rebuild_busy_o |-> alloc_busy_o);
+  // A release popped from the list keeps its pool busy until its map write.
+  a_route_idle :
+  assert property (alloc_upd_route_idle_o |-> !alloc_upd_rebuild_busy_o);
+  a_route_idle_release :
+  assert property (lpm_pop |=> !alloc_upd_route_idle_o);
 endmodule
 
 bind ilx_alloc ilx_alloc_chk #(
@@ -157,6 +163,7 @@ bind ilx_alloc ilx_alloc_chk #(
     .alloc_commit_dfl_rsp_valid_o(alloc_commit_dfl_rsp_valid_o),
     .upd_alloc_rebuild_i         (upd_alloc_rebuild_i),
     .alloc_upd_rebuild_busy_o    (alloc_upd_rebuild_busy_o),
+    .alloc_upd_route_idle_o      (alloc_upd_route_idle_o),
     .commit_alloc_epoch_i        (commit_alloc_epoch_i),
     .key_alloc_older_inflight_i  (key_alloc_older_inflight_i),
     .alloc_busy_o                (alloc_busy_o),

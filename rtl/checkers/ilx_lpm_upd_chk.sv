@@ -47,6 +47,7 @@ module ilx_lpm_upd_chk
     input logic                [        5:0] alloc_upd_dfl_space_i,
     input logic                              upd_alloc_rebuild_o,
     input logic                              alloc_upd_rebuild_busy_i,
+    input logic                              alloc_upd_route_idle_i,
     input logic                              key_upd_older_inflight_i,
     // internal: scratch marks, walk
     input logic                              scratch_mark_valid,
@@ -304,7 +305,8 @@ module ilx_lpm_upd_chk
   assert property (upd_alloc_rebuild_o |=> !upd_alloc_rebuild_o);
   a_rebuild_quiet :
   assert property (upd_alloc_rebuild_o |-> !walk_busy && !alloc_upd_rebuild_busy_i &&
-                   alloc_upd_dfl_space_i == 6'(LPM_DFL_DEPTH) && ctrl_busy);
+                   alloc_upd_route_idle_i && alloc_upd_dfl_space_i == 6'(LPM_DFL_DEPTH) &&
+                   ctrl_busy);
   for (genvar p = 0; p < NUM_LPM_POOLS; p++) begin : g_rebuild
     a_rebuild_no_req :
     assert property ((upd_alloc_rebuild_o || alloc_upd_rebuild_busy_i) |->
@@ -413,6 +415,7 @@ bind ilx_lpm_upd ilx_lpm_upd_chk #(
     .alloc_upd_dfl_space_i   (alloc_upd_dfl_space_i),
     .upd_alloc_rebuild_o     (upd_alloc_rebuild_o),
     .alloc_upd_rebuild_busy_i(alloc_upd_rebuild_busy_i),
+    .alloc_upd_route_idle_i  (alloc_upd_route_idle_i),
     .key_upd_older_inflight_i(key_upd_older_inflight_i),
     .scratch_mark_valid      (scratch_mark_valid),
     .scratch_mark_pool       (scratch_mark_pool),

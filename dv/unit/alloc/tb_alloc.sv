@@ -39,6 +39,7 @@ module tb_alloc;
   ilx_alloc_status_e       commit_dfl_rsp;
   logic                    upd_rebuild;
   logic                    rebuild_busy;
+  logic                    route_idle;
   logic [     EPOCH_W-1:0] epoch;
   logic                    older_inflight;
   logic [FREE_WORDS_W-1:0] free_words      [NUM_POOLS];
@@ -70,6 +71,7 @@ module tb_alloc;
       .alloc_commit_dfl_rsp_o      (commit_dfl_rsp),
       .upd_alloc_rebuild_i         (upd_rebuild),
       .alloc_upd_rebuild_busy_o    (rebuild_busy),
+      .alloc_upd_route_idle_o      (route_idle),
       .commit_alloc_epoch_i        (epoch),
       .key_alloc_older_inflight_i  (older_inflight),
       .alloc_regs_free_words_o     (free_words),

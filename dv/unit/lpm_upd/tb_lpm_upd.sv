@@ -77,6 +77,7 @@ module tb_lpm_upd;
   logic                              upd_busy;
   logic                              rebuild;
   logic                              rebuild_busy;
+  logic                              route_idle;
 
   ilx_lpm_upd #(
       .VRF_COUNT   (VRF_COUNT),
@@ -116,6 +117,7 @@ module tb_lpm_upd;
       .alloc_upd_dfl_space_i   (dfl_space),
       .upd_alloc_rebuild_o     (rebuild),
       .alloc_upd_rebuild_busy_i(rebuild_busy),
+      .alloc_upd_route_idle_i  (route_idle),
       .upd_commit_vis_req_o    (vis_req),
       .commit_upd_vis_gnt_i    (vis_gnt),
       .commit_upd_epoch_i      (epoch),
@@ -326,6 +328,9 @@ module tb_lpm_upd;
   } claim_t;
   claim_t claims[$];
   assign rebuild_busy = (rebuild_timer != 0);
+  // Pools count as busy for a few cycles after a deferred release (its map write).
+  int unsigned release_timer;
+  assign route_idle = (release_timer == 0) && !rebuild_busy;
 
   // Route-table context of bank accesses: the command's, or the walked table's.
   ilx_route_ctx_t cmd_ctx_cur;
@@ -837,6 +842,7 @@ module tb_lpm_upd;
       rebuild_pulses++;
       if (!reclaim_open) fail("map rebuild outside a reclaim");
       if (rebuild_busy) fail("map rebuild pulse while the rebuild runs");
+      if (release_timer != 0) fail("map rebuild pulse while a release is in its pool");
       if (dfl_list.size() != 0) fail("map rebuild while deferred blocks wait");
       if (u_dut.walk_busy) fail("map rebuild while a flush walk runs");
       for (int p = 0; p < NUM_LPM_POOLS; p++) begin
@@ -853,6 +859,7 @@ module tb_lpm_upd;
     end else if (rebuild_timer != 0) begin
       rebuild_timer--;
     end
+    if (release_timer != 0) release_timer--;
   endfunction
 
   function automatic void serve_alloc();
@@ -937,6 +944,7 @@ module tb_lpm_upd;
         if (release_ok(h.pool, h.base, h.order, "deferred release"))
           block_free(h.pool, h.base, h.order);
         void'(dfl_list.pop_front());
+        release_timer = $urandom_range(1, 6);
       end
     end
     dfl_rdy_q   <= ($urandom_range(0, 99) < 80);
@@ -956,6 +964,7 @@ module tb_lpm_upd;
       vrf_rsp     <= '0;
       vrf_stage   <= '0;
       rebuild_timer = 0;
+      release_timer = 0;
       dfl_rdy_q <= 1'b0;
       for (int k = 0; k < LEVELS; k++) begin
         node_rsp[k]   <= '0;
