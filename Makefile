@@ -150,6 +150,30 @@ synth:
 	    { echo "synth report lacks '$$section'"; exit 1; }; \
 	done
 
+# --- gls: the reduced netlist in one top-level test (Verilator) and from X through reset (Icarus) --
+GLS_DIR ?= $(BUILD)/gls
+GLS_NETLIST := $(GLS_DIR)/synth/$(TOP).v
+GLS_TEST ?= route_smoke
+CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+IVERILOG ?= iverilog
+VVP ?= vvp
+.PHONY: gls
+gls: $(GLS_NETLIST)
+	@echo "gls $(GLS_TEST) on the netlist (logs $(GLS_DIR)/dv/logs)"
+	@$(MAKE) --no-print-directory -C dv run TESTS=$(GLS_TEST) EXTRA_TESTS= BUILD_$(GLS_TEST)=gls \
+	  NETLIST=$(abspath $(GLS_NETLIST)) CELL_DIR=$(CELL_DIR) JOBS=$(JOBS) \
+	  BUILD_DIR=$(abspath $(GLS_DIR))/dv
+	@echo "gls X check in Icarus (log $(GLS_DIR)/xcheck.log)"
+	@$(IVERILOG) -g2012 -DILX_SRAM_NO_FLIP -o $(GLS_DIR)/xcheck.vvp dv/gls/ilx_gls_xcheck_tb.sv \
+	  $(GLS_NETLIST) $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v \
+	  $(filter-out dv/models/ilx_sram_fault_pkg.sv,$(MODELS)) > $(GLS_DIR)/xcheck_build.log 2>&1 || \
+	  { grep -v "sorry: ifnone" $(GLS_DIR)/xcheck_build.log | tail -20; exit 1; }
+	@$(VVP) -n $(GLS_DIR)/xcheck.vvp > $(GLS_DIR)/xcheck.log 2>&1; \
+	  grep -E "^(INFO|ERROR|TEST)" $(GLS_DIR)/xcheck.log; grep -q "^TEST gls_xcheck PASSED" $(GLS_DIR)/xcheck.log
+
+$(GLS_NETLIST):
+	@$(MAKE) --no-print-directory synth SYNTH_PARAMS="$(REDUCED_PARAMS)" SYNTH_DIR=$(GLS_DIR)/synth
+
 # --- formal: SymbiYosys proofs of the allocator and the deferred-free lists --
 FORMAL_JOBS ?= 6
 .PHONY: formal

@@ -17,9 +17,11 @@ module ilx_sram_1r1w_model #(
     input  logic [WIDTH-1:0] wmask
 );
   logic [WIDTH-1:0] mem[DEPTH];  // not initialized: random under --x-initial unique
+`ifndef ILX_SRAM_NO_FLIP  // Icarus has no queues of structs: no bit flips there
   int unsigned macro_id;
 
   initial macro_id = ilx_sram_fault_pkg::register_macro($sformatf("%m"), DEPTH, WIDTH);
+`endif
 
   // The array is private to this process: blocking updates order flip, write
   // and read within the edge.
@@ -28,11 +30,13 @@ module ilx_sram_1r1w_model #(
   always @(posedge clk) begin
     int unsigned flip_row;  // upper bits unused: row and bit are within range
     int unsigned flip_bit;
+`ifndef ILX_SRAM_NO_FLIP
     if (ilx_sram_fault_pkg::pending_count != 0) begin
       while (ilx_sram_fault_pkg::take_flip(macro_id, flip_row, flip_bit)) begin
           mem[flip_row][flip_bit] = ~mem[flip_row][flip_bit];
           end
     end
+`endif
     if (ren) rdata <= mem[raddr];
     if (wen) mem[waddr] = (mem[waddr] & ~wmask) | (wdata & wmask);
   end

@@ -165,6 +165,7 @@ class ilx_env;
         return;
       end
     end while (st[0] !== 1'b1);
+    if (tb_ports_only) return;  // the write monitor maps RAMs by their RTL paths
     if (!mem.mapped) mem.map_banks();
     mem.writes.delete();  // the init sweep
     mem.epoch_seen = epoch_t'(vif.epoch);

@@ -195,7 +195,7 @@ class ilx_scoreboard;
                ));
       return;
     end
-    if (e0 != it.top_entry) begin
+    if (!tb_ports_only && e0 != it.top_entry) begin
       tb_error($sformatf(
                "tag %0h: result epoch %0h, the epoch register held %0d at accept (cycle %0d)",
                it.key.tag,
@@ -207,7 +207,7 @@ class ilx_scoreboard;
     end
     if (e0 > host.epoch_hi(it.n_acc, it.gen)) n_unclaimed++;
     if (it.has_exit_hi && it.exit_hi < hi) hi = it.exit_hi;
-    if (it.top_exit < hi) hi = it.top_exit;
+    if (!tb_ports_only && it.top_exit < hi) hi = it.top_exit;
     if (hi < e0) begin
       tb_error($sformatf(
                "tag %0h: entry epoch %0d above the epoch %0d when it left", it.key.tag, e0, hi));

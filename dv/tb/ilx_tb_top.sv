@@ -11,7 +11,9 @@ module ilx_tb;
 
   ilx_tb_if tb_if (.clk(clk));
 
+  // A synthesized netlist (ILX_GLS) has its parameters fixed by synthesis.
   ilx_top #(
+`ifndef ILX_GLS
       .VRF_COUNT       (`ILX_VRF_COUNT),
       .NODE_DEPTH      (`ILX_NODE_DEPTH),
       .RESULT_DEPTH    (`ILX_RESULT_DEPTH),
@@ -22,6 +24,7 @@ module ilx_tb;
       .OUT_CREDITS     (`ILX_OUT_CREDITS),
       .ACL_STAGE_DEPTH (`ILX_ACL_STAGE_DEPTH),
       .SLOT_RATIO_RESET(`ILX_SLOT_RATIO)
+`endif
   ) dut (
       .clk           (clk),
       .rst_ni        (tb_if.rst_ni),
@@ -52,6 +55,9 @@ module ilx_tb;
       .irq_o         (tb_if.irq)
   );
 
+`ifdef ILX_GLS
+  assign tb_if.epoch = '0;
+`else
   assign tb_if.epoch = dut.commit_epoch;
 
   // Every macro write reaches the write-invariant monitor.
@@ -65,12 +71,16 @@ module ilx_tb;
       .addr (addr),
       .wdata(wdata)
   );
+`endif
 
   ilx_env  env;
   ilx_test test;
   string   test_name;
 
   initial begin
+`ifdef ILX_GLS
+    tb_ports_only = 1;
+`endif
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
     if (!ilx_test_registry.exists(test_name)) begin
       $display("ERROR no test named '%s'; registered:", test_name);

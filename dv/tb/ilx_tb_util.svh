@@ -63,6 +63,7 @@ int unsigned tb_errors;
 int unsigned tb_max_errors = 20;
 bit tb_stop_request;  // set when too many errors; the top ends the run
 bit tb_verbose;  // +VERBOSE: log every command and completion
+bit tb_ports_only;  // gate-level run: nothing inside ilx_top is observed
 
 function automatic void tb_error(string msg);
   tb_errors++;
