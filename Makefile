@@ -158,18 +158,23 @@ CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
 IVERILOG ?= iverilog
 VVP ?= vvp
 .PHONY: gls
+# Both checks run; either failing fails the target.
 gls: $(GLS_NETLIST)
-	@echo "gls $(GLS_TEST) on the netlist (logs $(GLS_DIR)/dv/logs)"
+	@mkdir -p $(GLS_DIR)
+	@echo "gls $(GLS_TEST) on the netlist in Verilator (logs $(GLS_DIR)/dv)"
 	@$(MAKE) --no-print-directory -C dv run TESTS=$(GLS_TEST) EXTRA_TESTS= BUILD_$(GLS_TEST)=gls \
 	  NETLIST=$(abspath $(GLS_NETLIST)) CELL_DIR=$(CELL_DIR) JOBS=$(JOBS) \
-	  BUILD_DIR=$(abspath $(GLS_DIR))/dv
+	  BUILD_DIR=$(abspath $(GLS_DIR))/dv; echo $$? > $(GLS_DIR)/test.rc
 	@echo "gls X check in Icarus (log $(GLS_DIR)/xcheck.log)"
-	@$(IVERILOG) -g2012 -DILX_SRAM_NO_FLIP -o $(GLS_DIR)/xcheck.vvp dv/gls/ilx_gls_xcheck_tb.sv \
-	  $(GLS_NETLIST) $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v \
-	  $(filter-out dv/models/ilx_sram_fault_pkg.sv,$(MODELS)) > $(GLS_DIR)/xcheck_build.log 2>&1 || \
-	  { grep -v "sorry: ifnone" $(GLS_DIR)/xcheck_build.log | tail -20; exit 1; }
-	@$(VVP) -n $(GLS_DIR)/xcheck.vvp > $(GLS_DIR)/xcheck.log 2>&1; \
-	  grep -E "^(INFO|ERROR|TEST)" $(GLS_DIR)/xcheck.log; grep -q "^TEST gls_xcheck PASSED" $(GLS_DIR)/xcheck.log
+	@{ $(IVERILOG) -g2012 -DILX_SRAM_NO_FLIP -o $(GLS_DIR)/xcheck.vvp dv/gls/ilx_gls_xcheck_tb.sv \
+	     $(GLS_NETLIST) $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v \
+	     $(filter-out dv/models/ilx_sram_fault_pkg.sv,$(MODELS)) > $(GLS_DIR)/xcheck_build.log 2>&1 && \
+	   $(VVP) -n $(GLS_DIR)/xcheck.vvp > $(GLS_DIR)/xcheck.log 2>&1 && \
+	   grep -q "^TEST gls_xcheck PASSED" $(GLS_DIR)/xcheck.log; }; echo $$? > $(GLS_DIR)/xcheck.rc; \
+	  grep -hE "^(INFO|ERROR|TEST)" $(GLS_DIR)/xcheck.log 2>/dev/null | head -30; \
+	  grep -v "sorry: ifnone" $(GLS_DIR)/xcheck_build.log | grep -i error | head -10
+	@echo "gls: top-level test rc $$(cat $(GLS_DIR)/test.rc), X check rc $$(cat $(GLS_DIR)/xcheck.rc)"
+	@[ "$$(cat $(GLS_DIR)/test.rc)" = 0 ] && [ "$$(cat $(GLS_DIR)/xcheck.rc)" = 0 ]
 
 $(GLS_NETLIST):
 	@$(MAKE) --no-print-directory synth SYNTH_PARAMS="$(REDUCED_PARAMS)" SYNTH_DIR=$(GLS_DIR)/synth
