@@ -75,6 +75,7 @@ module ilx_gls_xcheck_tb;
     key_ready_o, result_valid_o, cmd_tready_o, cpl_tvalid_o, pready_o, pslverr_o, irq_o
   };
 
+  int unsigned x_cycles[CONTROL_OUTPUTS];  // per output, index 0 = irq_o
   int unsigned errors = 0;
   int unsigned cycle = 0;
   int unsigned checks = 0;
@@ -91,7 +92,10 @@ module ilx_gls_xcheck_tb;
   // Sampled just before each rising edge, when the outputs have settled.
   always @(negedge clk) begin
     #(HALF_PERIOD - 10);
-    if (checking) checks++;
+    if (checking) begin
+      checks++;
+      for (int i = 0; i < CONTROL_OUTPUTS; i++) if (control_outputs[i] === 1'bx) x_cycles[i]++;
+    end
     if (checking && ^control_outputs === 1'bx) begin
       errors++;
       if (errors <= 20)
@@ -172,6 +176,10 @@ module ilx_gls_xcheck_tb;
     end
     repeat (AFTER_INIT) @(posedge clk);
     $display("INFO  control outputs checked on %0d cycles", checks);
+    $display("INFO  cycles unknown: key_ready %0d result_valid %0d cmd_tready %0d cpl_tvalid %0d",
+             x_cycles[6], x_cycles[5], x_cycles[4], x_cycles[3]);
+    $display("INFO  cycles unknown: pready %0d pslverr %0d irq %0d", x_cycles[2], x_cycles[1],
+             x_cycles[0]);
     if (errors == 0) $display("TEST gls_xcheck PASSED");
     else $display("TEST gls_xcheck FAILED (%0d errors)", errors);
     $finish;
