@@ -76,6 +76,7 @@ module ilx_gls_xcheck_tb;
   };
 
   int unsigned x_cycles[CONTROL_OUTPUTS];  // per output, index 0 = irq_o
+  int unsigned x_first[CONTROL_OUTPUTS];  // first cycle unknown
   int unsigned errors = 0;
   int unsigned cycle = 0;
   int unsigned checks = 0;
@@ -94,7 +95,11 @@ module ilx_gls_xcheck_tb;
     #(HALF_PERIOD - 10);
     if (checking) begin
       checks++;
-      for (int i = 0; i < CONTROL_OUTPUTS; i++) if (control_outputs[i] === 1'bx) x_cycles[i]++;
+      for (int i = 0; i < CONTROL_OUTPUTS; i++)
+      if (control_outputs[i] === 1'bx) begin
+        if (x_cycles[i] == 0) x_first[i] = cycle;
+        x_cycles[i]++;
+      end
     end
     if (checking && ^control_outputs === 1'bx) begin
       errors++;
@@ -178,6 +183,8 @@ module ilx_gls_xcheck_tb;
     $display("INFO  control outputs checked on %0d cycles", checks);
     $display("INFO  cycles unknown: key_ready %0d result_valid %0d cmd_tready %0d cpl_tvalid %0d",
              x_cycles[6], x_cycles[5], x_cycles[4], x_cycles[3]);
+    $display("INFO  first unknown: key_ready %0d result_valid %0d cmd_tready %0d cpl_tvalid %0d",
+             x_first[6], x_first[5], x_first[4], x_first[3]);
     $display("INFO  cycles unknown: pready %0d pslverr %0d irq %0d", x_cycles[2], x_cycles[1],
              x_cycles[0]);
     if (errors == 0) $display("TEST gls_xcheck PASSED");
