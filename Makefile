@@ -150,6 +150,27 @@ synth:
 	    { echo "synth report lacks '$$section'"; exit 1; }; \
 	done
 
+# --- pnr: the stock OpenROAD flow, unit by unit at the reduced sizes (syn/config.mk) --
+FLOW_HOME ?= /opt/orfs/flow
+PNR_UNITS ?= ilx_key ilx_regs ilx_alloc ilx_commit ilx_lpm_upd ilx_acl_pipe ilx_lpm_pipe
+PNR_DIR ?= $(BUILD)/pnr
+NUM_CORES ?= $(shell nproc)
+.PHONY: pnr
+pnr: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u).rc)
+	@failed=0; for u in $(PNR_UNITS); do \
+	  cat $(PNR_DIR)/$$u.txt; [ "$$(cat $(PNR_DIR)/$$u.rc)" = 0 ] || failed=$$((failed + 1)); \
+	done; echo "pnr: $(words $(PNR_UNITS)) units, $$failed failed"; [ $$failed = 0 ]
+
+$(PNR_DIR)/%.rc: FORCE
+	@mkdir -p $(@D)
+	@echo "pnr $* (log $(PNR_DIR)/$*.log)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  ILX_UNIT=$* FLOW_VARIANT=$* WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(NUM_CORES) \
+	  > $(PNR_DIR)/$*.log 2>&1; flow=$$?; \
+	syn/pnr_check.sh $(PNR_DIR) $* $$flow $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*.txt; \
+	echo $$? > $@
+
 # --- formal: SymbiYosys proofs of the allocator and the deferred-free lists --
 FORMAL_JOBS ?= 6
 .PHONY: formal

@@ -1,17 +1,21 @@
-# ORFS configuration for make pnr: ilx_top at the reduced sizes of reduced.mk,
-# ASAP7, timed at the slow (WC) and fast (BC) corners.
+# ORFS configuration for make pnr: one unit of Ilex-LPM (ILX_UNIT) at the reduced sizes of
+# reduced.mk, ASAP7, timed at the slow (WC) and fast (BC) corners with constraints.sdc.
 ILX_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 ILX_REPO := $(abspath $(ILX_SYN_DIR)/..)
 include $(ILX_SYN_DIR)reduced.mk
 
-export DESIGN_NAME = ilx_top
+ILX_UNIT ?= ilx_key
+export DESIGN_NAME = $(ILX_UNIT)
 export DESIGN_NICKNAME = ilx
 export PLATFORM = asap7
 
 # Design files from rtl/ilx.f; bound checkers are simulation only.
 export VERILOG_FILES = $(addprefix $(ILX_REPO)/,$(filter-out rtl/checkers/%,\
   $(filter %.sv,$(shell sed 's|//.*||' $(ILX_REPO)/rtl/ilx.f))))
-export VERILOG_TOP_PARAMS = $(subst =, ,$(REDUCED_PARAMS))
+# The unit takes those reduced sizes that it declares as parameters.
+ILX_UNIT_PARAMS := $(shell sed -n 's/^ *parameter  *int  *unsigned  *\([A-Z_]*\) .*/\1/p' \
+  $(ILX_REPO)/rtl/$(ILX_UNIT).sv)
+export VERILOG_TOP_PARAMS = $(subst =, ,$(filter $(addsuffix =%,$(ILX_UNIT_PARAMS)),$(REDUCED_PARAMS)))
 export SDC_FILE = $(ILX_SYN_DIR)constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -35,3 +39,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Per-corner slack, unrouted nets and cell figures for make pnr, after the final report.
+export POST_FINAL_REPORT_TCL = $(ILX_SYN_DIR)pnr_report.tcl

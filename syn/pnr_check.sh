@@ -1,0 +1,48 @@
+#!/bin/sh
+# make pnr check of one unit from the flow's reports: every net routed, no router DRC
+# violation, setup and hold WNS >= 0 at WC and BC. Prints one line; exits 1 on any failure.
+# Arguments: flow work folder, unit, exit status of the flow, run time in seconds.
+work=$1
+unit=$2
+flow_rc=$3
+seconds=$4
+signoff=$work/reports/asap7/ilx/$unit/6_ilx_signoff.rpt
+route_log=$work/logs/asap7/ilx/$unit/5_2_route.log
+
+fail() {
+  echo "FAIL $unit: $1 (log $work/$unit.log)"
+  exit 1
+}
+
+[ "$flow_rc" = 0 ] || fail "flow exited with status $flow_rc"
+[ -s "$signoff" ] || fail "missing $signoff"
+[ -s "$route_log" ] || fail "missing $route_log"
+
+value() {
+  awk -v key="$1" '$1 == key && NF == 2 && $2 ~ /^-?[0-9.]+$/ {print $2; found = 1}
+                   END {if (!found) exit 1}' "$signoff"
+}
+cells=$(value cells) || fail "no cell count in $signoff"
+macros=$(value macros) || fail "no macro count in $signoff"
+area=$(value area_um2) || fail "no area in $signoff"
+unrouted=$(value unrouted_nets) || fail "no unrouted net count in $signoff"
+setup_wc=$(value setup_wns_WC) || fail "no WC setup slack in $signoff"
+hold_wc=$(value hold_wns_WC) || fail "no WC hold slack in $signoff"
+setup_bc=$(value setup_wns_BC) || fail "no BC setup slack in $signoff"
+hold_bc=$(value hold_wns_BC) || fail "no BC hold slack in $signoff"
+
+# The router's count after its last iteration.
+drc=$(sed -n 's/.*Number of violations = \([0-9]*\)\..*/\1/p' "$route_log" | tail -n 1)
+[ -n "$drc" ] || fail "no violation count in $route_log"
+
+verdict=PASS
+[ "$unrouted" = 0 ] || verdict=FAIL
+[ "$drc" = 0 ] || verdict=FAIL
+for slack in $setup_wc $hold_wc $setup_bc $hold_bc; do
+  awk -v s="$slack" 'BEGIN {exit !(s < 0)}' && verdict=FAIL
+done
+
+echo "$verdict $unit: cells $cells, macros $macros, area $area um^2," \
+  "setup WNS WC $setup_wc BC $setup_bc ps, hold WNS WC $hold_wc BC $hold_bc ps," \
+  "DRC $drc, unrouted nets $unrouted, ${seconds} s"
+[ "$verdict" = PASS ]
