@@ -152,7 +152,12 @@ synth:
 
 # --- pnr: the stock OpenROAD flow, unit by unit at the reduced sizes (syn/config.mk) --
 FLOW_HOME ?= /opt/orfs/flow
-PNR_UNITS ?= ilx_key ilx_regs ilx_alloc ilx_commit ilx_lpm_upd ilx_acl_pipe ilx_lpm_pipe
+# Units past about 40,000 cells at the reduced sizes go by their sub-units: ilx_acl_pipe
+# (cut stage, bucket), ilx_lpm_pipe (VRF, node and result stages), ilx_lpm_upd (control,
+# node and result copy) and ilx_alloc (one node pool, deferred-free list).
+PNR_UNITS ?= ilx_key ilx_commit ilx_regs ilx_acl_cut_stage ilx_acl_bucket ilx_lpm_vrf_stage \
+             ilx_lpm_node_stage ilx_lpm_result_stage ilx_lpm_upd_ctrl ilx_lpm_upd_node_copy \
+             ilx_lpm_upd_result_copy ilx_alloc_pool ilx_alloc_dfl
 PNR_DIR ?= $(BUILD)/pnr
 NUM_CORES ?= $(shell nproc)
 .PHONY: pnr

@@ -37,8 +37,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
-export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+# Narrow units are pin-bound: the die edge needs about two pin slots (0.1 um) per port bit.
+ILX_CORE_UTILIZATION_ilx_key = 15
+ILX_CORE_UTILIZATION_ilx_commit = 30
+ILX_CORE_UTILIZATION_ilx_regs = 20
+ILX_CORE_UTILIZATION_ilx_lpm_upd_ctrl = 30
+ILX_CORE_UTILIZATION_ilx_lpm_upd_node_copy = 15
+ILX_CORE_UTILIZATION_ilx_lpm_upd_result_copy = 15
+ILX_CORE_UTILIZATION_ilx_alloc_dfl = 15
+export CORE_UTILIZATION = $(or $(ILX_CORE_UTILIZATION_$(ILX_UNIT)),40)
 
 # Per-corner slack, unrouted nets and cell figures for make pnr, after the final report.
 export POST_FINAL_REPORT_TCL = $(ILX_SYN_DIR)pnr_report.tcl
