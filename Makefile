@@ -179,6 +179,32 @@ gls: $(GLS_NETLIST)
 $(GLS_NETLIST):
 	@$(MAKE) --no-print-directory synth SYNTH_PARAMS="$(REDUCED_PARAMS)" SYNTH_DIR=$(GLS_DIR)/synth
 
+# --- pnr: the stock OpenROAD flow, unit by unit at the reduced sizes (syn/config.mk) --
+FLOW_HOME ?= /opt/orfs/flow
+# Units past about 40,000 cells at the reduced sizes go by their sub-units: ilx_acl_pipe
+# (cut stage, bucket), ilx_lpm_pipe (VRF, node and result stages), ilx_lpm_upd (control,
+# node and result copy) and ilx_alloc (one node pool, deferred-free list).
+PNR_UNITS ?= ilx_key ilx_commit ilx_regs ilx_acl_cut_stage ilx_acl_bucket ilx_lpm_vrf_stage \
+             ilx_lpm_node_stage ilx_lpm_result_stage ilx_lpm_upd_ctrl ilx_lpm_upd_node_copy \
+             ilx_lpm_upd_result_copy ilx_alloc_pool ilx_alloc_dfl
+PNR_DIR ?= $(BUILD)/pnr
+NUM_CORES ?= $(shell nproc)
+.PHONY: pnr
+pnr: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u).rc)
+	@failed=0; for u in $(PNR_UNITS); do \
+	  cat $(PNR_DIR)/$$u.txt; [ "$$(cat $(PNR_DIR)/$$u.rc)" = 0 ] || failed=$$((failed + 1)); \
+	done; echo "pnr: $(words $(PNR_UNITS)) units, $$failed failed"; [ $$failed = 0 ]
+
+$(PNR_DIR)/%.rc: FORCE
+	@mkdir -p $(@D)
+	@echo "pnr $* (log $(PNR_DIR)/$*.log)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  ILX_UNIT=$* FLOW_VARIANT=$* WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(NUM_CORES) \
+	  > $(PNR_DIR)/$*.log 2>&1; flow=$$?; \
+	syn/pnr_check.sh $(PNR_DIR) $* $$flow $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*.txt; \
+	echo $$? > $@
+
 # --- formal: SymbiYosys proofs of the allocator and the deferred-free lists --
 FORMAL_JOBS ?= 6
 .PHONY: formal
