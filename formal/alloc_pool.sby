@@ -6,7 +6,7 @@
 # 18 cycles with claims, map errors and rebuilds too); reachability of the error
 # and rebuild paths (cover, 40 cycles). An ACL pool (no scratch, repairs in
 # place of rebuilds, FREE_WORDS over superblocks in use): allocs only in use,
-# claims only under an open repair, repair counts, conservation (bounded: 32
+# claims only under an open repair, repair counts, conservation (bounded: 20
 # cycles); reachability of a claim, a claim reading an unreadable word and an
 # end returning part of a superblock (cover, 60 cycles).
 [tasks]
