@@ -253,31 +253,31 @@ module ilx_lpm_upd_walk
   end
 
   // ---------------------------------------------------------------------------
-  // Responses: one request per pool outstanding (the port holds the next);
-  // words of OK claims summed per cycle, then accumulated.
+  // Responses: one request per pool outstanding (the port holds the next; a
+  // response comes at the earliest a cycle after the take, so order_q holds its
+  // order). OK claims are registered, their words summed, then accumulated.
   // ---------------------------------------------------------------------------
   logic [NUM_LPM_POOLS-1:0] out_q;
   logic [      ORDER_W-1:0] order_q                                       [NUM_LPM_POOLS];
+  logic [NUM_LPM_POOLS-1:0] claim_ok_q;
   logic [              9:0] cycle_words;  // at most 12 blocks of 64 words
   logic [              9:0] cycle_words_q;
   logic [             31:0] words_q;
   logic                     sum_pending_q;
 
-  // a response in the cycle of the accept answers the request just taken
   logic [NUM_LPM_POOLS-1:0] taken;
   always_comb begin
     cycle_words = '0;
     for (int p = 0; p < NUM_LPM_POOLS; p++) begin
       taken[p] = free_valid_o && free_ready_i && (free_pool_o == POOL_W'(p));
-      if (rsp_valid_i[p] && reclaim_q && (rsp_i[p].status == ALLOC_OK)) begin
-        cycle_words = cycle_words + (10'd1 << (taken[p] ? free_req_o.order : order_q[p]));
-      end
+      if (claim_ok_q[p]) cycle_words = cycle_words + (10'd1 << order_q[p]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       out_q         <= '0;
+      claim_ok_q    <= '0;
       cycle_words_q <= '0;
       words_q       <= '0;
       sum_pending_q <= 1'b0;
@@ -286,6 +286,7 @@ module ilx_lpm_upd_walk
       for (int p = 0; p < NUM_LPM_POOLS; p++) begin
         if (taken[p]) order_q[p] <= free_req_o.order;
         out_q[p] <= (out_q[p] || taken[p]) && !rsp_valid_i[p];
+        claim_ok_q[p] <= rsp_valid_i[p] && reclaim_q && (rsp_i[p].status == ALLOC_OK);
       end
       cycle_words_q <= cycle_words;
       sum_pending_q <= (cycle_words != '0);
@@ -297,8 +298,8 @@ module ilx_lpm_upd_walk
     end
   end
 
-  assign rsp_pending   = (out_q != '0) || sum_pending_q || (cycle_words != '0);
+  assign rsp_pending = (out_q != '0) || (claim_ok_q != '0) || sum_pending_q || (cycle_words != '0);
   assign claim_words_o = words_q;
-  assign busy_o        = (state_q != W_IDLE);
+  assign busy_o = (state_q != W_IDLE);
 
 endmodule

@@ -56,7 +56,8 @@ lookups run at full rate.
   ACL_REBUILD and ACL_CLAIM give ACL pools such superblocks back with the live blocks the host
   names.
 - SECDED (Hsiao) on every RAM; correctable errors corrected, uncorrectable ones flagged in the
-  result, and every event counted and logged: separate 16-record logs for corrected and
+  result (an uncorrectable word in the command, completion or result FIFO marks its packet,
+  completion or result instead of passing on), and every event counted and logged: separate 16-record logs for corrected and
   uncorrectable errors, records of route RAMs naming the VRF and family, and a filter per log
   that logs a repeating word once until software clears it.
 - Update slots: every idle cycle plus one reserved cycle in SLOT_RATIO (16–256, default 64).
@@ -76,7 +77,8 @@ review findings and the tests that cover them), `doc/table_model.rst` (synthetic
 | `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, lookup pipe, route engine, allocator, commit, ACL pipe, registers) |
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
 | `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
-| `syn/` | synthesis and timing scripts, SDC, reduced-size parameters |
+| `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` |
+| `dv/gls/` | Icarus testbench of the synthesized netlist from X through reset |
 | `sw/ilx_regs.h` | register header |
 
 ## Build and test
@@ -90,6 +92,8 @@ make formal                 # allocator, reclamation and scratch proofs (SymbiYo
 make coverage               # RTL lines and branches (fails under 90%) and test-plan cover points
 make mutants                # deliberate one-line RTL faults, each on a copy, against its test
 make synth                  # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
+make pnr                    # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
+make gls                    # reduced netlist: one top-level test, and from X through reset (not in CI)
 make -C dv perf             # full-size table load and churn (long; not in CI)
 ```
 
@@ -133,43 +137,64 @@ accepted to its completion accepted. Per-bank fit of the synthetic table (layout
 
 Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept
 and each unit mapped by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC
-and BC corners with 500 ps port delays, ideal clock, no wires), run on commit 4e1df5b (the RTL as
-tested here); 72 minutes of synthesis and 30 of timing. That run predates the per-level node
-bank depths (168K node words in 672 macros instead of 176K in 704); it was not repeated.
+and BC corners with 500 ps port delays, ideal clock, no wires), run on commit f2b72e7 (per-level
+node bank depths, registered allocator ports, FIFO marking; before ACL_REBUILD/ACL_CLAIM and the
+later fixes listed under known issues), about 90 minutes of synthesis and 30 of timing on a
+shared machine.
 
 | figure (full-size default build) | measured | target | run |
 |---|---|---|---|
-| cells / SRAM macros | 1,059,090 / 1,041 | reported | `make synth` |
-| worst setup slack WC / BC, after gain buffering and hold repair | **−545** / +1,057 ps | ≥ 0 | `make synth` (known issue) |
+| cells / SRAM macros | 1,056,213 / 1,032 | reported | `make synth` |
+| worst setup slack WC / BC, after gain buffering and hold repair | **−239** / +1,199 ps | ≥ 0 | `make synth` (known issue) |
 | worst hold slack WC / BC, after hold repair | +54 / +0.5 ps | ≥ 0 | `make synth` |
-| worst setup slack WC, as mapped (high-fanout nets unbuffered) | −4,709 ps | reported | `make synth` |
+| worst setup slack WC, as mapped (high-fanout nets unbuffered) | −4,681 ps | reported | `make synth` |
 
-These are pre-placement figures. An earlier run (commit 4d72b8e, before ROUTE_RECLAIM and the
-registered route-engine bank requests) met setup at +717 ps after buffering; its worst path ran
-from the flush walk's state into a node bank's SECDED encoder, and the route engine's bank
-requests now leave from flops.
+These are pre-placement figures. Earlier runs and their worst paths: commit 4d72b8e met setup at
++717 ps (flush walk state into a node bank's SECDED encoder; the route engine's bank requests
+now leave from flops); commit 4e1df5b missed it by 545 ps (walk request through the allocator
+port into a pool's ready and back; the allocator ports now take requests into a register).
+
+Layout (`make pnr`: the stock OpenROAD flow on ASAP7, `syn/config.mk` with the unit chosen by
+`ILX_UNIT`, the reduced parameters of `syn/reduced.mk` where a unit has them, one SDC
+`syn/constraints.sdc`: 400 MHz, 500 ps delays on every port, WC and BC corners). The whole
+reduced block is far past 40,000 cells (648,657 after synthesis), so it goes unit by unit;
+`ilx_acl_pipe`, `ilx_lpm_pipe`, `ilx_lpm_upd` and `ilx_alloc` go by their sub-units (the list is
+`PNR_UNITS` in the Makefile). Only the units below were run, each alone; their own sources are
+unchanged since, the shared package is not.
+
+| unit (`make pnr PNR_UNITS=...`) | cells | setup WNS WC / BC | hold WNS WC / BC | router DRC | unrouted nets |
+|---|---|---|---|---|---|
+| `ilx_key` | 2,115 | +1,221 / +1,373 ps | +85 / +38 ps | 0 | 0 |
+| `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | 7,098 | +1,189 / +1,379 ps | +71 / +33 ps | 0 | 0 |
+
+Gate level (`make gls`): the reduced netlist (648,657 cells), started from X in Icarus with reset
+asserted and released, keeps every control output known (key_ready, result_valid, cmd_tready,
+cpl_tvalid, pready, pslverr, irq) over 341 cycles and reads STATUS as 0x9 with no unknown bit:
+`dv/gls/ilx_gls_xcheck_tb.sv`, run on commit 330ff96. The top-level test on the netlist in
+Verilator was not run (see known issues).
 
 ## Known issues
 
-A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt` (none
-now), so it reports without failing `make test`.
+A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
+reports without failing `make test`.
 
-- **ACL allocator repair stops on its checker** (`ecc_acl_rebuild`, `ecc_acl_rebuild_free`,
-  `ecc_acl_rebuild_empty` fail): every ACL_REBUILD end that returns a superblock trips the pool
-  checker's `a_rebuilt_out_of_use`, and an ACL_CLAIM whose map word went bad again under the
-  rebuild trips `a_claim_refused`; the runs stop there. With the checkers off
-  (`+NO_RTL_ASSERTIONS`) all three pass at the ports, so the checker or a state the ports do not
-  show is wrong. Not yet fixed.
 - **Completion FIFO errors not injected at the top level** (`ecc_cpl_fifo` fails): the FIFO is
-  held in flops (under 4,096 bits) and the macro fault models cannot flip its bits; bit 88 is
-  covered only by the ilx_regs unit test.
-- **make pnr not built**: `syn/config.mk` holds the reduced-size ORFS configuration, but no layout
-  was run, there is no `pnr` target, and the gate-level test of the synthesized netlist from X in
-  Icarus was not written.
-- **Setup missed at WC by 545 ps** (`make synth`): the worst path runs from the flush/reclaim
-  walk's state through the route engine's allocator-port mux into an allocator pool's request
-  ready and back into the walk's next state (a valid-to-ready round trip in one cycle). Not yet
-  fixed: the walk's free/claim request (or the pool's ready) needs a register.
+  held in flops (under 4,096 bits) and the macro fault models cannot flip its bits; completion
+  bit 88 is shown only by the ilx_regs unit test.
+- **Setup missed at WC by 239 ps** (`make synth`, commit f2b72e7; each of the two measured
+  fixes of a failing path moved the worst path elsewhere): the worst path runs from a flush/reclaim walk state flop (an 800 ps chain of gain
+  buffers on its fanout) through the allocator port's take logic into the walk's claim-word
+  sum. The sum now starts from registered claim responses, which takes the walk state and the
+  port out of that path; that RTL was tested but not synthesized again.
+- **make pnr run on two units only**: `ilx_key` and `ilx_acl_cut_stage` passed; the other eleven
+  units of `PNR_UNITS` (`ilx_commit`, `ilx_regs`, the bucket, the lookup-pipe stages, the route
+  engine parts, an allocator pool and the deferred-free list) were not taken through layout, and
+  a whole `make pnr` was never run. Going by sub-units leaves each parent's own glue logic out of
+  layout, and one instance (level 0, pool 0) stands for its copies.
+- **Gate-level top-level test not run** (`make gls`): the Verilator build of the 648,657-cell
+  netlist with the ASAP7 cell models needed over 7 GB and did not finish Verilating in 21
+  minutes on the shared machine, so `route_smoke` on the netlist has no result; the Icarus X
+  check passes. Icarus runs the netlist without bit-flip models.
 - **Full-size timing is pre-placement only** (`make synth`): hierarchical mapping (no
   optimization across unit boundaries), ideal clock, no wires, gain buffering and hold repair by
   OpenROAD without placement. The as-mapped netlist misses setup by 4.7 ns on unbuffered
@@ -197,19 +222,22 @@ now), so it reports without failing `make test`.
   pool's map words (up to the pool's superblock count + 7 cycles, 1,543 in the full result bank);
   for those cycles the register still shows the old count, though the answer of the operation
   that found the error waits for the scan.
-- **FIFO double-bit errors**: an uncorrectable word in the command, completion or result FIFO is
-  logged but its data passes on unmarked (a command beat is still parsed).
+- **Corrupt tlast in the command FIFO**: a packet is dropped through tlast as read, so when the
+  uncorrectable beat's tlast reads 0 the next packet is dropped with it and gets no completion of
+  its own (one ECC_ERROR completion for both).
+- **Unspecified corners, untested**: ACL_WRITE_RULE to a bank at or past RULES_PER_BUCKET in the
+  4-rule build; a second ACL_CLAIM into a superblock that already answered ECC_ERROR.
 - **route_scratch_reuse** also passes on the RTL from before the scratch review (the design already
   held scratch busy); the rule is shown by the route engine unit test and the `upd_scratch` proof.
 - **Bounded proofs**: free-word conservation is proved to 24 cycles from reset, and to 18 with
   claims, map errors and rebuilds; the ACL pool repair (claims only under an open repair, repair
-  counts, conservation) to 32 cycles, which is short of a whole error-open-claim-end sequence
+  counts, conservation) to 20 cycles, which is short of a whole error-open-claim-end sequence
   (the cover task reaches one); deferred-free release progress to 28. The other proofs are
   unbounded (k-induction). The allocator proofs use two superblocks.
 - **Mutant m10 waived** by argument (equivalent at the outputs), not proved with eqy or mcy.
 - **Branch coverage per instance** (printed, not gated) is below 90%: allocator pools of the ACL
-  banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add instances that are mostly
-  unexercised. The gated figure merges points over instances and builds.
+  banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
+  instances that are mostly unexercised. The gated figure merges points over instances and builds.
 - **CI time**: `.ci/run` on a clean clone took 64 minutes on this machine's eight cores (lint,
   elab and test 16, formal 14, coverage 20, mutants 15), against the half-hour aim; on two cores
   it would take several times as long.
