@@ -237,8 +237,11 @@ Under V2 the epoch moves on only when no older key is in flight, so a key that
 read the old word before the move-out retires before scratch is rewritten
 (``formal/upd_scratch``: k-induction).
 
-ROUTE_RECLAIM runs as a route command: it waits for the flush walk and for
-``alloc_upd_dfl_space == 32`` (nothing superseded still held), pulses
+ROUTE_RECLAIM runs as a route command: it waits for the flush walk, for
+``alloc_upd_dfl_space == 32`` (nothing superseded still held) and for
+``alloc_upd_route_idle`` (the last release has reached its pool's map: an empty
+list alone does not say so, and a sweep that overtook that write would lose
+it), pulses
 ``upd_alloc_rebuild``; ``ilx_alloc`` re-sweeps the maps of pools 0..11 as
 after reset (``alloc_upd_rebuild_busy`` high meanwhile); then the walk reads
 VRF entries 0 .. 2 x VRF_COUNT-1 through the VRF update port and, depth first
