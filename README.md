@@ -124,12 +124,18 @@ target is named. Targets are the requirements'.
 | ROUTE_RECLAIM of a reduced table (430 to 1,040 live words) under saturating lookups | 9,735–13,062 cycles | reported | `make test`: `route_reclaim_*` |
 | same, unit test at one slot in 64 (1,024 words, 128 VRF entries) | 50,127 cycles | reported | `make test`: `dv/unit/lpm_upd` |
 | synthetic table fit, fullest node bank (bank 5) | 76.4% | ≤ 85% every bank | `make test`: `fit_layout` |
+| same, mixed system run (route and ACL churn, ROUTE_RECLAIM, bit flips, SLOT_RATIO changes, stalls, reset and reload), three seeds | 63 | ≥ 63 | `make test`: `sys_mix` |
+| latency with the output ready, mixed system run: min / max | 42 / 45 | ≤ 48 | `make test`: `sys_mix` |
+| ROUTE_RECLAIM over 8,192 VRF entries (VRF_COUNT 4096 build) under saturating lookups | 60,914 cycles | reported | `make test`: `param_vrf_top_vrf4k` |
 | RTL line / branch coverage (branches merged over instances) | 99.3% / 99.1% | ≥ 90% | `make coverage` |
-| test-plan cover points hit | 95 of 95 | all | `make coverage` |
+| test-plan cover points hit | 106 of 107 (`cp_cpl_fifo_ecc` a known miss) | all | `make coverage` |
 | deliberate one-line RTL faults killed | 29 of 30 (m10 waived) | 30, at most 2 waived | `make mutants` |
-| allocator, reclamation and scratch proofs | 9 of 9 pass (5 unbounded, 3 bounded, 1 cover); the ACL repair tasks `acl` and `acl_cover` added since were not in that run | all | `make formal` |
+| allocator, reclamation and scratch proofs | 11 of 11 pass (5 unbounded, 4 bounded, 2 cover) | all | `make formal` |
 
-The churn mix is that of `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
+Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 3f0622a;
+the later commits change the reclaim walk's claim-word sum (route engine unit test and the
+route_reclaim and sys_reclaim_race tests rerun on it) and documents. The churn mix is that of
+`dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
 flushes on a loaded reduced table). The route command time is from the command's first beat
 accepted to its completion accepted. Per-bank fit of the synthetic table (layout model,
 `doc/table_model.rst`, default sizes, scratch included): node banks 0–10 at 6.4, 12.5, 53.5,
@@ -235,7 +241,7 @@ reports without failing `make test`.
   (the cover task reaches one); deferred-free release progress to 28. The other proofs are
   unbounded (k-induction). The allocator proofs use two superblocks.
 - **Mutant m10 waived** by argument (equivalent at the outputs), not proved with eqy or mcy.
-- **Branch coverage per instance** (printed, not gated) is below 90%: allocator pools of the ACL
+- **Branch coverage per instance** (printed, not gated) is 81.9%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
 - **CI time**: `.ci/run` on a clean clone took 64 minutes on this machine's eight cores (lint,
