@@ -244,6 +244,7 @@ reports without failing `make test`.
 - **Branch coverage per instance** (printed, not gated) is 81.9%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time**: `.ci/run` on a clean clone took 64 minutes on this machine's eight cores (lint,
-  elab and test 16, formal 14, coverage 20, mutants 15), against the half-hour aim; on two cores
-  it would take several times as long.
+- **CI time**: `.ci/run` on a clean clone of commit 3f0622a took 76 minutes on this machine's
+  eight cores while a synthesis and a layout run shared them (lint, elab and test about 27,
+  formal 13, coverage 22, mutants 15), against the half-hour aim; on two cores it would take
+  several times as long, past the two hours CI allows.
