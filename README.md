@@ -247,4 +247,4 @@ reports without failing `make test`.
 - **CI time**: `.ci/run` on a clean clone of commit 3f0622a took 76 minutes on this machine's
   eight cores while a synthesis and a layout run shared them (lint, elab and test about 27,
   formal 13, coverage 22, mutants 15), against the half-hour aim; on two cores it would take
-  several times as long, past the two hours CI allows.
+  several times as long.
