@@ -1,0 +1,1253 @@
+// Audit of the top level against the interface specification: completion status, epoch and
+// data of every route outcome, full nodes and the longest lengths, counting and interrupts with
+// completions held, ACL class order, comparator and tie edges, ACL commits under heavy
+// backpressure, reset in the middle of commands, and key intake with and without update work.
+package audit_pkg;
+  import ilx_pkg::*;
+  import ilx_tb_pkg::*;
+  import ilx_acl_pkg::*;
+  import ilx_acl_tb_pkg::*;
+  import acl_replace_pkg::*;
+
+  // ---------------------------------------------------------------------------------------
+  // Port rules checked in every audit test (interface specification, Ports, Result,
+  // Completion): streams hold valid and data until the transfer, pready is 1, completions are
+  // single beats, and the result fields that the table ties to each other.
+  // ---------------------------------------------------------------------------------------
+  class audit_port_check extends ilx_cycle_observer;
+    bit res_waiting;
+    ilx_result_t res_prev;
+    bit cpl_waiting;
+    logic [AXIS_W-1:0] cpl_prev;
+    longint unsigned n_results;
+    // irq timing: cycle of the first completion with status >= OUT_OF_MEMORY to leave, and
+    // of the first cycle irq_o was seen high, once armed
+    bit irq_armed;
+    longint unsigned t_err_cpl;
+    longint unsigned t_irq_high;
+
+    function void arm_irq();
+      irq_armed  = 1;
+      t_err_cpl  = 0;
+      t_irq_high = 0;
+    endfunction
+
+    function void check_result(ilx_result_t r);
+      n_results++;
+      if (!r.route_hit && r.next_hop != '0)
+        tb_error($sformatf("result tag %0h: next_hop %0h without a route hit", r.tag, r.next_hop));
+      if (!r.route_hit && r.route_len != '0 && !r.errors.lpm_ecc)
+        tb_error($sformatf("result tag %0h: route_len %0d without a route hit", r.tag, r.route_len));
+      if (r.errors.bad_vrf && (r.route_hit || r.next_hop != '0))
+        tb_error($sformatf("result tag %0h: bad_vrf with a route answer", r.tag));
+      if (!r.acl_hit && r.acl_rule != '0)
+        tb_error($sformatf("result tag %0h: acl_rule %0d without an ACL hit", r.tag, r.acl_rule));
+      if (r.errors.bad_acl_table && (r.acl_hit || r.acl_action != '0))
+        tb_error($sformatf("result tag %0h: bad_acl_table with an ACL answer", r.tag));
+    endfunction
+
+    virtual function void on_cycle(virtual ilx_tb_if vif);
+      if (vif.rst_ni !== 1'b1) begin
+        res_waiting = 0;
+        cpl_waiting = 0;
+        return;
+      end
+      if (vif.pready !== 1'b1) tb_error("pready not 1");
+      if (res_waiting && (vif.result_valid !== 1'b1 || vif.result !== res_prev))
+        tb_error("result_valid dropped or result changed before its transfer");
+      if (cpl_waiting && (vif.cpl_tvalid !== 1'b1 || vif.cpl_tdata !== cpl_prev))
+        tb_error("cpl_tvalid dropped or cpl_tdata changed before its transfer");
+      if (vif.cpl_tvalid === 1'b1 && vif.cpl_tlast !== 1'b1) tb_error("completion without tlast");
+      if (vif.result_valid === 1'b1 && vif.result_ready === 1'b1) check_result(vif.result);
+      res_waiting = vif.result_valid === 1'b1 && vif.result_ready !== 1'b1;
+      res_prev = vif.result;
+      cpl_waiting = vif.cpl_tvalid === 1'b1 && vif.cpl_tready !== 1'b1;
+      cpl_prev = vif.cpl_tdata;
+      if (irq_armed) begin
+        if (t_err_cpl == 0 && vif.cpl_tvalid === 1'b1 && vif.cpl_tready === 1'b1 &&
+            vif.cpl_tdata[7:4] >= 4'(ST_OUT_OF_MEMORY))
+          t_err_cpl = tb_cycle;
+        if (t_irq_high == 0 && vif.irq === 1'b1) t_irq_high = tb_cycle;
+      end
+    endfunction
+  endclass
+
+  // Completion order as seen, and the data field: 0 for every command but ACL_ALLOC,
+  // ROUTE_RECLAIM and ACL_REBUILD (interface specification, Completion).
+  class audit_cpl_check extends ilx_cpl_listener;
+    ilx_cmd seen[$];
+
+    virtual function void on_cpl(ilx_cmd c);
+      logic [3:0] code;
+      if (c.aborted) return;
+      seen.push_back(c);
+      code = c.beats[0][3:0];
+      if (!(code inside {4'(OP_ACL_ALLOC), 4'(OP_ROUTE_RECLAIM), 4'(OP_ACL_REBUILD)}) &&
+          c.data != 0)
+        tb_error($sformatf("%s: completion data %0h, expected 0", c.describe(), c.data));
+    endfunction
+  endclass
+
+  function automatic void install_checks(ilx_env env, output audit_port_check ports,
+                                         output audit_cpl_check cpls);
+    ports = new();
+    cpls  = new();
+    env.observers.push_back(ports);
+    env.host.listeners.push_back(cpls);
+  endfunction
+
+  // Register read against an expected value.
+  task automatic expect_reg(ilx_env env, logic [11:0] addr, logic [31:0] want, string what,
+                            logic [31:0] mask = '1);
+    logic [31:0] v;
+    bit err;
+    env.apb.read(addr, v, err);
+    if (err) tb_error($sformatf("%s (%03h): read returned pslverr", what, addr));
+    else if ((v & mask) != (want & mask))
+      tb_error($sformatf("%s (%03h) = %08h, expected %08h (mask %08h)", what, addr, v, want, mask));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // audit_route_status: a pipelined burst of route commands with every outcome. Route
+  // commands run in order and each completes after its visible write, so a completion's epoch
+  // is the one before it plus 1 when it changed the table and unchanged otherwise; an insert
+  // of an existing route with the same next hop is REPLACED and changes nothing (Epochs: a
+  // visible write is an insert or delete that changes the table). Len 0 and IPv4 routes with
+  // junk past len (ignored), VRF 0 and VRF_COUNT-1.
+  // ---------------------------------------------------------------------------------------
+  class audit_route_status_test extends ilx_route_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+    logic [NH_W-1:0] shadow[logic [83:0]];  // intended table at issue time: route -> next hop
+
+    function new();
+      super.new("audit_route_status");
+      max_cycles = 600_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+      env.keys.gen.bad_vrf_pct = 3;
+    endfunction
+
+    function logic [63:0] junk_prefix(bit af, int unsigned len);
+      // bits past len are noise: the block must ignore them
+      return prefix_mask(tb_rand64(), len) | (tb_rand64() & ~prefix_mask('1, len));
+    endfunction
+
+    function ilx_cmd issue_random(logic [VRF_W-1:0] vrfs[$]);
+      int unsigned pick = tb_rand(0, 99);
+      logic [VRF_W-1:0] vrf = vrfs[tb_rand(0, vrfs.size() - 1)];
+      bit af = 1'(tb_rand(0, 1));
+      int unsigned len;
+      logic [63:0] p;
+      logic [83:0] k;
+      logic [NH_W-1:0] nh = NH_W'(tb_rand(1, 20'hFFFFF));
+      ilx_cmd c;
+      if (pick < 25 || shadow.num() == 0) begin  // new route (or default)
+        len = tb_chance(10) ? 0 : tb_rand(1, max_route_len(af));
+        p = junk_prefix(af, len);
+        c = env.host.insert(vrf, af, len, p, nh);
+        env.keys.gen.add_target(vrf, af, len, p);
+        shadow[ilx_ref_route::rkey(vrf, af, len, p)] = nh;
+        return c;
+      end
+      // an existing route of the shadow
+      begin
+        int unsigned n = tb_rand(0, shadow.num() - 1);
+        void'(shadow.first(k));
+        repeat (n) void'(shadow.next(k));
+        vrf = k[83:72];
+        af = k[71];
+        len = int'(k[70:64]);
+        p = k[63:0] | (tb_rand64() & ~prefix_mask('1, len));
+      end
+      if (pick < 40) begin  // same next hop: REPLACED, no change
+        c = env.host.insert(vrf, af, len, p, shadow[k]);
+      end else if (pick < 50) begin  // new next hop: REPLACED, a change
+        c = env.host.insert(vrf, af, len, p, nh);
+        shadow[k] = nh;
+      end else if (pick < 62) begin  // delete
+        c = env.host.delete(vrf, af, len, p);
+        shadow.delete(k);
+      end else if (pick < 70) begin  // delete of a route just shorter or longer: absent
+        int unsigned l2 = (len == max_route_len(af)) ? len - 1 : len + 1;
+        if (!shadow.exists(ilx_ref_route::rkey(vrf, af, l2, p))) c = env.host.delete(vrf, af, l2, p);
+        else c = env.host.delete(vrf, af, len, p ^ 64'h8000_0000_0000_0000);
+      end else if (pick < 78) begin  // bad length
+        c = env.host.insert(vrf, af, tb_rand(max_route_len(af) + 1, 127), p, nh);
+      end else if (pick < 84) begin
+        c = env.host.delete(vrf, af, tb_rand(max_route_len(af) + 1, 127), p);
+      end else if (pick < 92) begin  // bad VRF
+        if (TB_VRF_COUNT < 4096) c = env.host.insert(VRF_W'(tb_rand(TB_VRF_COUNT, 4095)), af, len, p, nh);
+        else c = env.host.delete(vrf, af, len, p ^ 64'h4000_0000_0000_0000);
+      end else if (pick < 96) begin  // flush of a table
+        logic [83:0] doomed[$];
+        c = env.host.flush(vrf, af, 1'(tb_rand(0, 1)), nh);
+        foreach (shadow[j]) if (j[83:72] == vrf && j[71] == af) doomed.push_back(j);
+        foreach (doomed[j]) shadow.delete(doomed[j]);
+        if (c.default_valid) shadow[ilx_ref_route::rkey(vrf, af, 0, '0)] = nh;
+      end else begin  // delete of the default
+        c = env.host.delete(vrf, af, 0, tb_rand64());
+        shadow.delete(ilx_ref_route::rkey(vrf, af, 0, '0));
+      end
+      return c;
+    endfunction
+
+    // A raw packet the framer rejects, between route commands: it belongs to neither class.
+    function ilx_cmd issue_bad_packet();
+      logic [AXIS_W-1:0] b = ilx_cmd_host::route_beat(OP_ROUTE_INSERT, '0, 0, 0, 8, '0, 20'h1);
+      b[3:0] = 4'(tb_rand(12, 14));
+      return env.host.packet('{b}, '{1'b1}, 1);
+    endfunction
+
+    virtual task run();
+      logic [VRF_W-1:0] top = VRF_W'(TB_VRF_COUNT - 1);
+      logic [VRF_W-1:0] vrfs[$];
+      logic [31:0] ep;
+      ilx_cmd burst[$];
+      ilx_cmd bad[$];
+      epoch_t running;
+      epoch_t first;
+      int unsigned n_same;
+      vrfs = '{0, top};
+      env.keys.gen.vrfs = vrfs;
+      for (int round = 0; round < 4; round++) begin
+        env.host.wait_idle();
+        env.wait_cycles(100);
+        env.apb.rd(REG_EPOCH, ep);
+        running = epoch_t'(ep);
+        first = running;
+        burst.delete();
+        bad.delete();
+        for (int i = 0; i < 80; i++) begin
+          burst.push_back(issue_random(vrfs));
+          if (tb_chance(6)) bad.push_back(issue_bad_packet());
+          if (tb_chance(30)) env.wait_cycles(tb_rand(1, 300));
+        end
+        env.host.wait_idle();
+        foreach (burst[i]) begin
+          ilx_cmd c = burst[i];
+          if (c.changed) running++;
+          else if (c.opcode == OP_ROUTE_INSERT && c.status == ST_REPLACED) n_same++;
+          if (c.epoch != running)
+            tb_error($sformatf(
+                     "%s: %s with epoch %0d, expected %0d (%s the table)",
+                     c.describe(),
+                     c.status.name(),
+                     c.epoch,
+                     running,
+                     c.changed ? "changed" : "left"
+                     ));
+          running = c.epoch;  // one mismatch is reported once
+        end
+        foreach (bad[i])
+          if (bad[i].status != ST_BAD_COMMAND || bad[i].epoch < first || bad[i].epoch > running)
+            tb_error($sformatf(
+                     "%s: %s epoch %0d, expected BAD_COMMAND with an epoch in [%0d, %0d]",
+                     bad[i].describe(),
+                     bad[i].status.name(),
+                     bad[i].epoch,
+                     first,
+                     running
+                     ));
+        env.apb.rd(REG_EPOCH, ep);
+        if (epoch_t'(ep) != running)
+          tb_error($sformatf("EPOCH %0d after the burst, the completions end at %0d", ep, running));
+        settle(1500);
+      end
+      tb_info($sformatf("REPLACED with the same next hop: %0d", n_same));
+      if (n_same == 0) tb_error("no insert repeated a route with its next hop");
+      env.check_free_words("after the bursts");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_full_node: nodes with every internal-bitmap bit and every child. The IPv4 root of
+  // VRF 0 holds all 126 prefixes of lengths 1..6 and a child under each of its 64 chunks; in
+  // VRF_COUNT-1 an IPv6 level-9 node holds all 126 prefixes of lengths 55..60 and 64
+  // children, and the level-10 node under its last chunk all 30 of lengths 61..64. VRF 1
+  // holds the all-ones and all-zeros paths at every length of both families. Then deletes in
+  // random order and flushes, FREE_WORDS against the layout model at each step.
+  // ---------------------------------------------------------------------------------------
+  class audit_full_node_test extends ilx_route_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+    typedef struct {
+      logic [VRF_W-1:0] vrf;
+      bit af;
+      int unsigned len;
+      logic [63:0] prefix;
+    } route_t;
+    route_t routes[$];
+    ilx_cmd window[$];
+
+    function new();
+      super.new("audit_full_node");
+      max_cycles = 1_500_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+      env.keys.gen.random_pct = 30;
+    endfunction
+
+    task add(logic [VRF_W-1:0] vrf, bit af, int unsigned len, logic [63:0] prefix);
+      route_t r;
+      window.push_back(env.host.insert(vrf, af, len, prefix, NH_W'(tb_rand(1, 20'hFFFFF))));
+      env.keys.gen.add_target(vrf, af, len, prefix);
+      r.vrf = vrf;
+      r.af = af;
+      r.len = len;
+      r.prefix = prefix_mask(prefix, len);
+      if (!env.model.has_route(vrf, af, len, prefix)) routes.push_back(r);
+      if (window.size() >= 6) env.host.wait_done(window.pop_front());
+    endtask
+
+    task drain_window();
+      foreach (window[i]) env.host.wait_done(window[i]);
+      window.delete();
+    endtask
+
+    virtual task run();
+      logic [VRF_W-1:0] top = VRF_W'(TB_VRF_COUNT - 1);
+      logic [63:0] path;
+      ilx_cmd c;
+      env.keys.gen.vrfs = '{0, 1, top};
+      // IPv4 root of VRF 0: every prefix of lengths 1..6, one /12 under every chunk.
+      for (int len = 1; len <= 6; len++)
+        for (int r = 0; r < (1 << len); r++) add(0, 0, len, 64'(r) << (64 - len));
+      for (int chunk = 0; chunk < 64; chunk++)
+        add(0, 0, 12, (64'(chunk) << 58) | (64'(tb_rand(0, 63)) << 52));
+      // IPv6 level 9 (bits 54..59) and level 10 (bits 60..63) in the top VRF.
+      path = prefix_mask(tb_rand64(), 54);
+      for (int j = 1; j <= 6; j++)
+        for (int r = 0; r < (1 << j); r++) add(top, 1, 54 + j, path | (64'(r) << (10 - j)));
+      for (int chunk = 0; chunk < 63; chunk++)
+        add(top, 1, 64, path | (64'(chunk) << 4) | 64'(tb_rand(0, 15)));
+      for (int j = 1; j <= 4; j++)
+        for (int r = 0; r < (1 << j); r++) add(top, 1, 60 + j, path | (64'd63 << 4) | (64'(r) << (4 - j)));
+      // All-ones and all-zeros paths in VRF 1.
+      for (int af = 0; af < 2; af++)
+        for (int len = 1; len <= int'(max_route_len(af)); len++) begin
+          add(1, 1'(af), len, '1);
+          add(1, 1'(af), len, '0);
+        end
+      drain_window();
+      tb_info($sformatf("%0d routes loaded", routes.size()));
+      settle(4000);
+      env.check_free_words("full nodes loaded");
+      // Half of the routes deleted in random order.
+      for (int n = routes.size() / 2; n > 0; n--) begin
+        int unsigned k = tb_rand(0, routes.size() - 1);
+        window.push_back(env.host.delete(routes[k].vrf, routes[k].af, routes[k].len, routes[k].prefix));
+        env.keys.gen.push_under(routes[k].vrf, routes[k].af, routes[k].len, routes[k].prefix, 2);
+        routes.delete(k);
+        if (window.size() >= 6) env.host.wait_done(window.pop_front());
+      end
+      drain_window();
+      settle(3000);
+      env.check_free_words("half deleted");
+      env.flush(0, 0, 1, 20'h0F00F, c);
+      env.flush(top, 1, 0, '0, c);
+      env.flush(1, 0, 0, '0, c);
+      env.flush(1, 1, 1, 20'h0F11F, c);
+      settle(3000);
+      env.check_free_words("flushed");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_cpl_hold: completions held at the port. IRQ_STATUS[2], CPL_COUNT and STATUS_COUNT
+  // count a completion when it leaves (Registers), so nothing counts while they wait; the
+  // command port back-pressures and loses nothing; irq_o rises within a few cycles of the
+  // first error completion leaving and follows IRQ_ENABLE. CMD_COUNT counts every packet,
+  // rejected ones too. Accesses at unaligned addresses or with partial strobes to W1C bits
+  // get pslverr and change nothing.
+  // ---------------------------------------------------------------------------------------
+  class audit_cpl_hold_test extends ilx_acl_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+
+    function new();
+      super.new("audit_cpl_hold");
+      max_cycles = 600_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+    endfunction
+
+    task expect_err(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb, string what);
+      logic [31:0] v;
+      bit err;
+      if (write) env.apb.write(addr, data, err, strb);
+      else env.apb.read(addr, v, err);
+      if (!err) tb_error($sformatf("%s (%03h): no pslverr", what, addr));
+    endtask
+
+    function ilx_cmd raw(logic [AXIS_W-1:0] beats[$], bit lasts[$]);
+      return env.host.packet(beats, lasts, 1);
+    endfunction
+
+    task check_counts(string where);
+      int unsigned n_status[NUM_STATUS];
+      foreach (n_status[s]) n_status[s] = 0;
+      foreach (env.host.accepted[i])
+        if (env.host.accepted[i].done && !env.host.accepted[i].aborted)
+          n_status[env.host.accepted[i].status]++;
+      expect_reg(env, REG_CMD_COUNT, 32'(env.host.n_accepted()), {"CMD_COUNT ", where});
+      expect_reg(env, REG_CPL_COUNT, 32'(env.host.n_cmds_done), {"CPL_COUNT ", where});
+      for (int s = 0; s < NUM_STATUS; s++)
+        expect_reg(env, REG_STATUS_COUNT0 + 12'(4 * s), n_status[s],
+                   $sformatf("STATUS_COUNT[%0d] %s", s, where));
+    endtask
+
+    virtual task run();
+      logic [31:0] v;
+      logic [AXIS_W-1:0] b, rb0, rb1;
+      ilx_rule_t r;
+      ilx_cmd held[$];
+      ilx_cmd c;
+      int unsigned n_flood = 120;
+      int unsigned taken;
+      env.keys.gen.vrfs = '{0};
+      env.insert(0, 0, 8, 64'h0A00_0000_0000_0000, 20'h11, c);
+      env.host.wait_idle();
+      env.wait_cycles(100);
+      check_counts("before the hold");
+      // Unaligned addresses and partial strobes.
+      env.apb.wr(REG_CTRL, 100);
+      expect_err(0, 12'h001, 0, 4'h0, "read at byte 1 of ID");
+      expect_err(0, 12'h026, 0, 4'h0, "read at byte 2 of STATUS");
+      expect_err(0, 12'h103, 0, 4'h0, "read at byte 3 of FREE_WORDS[0]");
+      expect_err(1, 12'h021, 32'd200, 4'hF, "write of CTRL at byte 1");
+      expect_err(1, 12'h035, 32'h7, 4'hF, "write of IRQ_ENABLE at byte 1");
+      expect_reg(env, REG_CTRL, 100, "CTRL after unaligned writes", 32'h1FF);
+      expect_reg(env, REG_IRQ_ENABLE, 0, "IRQ_ENABLE after an unaligned write", 32'h7);
+      env.apb.wr(REG_CTRL, TB_SLOT_RATIO);
+      // Completions held: one of each outcome, then a flood of deletes behind them.
+      env.host.cpl_hold = 1;
+      env.apb.wr(REG_IRQ_ENABLE, 7);
+      held.push_back(env.host.insert(0, 0, 16, 64'h0A01_0000_0000_0000, 20'h21));  // OK
+      held.push_back(env.host.insert(0, 0, 8, 64'h0A00_0000_0000_0000, 20'h11));  // REPLACED, same
+      held.push_back(env.host.delete(0, 1, 48, 64'h2001_0DB8_0000_0000));  // NOT_FOUND
+      held.push_back(env.host.insert(0, 0, 40, '0, 20'h1));  // BAD_LENGTH
+      held.push_back(env.host.insert(VRF_W'(TB_VRF_COUNT % 4096), 0, 8, '0, 20'h1));  // BAD_VRF
+      b = ilx_cmd_host::route_beat(OP_ROUTE_INSERT, '0, 0, 0, 8, '0, 20'h1);
+      b[3:0] = 4'hD;
+      held.push_back(raw('{b}, '{1}));  // unknown opcode
+      b[3:0] = OP_CONT;
+      held.push_back(raw('{b, b}, '{0, 1}));  // stray continuations: one packet
+      held.push_back(raw('{free_beat(ACL_POOL_RULE, 16, 2)}, '{1}));  // BAD_BLOCK
+      held.push_back(raw('{alloc_beat(0, 7)}, '{1}));  // order 7: BAD_COMMAND
+      r = '0;
+      rule_beats(0, 0, r, rb0, rb1);
+      held.push_back(raw('{rb0}, '{1}));  // rule write cut short
+      held.push_back(raw('{alloc_beat(ACL_POOL_RULE, 0)}, '{1}));  // OK
+      env.wait_cycles(3000);
+      env.apb.rd(REG_IRQ_STATUS, v);
+      if (v[2]) tb_error("IRQ_STATUS[2] set while every completion is still held");
+      if (env.vif.irq !== 1'b0) tb_error("irq_o high while every completion is held");
+      expect_reg(env, REG_CPL_COUNT, 0 + 32'(env.host.n_cmds_done), "CPL_COUNT with completions held");
+      for (int s = 0; s < NUM_STATUS; s++)
+        if (s != ST_OK)
+          expect_reg(env, REG_STATUS_COUNT0 + 12'(4 * s), 0,
+                     $sformatf("STATUS_COUNT[%0d] with completions held", s));
+      for (int i = 0; i < int'(n_flood); i++)
+        void'(env.host.delete(0, 0, 24, {8'd11, 16'(i), 40'h0}));
+      env.wait_cycles(5000);
+      taken = env.host.n_accepted();
+      tb_info($sformatf("%0d of %0d packets taken with completions held", taken - 1,
+                        held.size() + n_flood));
+      if (env.host.n_cmds_done != 1) tb_error("a completion left while tready was held low");
+      // Release: irq_o rises after the first error completion leaves.
+      ports.arm_irq();
+      env.host.cpl_hold = 0;
+      env.host.wait_idle();
+      env.wait_cycles(50);
+      if (ports.t_err_cpl == 0) tb_error("no error completion seen");
+      else if (ports.t_irq_high == 0) tb_error("irq_o never rose with IRQ_ENABLE 7");
+      else if (ports.t_irq_high < ports.t_err_cpl + 1 || ports.t_irq_high > ports.t_err_cpl + 3)
+        tb_error($sformatf(
+                 "irq_o rose at cycle %0d, the first error completion left at %0d",
+                 ports.t_irq_high,
+                 ports.t_err_cpl
+                 ));
+      foreach (held[i]) tb_info($sformatf("held %s: %s", held[i].describe(), held[i].status.name()));
+      if (held[1].status != ST_REPLACED || held[3].status != ST_BAD_LENGTH ||
+          held[4].status != ST_BAD_VRF && TB_VRF_COUNT < 4096)
+        tb_error("a held route command completed with the wrong status");
+      for (int i = 5; i <= 9; i++)
+        if (held[i].status != ((i == 7) ? ST_BAD_BLOCK : ST_BAD_COMMAND))
+          tb_error($sformatf("%s: %s", held[i].describe(), held[i].status.name()));
+      check_counts("after the release");
+      expect_reg(env, REG_IRQ_STATUS, 32'h4, "IRQ_STATUS after error completions", 32'h7);
+      // Masking and W1C.
+      env.apb.wr(REG_IRQ_ENABLE, 3);
+      env.wait_cycles(3);
+      if (env.vif.irq !== 1'b0) tb_error("irq_o high with the command error masked");
+      env.apb.wr(REG_IRQ_ENABLE, 4);
+      env.wait_cycles(3);
+      if (env.vif.irq !== 1'b1) tb_error("irq_o low with the command error enabled");
+      expect_err(1, REG_IRQ_STATUS, 32'h4, 4'h1, "W1C of IRQ_STATUS with pstrb 0x1");
+      expect_err(1, REG_IRQ_STATUS + 12'h1, 32'h4, 4'hF, "W1C of IRQ_STATUS at byte 1");
+      expect_reg(env, REG_IRQ_STATUS, 32'h4, "IRQ_STATUS after erroring W1C writes", 32'h7);
+      env.apb.wr(REG_IRQ_STATUS, 32'h4);
+      env.wait_cycles(3);
+      if (env.vif.irq !== 1'b0) tb_error("irq_o high after the W1C");
+      expect_reg(env, REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after W1C", 32'h7);
+      env.apb.wr(REG_IRQ_ENABLE, 0);
+      // Free the row the held ALLOC took.
+      if (held[10].status == ST_OK) begin
+        c = env.host.packet('{free_beat(ACL_POOL_RULE, held[10].data, 0)}, '{1}, 1);
+        acl.wait_cmd(c);
+        if (c.status != ST_OK) tb_error($sformatf("ACL_FREE of the held ALLOC's row: %s", c.status.name()));
+      end else tb_error($sformatf("held ACL_ALLOC: %s", held[10].status.name()));
+      wait_for_quiet();
+      expect_reg(env, reg_free_words(POOL_RULE), init_free_words(POOL_RULE), "FREE_WORDS[18]");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_acl_order: ACL commands pipelined with route commands. Within the ACL class
+  // (ALLOC, FREE, FLIP) completions come in order; a command after a FLIP waits for the
+  // flip's epoch, so its completion epoch is at least the flip's; flips carry rising
+  // epochs; an ALLOC never hands out a block the host holds (ACL commands).
+  // ---------------------------------------------------------------------------------------
+  class audit_acl_order_test extends ilx_acl_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+    int unsigned held[NUM_ACL_POOLS][int unsigned];  // base -> order
+
+    function new();
+      super.new("audit_acl_order");
+      max_cycles = 800_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+    endfunction
+
+    function bit overlaps(int unsigned pool, int unsigned base, int unsigned order);
+      int unsigned blocks[int unsigned] = held[pool];
+      foreach (blocks[b])
+        if (b < base + (1 << order) && base < b + (1 << blocks[b])) return 1;
+      return 0;
+    endfunction
+
+    virtual task run();
+      ilx_rule_t rules[$];
+      ilx_rule_t none[$];
+      ilx_acl_root_t leaf, empty;
+      ilx_status_e st;
+      int unsigned row;
+      ilx_cmd acl_cmds[$];
+      ilx_cmd all_cmds[$];
+      ilx_cmd seen_acl[$];
+      ilx_cmd c;
+      int unsigned fw[NUM_POOLS];
+      env.keys.gen.vrfs = '{0, 1};
+      // One bucket of rules for the leaf roots.
+      make_rules(7, TB_RULES_PER_BUCKET, rules);
+      foreach (rules[i]) rules[i].prio = PRIO_W'(100 + i);
+      acl.alloc(ACL_POOL_RULE, 0, st, row);
+      held[ACL_POOL_RULE][row] = 0;
+      foreach (rules[i]) acl.write_rule(i, row, rules[i]);
+      acl.wait_writes();
+      leaf = '0;
+      leaf.valid = 1;
+      leaf.kind = ACL_KIND_LEAF;
+      leaf.row = CUT_PTR_W'(row);
+      empty = '0;
+      empty.valid = 1;
+      empty.kind = ACL_KIND_EMPTY;
+      for (int t = 10; t < 14; t++) acl_keys.aim(t, rules);
+      for (int round = 0; round < 6; round++) begin
+        acl_cmds.delete();
+        all_cmds.delete();
+        cpls.seen.delete();
+        for (int i = 0; i < 24; i++) begin
+          int unsigned pick = tb_rand(0, 99);
+          if (pick < 35) begin
+            c = env.host.packet('{alloc_beat(tb_rand(0, ACL_POOL_RULE), tb_rand(0, 3))}, '{1}, 0);
+            acl_cmds.push_back(c);
+          end else if (pick < 45) begin  // a block never allocated: BAD_BLOCK
+            c = env.host.packet('{free_beat(CUT_LEVELS - 1, TB_CUT_DEPTH - 8, 3)}, '{1}, 1);
+            acl_cmds.push_back(c);
+          end else if (pick < 65) begin
+            int unsigned t = tb_rand(10, 13);
+            if (tb_chance(50)) begin
+              leaf.default_action = ACTION_W'(16'hC000 + 16 * t + i);
+              acl.flip(t, leaf, rules, c);
+            end else begin
+              empty.default_action = ACTION_W'(16'hE000 + 16 * t + i);
+              acl.flip(t, empty, none, c);
+            end
+            acl_cmds.push_back(c);
+          end else begin
+            c = env.host.insert(VRF_W'(tb_rand(0, 1)), 0, 24, {8'd10, 8'(round), 8'(i), 40'h0},
+                                NH_W'(tb_rand(1, 100)));
+            env.keys.gen.add_target(c.vrf, 0, 24, c.prefix);
+          end
+          all_cmds.push_back(c);
+          if (tb_chance(20)) env.wait_cycles(tb_rand(1, 100));
+        end
+        foreach (all_cmds[i]) acl.wait_cmd(all_cmds[i]);
+        // ACL class order among the completions seen.
+        seen_acl.delete();
+        foreach (cpls.seen[i])
+          foreach (acl_cmds[j])
+            if (cpls.seen[i] == acl_cmds[j]) begin
+              seen_acl.push_back(cpls.seen[i]);
+              break;
+            end
+        foreach (seen_acl[i])
+          if (seen_acl[i] != acl_cmds[i]) begin
+            tb_error($sformatf(
+                     "round %0d: ACL completion %0d is %s, issued %s there",
+                     round,
+                     i,
+                     seen_acl[i].describe(),
+                     acl_cmds[i].describe()
+                     ));
+            break;
+          end
+        // Epochs: flips rise, a later ACL command completes at or after the flip's epoch.
+        begin
+          epoch_t last_flip = 0;
+          foreach (acl_cmds[i]) begin
+            ilx_cmd a = acl_cmds[i];
+            if (a.opcode == OP_ACL_FLIP) begin
+              if (a.status != ST_OK) continue;
+              if (a.epoch <= last_flip && last_flip != 0)
+                tb_error($sformatf("%s: epoch %0d not above the previous flip's %0d", a.describe(),
+                                   a.epoch, last_flip));
+              last_flip = a.epoch;
+            end else if (a.epoch < last_flip)
+              tb_error($sformatf("%s: epoch %0d below the earlier flip's %0d", a.describe(), a.epoch,
+                                 last_flip));
+            if (a.opcode == OP_ACL_FREE && a.status != ST_BAD_BLOCK)
+              tb_error($sformatf("%s: %s, expected BAD_BLOCK", a.describe(), a.status.name()));
+            if (a.opcode == OP_ACL_ALLOC && a.status == ST_OK) begin
+              int unsigned pool = a.beats[0][37:35];
+              int unsigned order = a.beats[0][34:32];
+              if (a.data % (1 << order) != 0 || overlaps(pool, a.data, order))
+                tb_error($sformatf("%s: base %0d unaligned or overlapping a held block",
+                                   a.describe(), a.data));
+              held[pool][a.data] = order;
+            end
+          end
+        end
+        env.wait_cycles(500);
+      end
+      // Tables back to empty roots, then every block freed: FREE_WORDS as after init.
+      for (int t = 10; t < 14; t++) begin
+        acl.flip(t, empty, none, c);
+        acl.wait_cmd(c);
+      end
+      for (int p = 0; p < NUM_ACL_POOLS; p++) begin
+        int unsigned blocks[int unsigned] = held[p];
+        foreach (blocks[b]) begin
+          c = env.host.packet('{free_beat(p, b, blocks[b])}, '{1}, 1);
+          acl.wait_cmd(c);
+          if (c.status != ST_OK)
+            tb_error($sformatf("ACL_FREE pool %0d base %0d order %0d: %s", p, b, blocks[b],
+                               c.status.name()));
+        end
+      end
+      wait_for_quiet();
+      env.read_free_words(fw);
+      for (int p = POOL_CUT0; p < NUM_POOLS; p++)
+        if (fw[p] != init_free_words(p))
+          tb_error($sformatf("FREE_WORDS[%0d] = %0d after every block was freed, expected %0d", p,
+                             fw[p], init_free_words(p)));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_acl_edges: one hand-written bucket whose rules sit on the comparator edges (dst /128
+  // and src /64 exact, /1, single-port and empty ranges at 0 and 0xFFFF, partial masks,
+  // af_care, prio 0 and 0xFFF, an invalid rule with the best priority), with priority ties in
+  // which the lower bank has the larger rule number. Keys are built on and just off each rule's
+  // edges. Two tables share the bucket with their own default actions, a third has an empty
+  // root; halfway the bucket is rewritten in a new row with the banks permuted and flipped in.
+  // ---------------------------------------------------------------------------------------
+  class edge_key_gen extends ilx_key_gen;
+    ilx_rule_t rules[$];
+    int unsigned tables[$];
+
+    static function logic [15:0] pick_port(logic [15:0] lo, logic [15:0] hi);
+      if (lo > hi) return 16'($urandom());
+      case (tb_rand(0, 3))
+        0: return lo;
+        1: return hi;
+        default: return 16'(tb_rand(lo, hi));
+      endcase
+    endfunction
+
+    static function void apply(ref ilx_key_t k, input ilx_rule_t r);
+      logic [127:0] m;
+      if (r.af_care) k.af = r.af;
+      m = top_mask(SRC_W, r.src_len);
+      k.src = (r.src_prefix & m[63:0]) | (k.src & ~m[63:0]);
+      m = top_mask(ADDR_W, r.dst_len);
+      k.dst = (r.dst_prefix & m) | (k.dst & ~m);
+      k.sport = pick_port(r.sport_lo, r.sport_hi);
+      k.dport = pick_port(r.dport_lo, r.dport_hi);
+      k.proto = (r.proto & r.proto_mask) | (k.proto & ~r.proto_mask);
+      k.dscp = (r.dscp & r.dscp_mask) | (k.dscp & ~r.dscp_mask);
+      k.tcp_flags = (r.tcp_flags & r.tcp_flags_mask) | (k.tcp_flags & ~r.tcp_flags_mask);
+    endfunction
+
+    // Step just outside one edge of the rule.
+    static function void perturb(ref ilx_key_t k, input ilx_rule_t r);
+      int unsigned b;
+      case (tb_rand(0, 7))
+        0: if (r.src_len != 0) k.src ^= 64'h1 << (64 - r.src_len);
+        1: if (r.dst_len != 0) k.dst ^= 128'h1 << (128 - r.dst_len);
+        2: k.sport = tb_chance(50) ? r.sport_lo - 16'h1 : r.sport_hi + 16'h1;
+        3: k.dport = tb_chance(50) ? r.dport_lo - 16'h1 : r.dport_hi + 16'h1;
+        4: if (r.proto_mask != 0) begin
+          do b = tb_rand(0, 7); while (!r.proto_mask[b]);
+          k.proto[b] = ~k.proto[b];
+        end
+        5: if (r.dscp_mask != 0) begin
+          do b = tb_rand(0, 5); while (!r.dscp_mask[b]);
+          k.dscp[b] = ~k.dscp[b];
+        end
+        6: if (r.tcp_flags_mask != 0) begin
+          do b = tb_rand(0, 7); while (!r.tcp_flags_mask[b]);
+          k.tcp_flags[b] = ~k.tcp_flags[b];
+        end
+        default: if (r.af_care) k.af = ~k.af;
+      endcase
+    endfunction
+
+    virtual function void fill_acl(ref ilx_key_t k);
+      super.fill_acl(k);
+      if (tables.size() == 0 || !tb_chance(90)) return;
+      k.acl_table = ACL_TABLE_W'(tables[tb_rand(0, tables.size() - 1)]);
+      repeat (tb_rand(1, 3)) apply(k, rules[tb_rand(0, rules.size() - 1)]);
+      if (tb_chance(40)) perturb(k, rules[tb_rand(0, rules.size() - 1)]);
+    endfunction
+  endclass
+
+  class audit_acl_edges_test extends ilx_acl_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+    edge_key_gen edge_keys;
+    localparam int unsigned TABLE_A = 20;
+    localparam int unsigned TABLE_B = 21;
+    localparam int unsigned TABLE_EMPTY = 22;
+    int unsigned wins[int unsigned];  // rule number -> results won
+    int unsigned n_default;
+    ilx_key_t key_of[logic [TAG_W-1:0]];
+
+    function new();
+      super.new("audit_acl_edges");
+      max_cycles = 800_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+      edge_keys = new();
+      env.keys.gen = edge_keys;
+      env.keys.gen.bad_vrf_pct = 5;  // the ACL half is answered for bad VRFs too
+      env.sink.stall_pct = 30;
+      env.sink.burst_max = 40;
+    endfunction
+
+    function ilx_rule_t open_rule();
+      ilx_rule_t r = '0;
+      r.valid = 1;
+      r.sport_hi = '1;
+      r.dport_hi = '1;
+      return r;
+    endfunction
+
+    // The edge rules, in bank order for the first bucket.
+    function void edge_rules(ref ilx_rule_t rules[$]);
+      ilx_rule_t r;
+      rules.delete();
+      r = open_rule();  // invalid, best priority: never wins
+      r.valid = 0;
+      r.prio = 0;
+      r.action = 16'hBAD0;
+      r.rule_num = 11'h7FE;
+      rules.push_back(r);
+      r = open_rule();  // one IPv6 flow, /128 and /64 exact
+      r.af_care = 1;
+      r.af = 1;
+      r.dst_prefix = {tb_rand64(), tb_rand64()};
+      r.dst_len = 128;
+      r.src_prefix = tb_rand64();
+      r.src_len = 64;
+      r.prio = 10;
+      r.action = 16'hA001;
+      r.rule_num = 1;
+      rules.push_back(r);
+      r = open_rule();  // single ports at both ends of the range
+      r.sport_hi = 0;
+      r.dport_lo = 16'hFFFF;
+      r.prio = 20;
+      r.action = 16'hA002;
+      r.rule_num = 900;
+      rules.push_back(r);
+      r = open_rule();  // empty range: never matches
+      r.sport_lo = 5;
+      r.sport_hi = 4;
+      r.prio = 0;
+      r.action = 16'hA003;
+      r.rule_num = 3;
+      rules.push_back(r);
+      r = open_rule();  // partial masks; ties bank 2 with a smaller rule number
+      r.proto = 8'h06;
+      r.proto_mask = 8'h0F;
+      r.dscp = 6'h2A;
+      r.dscp_mask = 6'h30;
+      r.tcp_flags = 8'h12;
+      r.tcp_flags_mask = 8'h12;
+      r.prio = 20;
+      r.action = 16'hA004;
+      r.rule_num = 4;
+      rules.push_back(r);
+      r = open_rule();  // /1 prefixes, either family
+      r.dst_prefix = 128'h1 << 127;
+      r.dst_len = 1;
+      r.src_prefix = '0;
+      r.src_len = 1;
+      r.prio = 40;
+      r.action = 16'hA005;
+      r.rule_num = 2000;
+      rules.push_back(r);
+      r = open_rule();  // every IPv6 key; ties bank 5 with a smaller rule number
+      r.af_care = 1;
+      r.af = 1;
+      r.prio = 40;
+      r.action = 16'hA006;
+      r.rule_num = 6;
+      rules.push_back(r);
+      r = open_rule();  // worst priority, largest fields
+      r.af_care = 1;
+      r.af = 0;
+      r.dport_lo = 1024;
+      r.dport_hi = 16'hFFFE;
+      r.prio = 12'hFFF;
+      r.action = 16'hFFFF;
+      r.rule_num = 11'h7FF;
+      rules.push_back(r);
+      while (rules.size() > TB_RULES_PER_BUCKET) void'(rules.pop_back());
+    endfunction
+
+    task load(ref ilx_rule_t rules[$], output int unsigned row);
+      ilx_status_e st;
+      acl.alloc(ACL_POOL_RULE, 0, st, row);
+      if (st != ST_OK) tb_error($sformatf("ACL_ALLOC of a rule row: %s", st.name()));
+      foreach (rules[b]) acl.write_rule(b, row, rules[b]);
+      acl.wait_writes();
+    endtask
+
+    task flip_leaf(int unsigned table_id, int unsigned row, logic [ACTION_W-1:0] dflt,
+                   ref ilx_rule_t rules[$]);
+      ilx_acl_root_t root = '0;
+      ilx_cmd c;
+      root.valid = 1;
+      root.kind = ACL_KIND_LEAF;
+      root.row = CUT_PTR_W'(row);
+      root.default_action = dflt;
+      acl.flip(table_id, root, rules, c);  // rules in bank order: ties go to the lower bank
+      acl.wait_cmd(c);
+    endtask
+
+    task count_wins();
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.rst_ni !== 1'b1) continue;
+        if (env.vif.key_valid && env.vif.key_ready) key_of[env.vif.key.tag] = env.vif.key;
+        if (env.vif.result_valid && env.vif.result_ready && key_of.exists(env.vif.result.tag)) begin
+          ilx_result_t r = env.vif.result;
+          int unsigned t = key_of[r.tag].acl_table;
+          key_of.delete(r.tag);
+          if (t != TABLE_A && t != TABLE_B) continue;
+          if (r.acl_hit) wins[int'(r.acl_rule)]++;
+          else n_default++;
+        end
+      end
+    endtask
+
+    virtual task run();
+      ilx_rule_t rules[$];
+      ilx_rule_t permuted[$];
+      ilx_rule_t none[$];
+      ilx_acl_root_t root;
+      int unsigned row, row2;
+      int unsigned want[NUM_POOLS];
+      ilx_cmd c;
+      env.keys.gen.vrfs = '{0};
+      env.insert(0, 0, 0, '0, 20'h00D0D, c);
+      env.insert(0, 1, 1, 64'h8000_0000_0000_0000, 20'h00E0E, c);
+      fork
+        count_wins();
+      join_none
+      edge_rules(rules);
+      edge_keys.rules = rules;
+      edge_keys.tables = '{TABLE_A, TABLE_B, TABLE_EMPTY, 23};  // 23 is never flipped
+      load(rules, row);
+      flip_leaf(TABLE_A, row, 16'hD0D0, rules);
+      flip_leaf(TABLE_B, row, 16'hD1D1, rules);
+      root = '0;
+      root.valid = 1;
+      root.kind = ACL_KIND_EMPTY;
+      root.default_action = 16'hE0E0;
+      acl.flip(TABLE_EMPTY, root, none, c);
+      acl.wait_cmd(c);
+      env.wait_cycles(15_000);
+      // The same rules in a new row, banks reversed: the tie winners swap.
+      permuted.delete();
+      for (int b = rules.size() - 1; b >= 0; b--) permuted.push_back(rules[b]);
+      load(permuted, row2);
+      flip_leaf(TABLE_A, row2, 16'hD2D2, permuted);
+      env.wait_cycles(10_000);
+      foreach (wins[n]) tb_info($sformatf("rule %0d won %0d", n, wins[n]));
+      tb_info($sformatf("default action %0d", n_default));
+      foreach (rules[b])
+        if (rules[b].valid && rules[b].rule_num != 3 && !wins.exists(rules[b].rule_num))
+          tb_error($sformatf("rule %0d (bank %0d) never won", rules[b].rule_num, b));
+      if (wins.exists(3) || wins.exists(11'h7FE)) tb_error("an invalid or empty-range rule won");
+      if (n_default == 0) tb_error("no key got the default action");
+      // Table B still on the first row; free the second after pointing A back.
+      flip_leaf(TABLE_A, row, 16'hD3D3, rules);
+      c = env.host.packet('{free_beat(ACL_POOL_RULE, row2, 0)}, '{1}, 0);
+      acl.held_rows[ACL_POOL_RULE] -= 1;
+      acl.wait_cmd(c);
+      if (c.status != ST_OK) tb_error($sformatf("ACL_FREE of the second row: %s", c.status.name()));
+      env.wait_cycles(3000);
+      acl_free_prediction(want);
+      expect_free_words_acl(want, "end");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_acl_stall: hitless ACL replacement with keys offered every cycle and heavy, bursty
+  // backpressure on the result port (half the cycles, bursts up to 64), route commands in
+  // flight, keys with bad VRFs, two tables replaced in turn, the old tree's rows reallocated
+  // and scribbled right behind each flip.
+  // ---------------------------------------------------------------------------------------
+  class audit_acl_stall_test extends acl_replace_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+
+    function new();
+      super.new("audit_acl_stall");
+      max_cycles = 3_000_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+      env.sink.stall_pct = 50;
+      env.sink.burst_max = 64;
+      env.keys.gen.bad_vrf_pct = 3;
+    endfunction
+
+    virtual task run();
+      ilx_rule_t rules[$];
+      acl_held_block_t filler[$];
+      ilx_status_e st;
+      ilx_cmd fc;
+      ilx_cmd c;
+      ilx_cmd route_cmds[$];
+      int unsigned want[NUM_POOLS];
+      env.keys.gen.vrfs = '{0, 1};
+      for (int i = 0; i < 10; i++)
+        env.insert(VRF_W'(i % 2), i[0], i[0] ? 48 : 24, tb_rand64(), NH_W'(tb_rand(1, 20'hFFFFF)), c);
+      for (int round = 0; round < 4; round++) begin
+        int unsigned table_id = round % 2;
+        make_rules(3000 + round, 768, rules);
+        acl_keys.aim(table_id, rules);
+        if (round >= 2) begin
+          squeeze(rules, filler);
+          acl.scribble_rows = 16;
+        end
+        route_cmds.delete();
+        for (int i = 0; i < 8; i++) begin
+          bit af = 1'(tb_rand(0, 1));
+          logic [63:0] p = tb_rand64();
+          route_cmds.push_back(env.host.insert(VRF_W'(tb_rand(0, 1)), af, af ? 48 : 24, p,
+                                               NH_W'(tb_rand(1, 20'hFFFFF))));
+          env.keys.gen.add_target(route_cmds[$].vrf, af, af ? 48 : 24, p);
+        end
+        acl.replace(table_id, rules, 16'(16'hB000 + round), st, fc);
+        if (st == ST_OUT_OF_MEMORY && filler.size() != 0) begin
+          tb_info("squeezed pool too fragmented for the new tree; retrying without filler");
+          acl.scribble_rows = 0;
+          acl.free_blocks(filler);
+          filler.delete();
+          acl.replace(table_id, rules, 16'(16'hB000 + round), st, fc);
+        end
+        if (st != ST_OK) tb_error($sformatf("round %0d: replacement failed with %s", round, st.name()));
+        tb_info($sformatf("round %0d: table %0d flipped at epoch %0d, scribbled %0d rows", round,
+                          table_id, fc.epoch, acl.scribbled.size()));
+        foreach (route_cmds[i]) env.host.wait_done(route_cmds[i]);
+        if (acl.scribbled.size() != 0) acl.free_blocks(acl.scribbled);
+        acl.scribbled.delete();
+        if (filler.size() != 0) acl.free_blocks(filler);
+        filler.delete();
+        env.wait_cycles(2000);
+        acl_free_prediction(want);
+        expect_free_words_acl(want, $sformatf("after replacement %0d", round));
+      end
+      if (acl_check.n_hits < 1000) tb_error("too few ACL hits checked");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_reset_mid: reset (a) with ACL writes staged and a flip queued, (b) between the two
+  // beats of an ACL_WRITE_RULE packet, (c) with completions and results held at the ports.
+  // After each: the registers read their reset values even where software had changed them
+  // (CTRL, IRQ_ENABLE, IRQ_STATUS, EPOCH, logs, FREE_WORDS), nothing from before the reset
+  // leaves the block, every ACL table reads invalid and every route table empty, and the next
+  // two-beat packet is framed normally (Reset and init, Registers).
+  // ---------------------------------------------------------------------------------------
+  class audit_reset_mid_test extends ilx_acl_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+
+    function new();
+      super.new("audit_reset_mid");
+      max_cycles = 2_000_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+    endfunction
+
+    task dirty_state();
+      ilx_rule_t rules[$];
+      ilx_status_e st;
+      ilx_cmd fc, c;
+      make_rules(40, 200, rules);
+      acl.replace(0, rules, 16'hAA00, st, fc);
+      acl_keys.aim(0, rules);
+      for (int i = 0; i < 12; i++)
+        env.insert(VRF_W'(i % 3), i[0], i[0] ? 40 : 20, tb_rand64(), NH_W'(tb_rand(1, 9999)), c);
+      env.insert(0, 0, 33, '0, 20'h1, c);  // BAD_LENGTH: IRQ_STATUS[2]
+      env.apb.wr(REG_CTRL, 200);
+      env.apb.wr(REG_IRQ_ENABLE, 7);
+      env.wait_cycles(50);
+      if (env.vif.irq !== 1'b1) tb_error("irq_o low with a command error enabled");
+    endtask
+
+    task after_reset(int unsigned round);
+      int unsigned fw[NUM_POOLS];
+      string where = $sformatf("after reset %0d", round);
+      env.sink.hold = 0;
+      env.host.cpl_hold = 0;
+      env.host.cmd_gap_pct = 0;
+      acl.on_reset();
+      acl.images.delete();
+      acl.roots.delete();
+      acl.scribbled.delete();
+      acl.flip_table.delete();
+      acl.flip_rules.delete();
+      acl.flip_default.delete();
+      acl.flip_valid.delete();
+      acl_model.reset(0);
+      env.wait_init();
+      if (env.vif.irq !== 1'b0) tb_error({"irq_o high ", where});
+      expect_reg(env, REG_CTRL, TB_SLOT_RATIO, {"CTRL ", where}, 32'h1FF);
+      expect_reg(env, REG_IRQ_ENABLE, 0, {"IRQ_ENABLE ", where}, 32'h7);
+      expect_reg(env, REG_IRQ_STATUS, 0, {"IRQ_STATUS ", where}, 32'h7);
+      expect_reg(env, REG_EPOCH, 0, {"EPOCH ", where});
+      expect_reg(env, REG_STATUS, 32'h9, {"STATUS ", where}, 32'hF);
+      expect_reg(env, ADDR_ECC_CE_STATUS, 0, {"ECC_CE_STATUS ", where}, 32'h11F);
+      expect_reg(env, ADDR_ECC_UE_STATUS, 0, {"ECC_UE_STATUS ", where}, 32'h11F);
+      expect_reg(env, REG_CPL_COUNT, 0, {"CPL_COUNT ", where});
+      expect_reg(env, REG_CMD_COUNT, 0, {"CMD_COUNT ", where});
+      env.read_free_words(fw);
+      for (int p = 0; p < NUM_POOLS; p++)
+        if (fw[p] != init_free_words(p))
+          tb_error($sformatf("FREE_WORDS[%0d] = %0d %s, expected %0d", p, fw[p], where,
+                             init_free_words(p)));
+      // Keys at the old tables and routes: invalid and empty now (the scoreboard checks).
+      env.wait_cycles(2000);
+    endtask
+
+    virtual task run();
+      ilx_rule_t rules[$];
+      ilx_rule_t few_rules[$];
+      ilx_status_e st;
+      ilx_cmd fc, c;
+      int unsigned base;
+      logic [AXIS_W-1:0] rb0, rb1;
+      env.keys.gen.vrfs = '{0, 1, 2};
+      for (int round = 0; round < 3; round++) begin
+        dirty_state();
+        case (round)
+          0: begin  // writes staged, a flip queued behind them
+            ilx_acl_root_t root = '0;
+            make_rules(41, 8, few_rules);
+            acl.alloc(ACL_POOL_RULE, 0, st, base);
+            for (int rep = 0; rep < int'(TB_ACL_STAGE_DEPTH); rep++)
+              foreach (few_rules[b]) acl.write_rule(b, base, few_rules[b]);
+            root.valid = 1;
+            root.kind = ACL_KIND_LEAF;
+            root.row = CUT_PTR_W'(base);
+            acl.flip(5, root, few_rules, fc);
+            void'(env.host.insert(0, 0, 24, 64'h0A0B_0C00_0000_0000, 20'h77));
+            env.wait_cycles(tb_rand(1, 60));
+          end
+          1: begin  // between the beats of a rule write
+            ilx_rule_t r = '0;
+            rule_beats(0, 0, r, rb0, rb1);
+            c = env.host.packet('{rb0, rb1}, '{0, 1}, 1);
+            // Beat 0 on the bus, not yet taken: from now on no beat is offered, so beat 1
+            // never follows it.
+            while (!(env.host.cur == c && env.host.cur_valid && env.host.cur_beat == 0))
+              @(posedge env.vif.clk);
+            env.host.cmd_gap_pct = 100;
+            while (env.host.cur_beat == 0) @(posedge env.vif.clk);
+            env.wait_cycles(tb_rand(1, 30));
+          end
+          default: begin  // completions and results held
+            env.host.cpl_hold = 1;
+            env.sink.hold = 1;
+            for (int i = 0; i < 6; i++)
+              void'(env.host.insert(VRF_W'(i % 3), 0, 16, tb_rand64(), NH_W'(tb_rand(1, 99))));
+            env.wait_cycles(tb_rand(200, 600));
+          end
+        endcase
+        env.keys.enabled = 0;
+        env.reset(tb_rand(1, 20));
+        after_reset(round);
+        env.keys.enabled = 1;
+        env.wait_cycles(500);
+        // The next two-beat packets and a flip are framed and applied normally.
+        make_rules(50 + round, 40, few_rules);
+        acl.replace(0, few_rules, 16'h5A00, st, fc);
+        acl_keys.aim(0, few_rules);
+        if (st != ST_OK) tb_error($sformatf("replacement after reset %0d: %s", round, st.name()));
+        env.wait_cycles(2000);
+        // Leave the next round a clean start.
+        env.keys.enabled = 0;
+        env.reset(tb_rand(1, 20));
+        after_reset(10 + round);
+        env.keys.enabled = 1;
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_intake: keys are refused only before init, without output credit, and in one
+  // reserved cycle in every SLOT_RATIO cycles while update work is pending (Timing). With
+  // the output always ready: no update work gives 64 keys in every 64 cycles; route churn at
+  // SLOT_RATIO r gives at least 64 - ceil(64 / r); the latency stays exactly 40 throughout.
+  // ---------------------------------------------------------------------------------------
+  class audit_intake_test extends ilx_route_test;
+    localparam int unsigned SPEC_LATENCY = 40;  // Timing: result valid in cycle t+40
+    audit_port_check ports;
+    audit_cpl_check cpls;
+    bit churning;
+    typedef struct {
+      logic [VRF_W-1:0] vrf;
+      bit af;
+      int unsigned len;
+      logic [63:0] prefix;
+    } route_t;
+    route_t live[$];
+
+    function new();
+      super.new("audit_intake");
+      max_cycles = 1_500_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+      env.sink.stall_pct = 0;
+    endfunction
+
+    task churn();
+      ilx_cmd q[$];
+      while (churning) begin
+        route_t r;
+        if (live.size() > 40 && tb_chance(50)) begin
+          int unsigned k = tb_rand(0, live.size() - 1);
+          r = live[k];
+          live.delete(k);
+          q.push_back(env.host.delete(r.vrf, r.af, r.len, r.prefix));
+        end else begin
+          r.vrf = VRF_W'(tb_rand(0, 1));
+          r.af = 1'(tb_rand(0, 1));
+          r.len = pick_len(r.af);
+          r.prefix = pick_prefix(r.af, r.len);
+          live.push_back(r);
+          q.push_back(env.host.insert(r.vrf, r.af, r.len, r.prefix, NH_W'(tb_rand(1, 20'hFFFFF))));
+          env.keys.gen.add_target(r.vrf, r.af, r.len, r.prefix);
+        end
+        if (q.size() >= 4) env.host.wait_done(q.pop_front());
+      end
+      foreach (q[i]) env.host.wait_done(q[i]);
+    endtask
+
+    task measure(string what, int unsigned cycles, int unsigned want_min);
+      env.keys.start_measure();
+      env.sb.start_latency(tb_cycle);
+      env.wait_cycles(cycles);
+      env.keys.stop_measure();
+      env.sb.stop_latency();
+      tb_metric({"audit_keys_per_64_min_", what}, env.keys.win_min, $sformatf(">=%0d", want_min));
+      if (env.keys.win_count == 0) tb_error({what, ": no complete 64-cycle window"});
+      else if (env.keys.win_min < want_min)
+        tb_error($sformatf("%s: %0d keys in the worst 64-cycle window, at least %0d specified",
+                           what, env.keys.win_min, want_min));
+      for (int af = 0; af < 2; af++)
+        if (env.sb.lat_n[af] != 0 &&
+            (env.sb.lat_min[af] != SPEC_LATENCY || env.sb.lat_max[af] != SPEC_LATENCY))
+          tb_error($sformatf("%s: %s latency %0d..%0d with the output ready, specified %0d", what,
+                             af_name(af), env.sb.lat_min[af], env.sb.lat_max[af], SPEC_LATENCY));
+    endtask
+
+    virtual task run();
+      int unsigned ratios[$];
+      env.keys.gen.vrfs = '{0, 1};
+      env.keys.gap_pct = 40;  // load with update slots to spare
+      load_table(80, 40, '{0, 1});
+      env.keys.gap_pct = 0;
+      env.host.wait_idle();
+      env.wait_cycles(1500);  // flush walks and deferred frees done
+      measure("idle", 6000, 64);
+      ratios = '{16, 40, 256};
+      foreach (ratios[i]) begin
+        set_slot_ratio(ratios[i]);
+        churning = 1;
+        fork
+          churn();
+        join_none
+        env.wait_cycles(600);
+        measure($sformatf("churn_r%0d", ratios[i]), 12000, 64 - (64 + ratios[i] - 1) / ratios[i]);
+        churning = 0;
+        env.host.wait_idle();
+        env.wait_cycles(1500);
+      end
+      set_slot_ratio(TB_SLOT_RATIO);
+      measure("idle_after", 4000, 64);
+    endtask
+  endclass
+
+  audit_route_status_test audit_route_status_inst = new();
+  audit_full_node_test audit_full_node_inst = new();
+  audit_cpl_hold_test audit_cpl_hold_inst = new();
+  audit_acl_order_test audit_acl_order_inst = new();
+  audit_acl_edges_test audit_acl_edges_inst = new();
+  audit_acl_stall_test audit_acl_stall_inst = new();
+  audit_reset_mid_test audit_reset_mid_inst = new();
+  audit_intake_test audit_intake_inst = new();
+endpackage
