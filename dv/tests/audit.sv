@@ -110,19 +110,31 @@ package audit_pkg;
   // ---------------------------------------------------------------------------------------
   // audit_route_status: a pipelined burst of route commands with every outcome. Route
   // commands run in order and each completes after its visible write, so a completion's epoch
-  // is the one before it plus 1 when it changed the table and unchanged otherwise; an insert
-  // of an existing route with the same next hop is REPLACED and changes nothing (Epochs: a
-  // visible write is an insert or delete that changes the table). Len 0 and IPv4 routes with
-  // junk past len (ignored), VRF 0 and VRF_COUNT-1.
+  // is the one before it plus 1 when it changed the table and unchanged otherwise. An insert
+  // of an existing route with the same next hop is REPLACED and changes nothing, so
+  // audit_replace_same_nh requires it to leave the epoch (Epochs: a visible write is an insert
+  // or delete that changes the table); audit_route_status lets it advance. Len 0 and IPv4
+  // routes with junk past len (ignored), next hops 0 and 0xFFFFF, VRF 0 and VRF_COUNT-1.
   // ---------------------------------------------------------------------------------------
   class audit_route_status_test extends ilx_route_test;
     audit_port_check ports;
     audit_cpl_check cpls;
     logic [NH_W-1:0] shadow[logic [83:0]];  // intended table at issue time: route -> next hop
+    bit strict_same_nh;  // an insert that repeats a route's next hop must leave the epoch
+    int unsigned same_pct = 15;
 
-    function new();
-      super.new("audit_route_status");
+    function new(string name = "audit_route_status", bit strict = 0);
+      super.new(name);
+      strict_same_nh = strict;
       max_cycles = 600_000;
+    endfunction
+
+    // Next hops at the ends of the field as well (0 is a valid next hop of a route).
+    function logic [NH_W-1:0] pick_nh();
+      int unsigned pick = tb_rand(0, 9);
+      if (pick == 0) return '0;
+      if (pick == 1) return '1;
+      return NH_W'(tb_rand(1, 20'hFFFFE));
     endfunction
 
     virtual function void configure();
@@ -143,7 +155,7 @@ package audit_pkg;
       int unsigned len;
       logic [63:0] p;
       logic [83:0] k;
-      logic [NH_W-1:0] nh = NH_W'(tb_rand(1, 20'hFFFFF));
+      logic [NH_W-1:0] nh = pick_nh();
       ilx_cmd c;
       if (pick < 25 || shadow.num() == 0) begin  // new route (or default)
         len = tb_chance(10) ? 0 : tb_rand(1, max_route_len(af));
@@ -163,7 +175,7 @@ package audit_pkg;
         len = int'(k[70:64]);
         p = k[63:0] | (tb_rand64() & ~prefix_mask('1, len));
       end
-      if (pick < 40) begin  // same next hop: REPLACED, no change
+      if (pick < 25 + same_pct) begin  // same next hop: REPLACED, no change
         c = env.host.insert(vrf, af, len, p, shadow[k]);
       end else if (pick < 50) begin  // new next hop: REPLACED, a change
         c = env.host.insert(vrf, af, len, p, nh);
@@ -211,8 +223,21 @@ package audit_pkg;
       epoch_t running;
       epoch_t first;
       int unsigned n_same;
+      int unsigned n_same_bumped;
       vrfs = '{0, top};
       env.keys.gen.vrfs = vrfs;
+      if (strict_same_nh) begin  // the short case: one route inserted twice with one next hop
+        ilx_cmd c1, c2;
+        env.insert(0, 0, 8, 64'h0A00_0000_0000_0000, 20'h00011, c1);
+        env.insert(0, 0, 8, 64'h0A00_0000_0000_0000, 20'h00011, c2);
+        env.wait_cycles(20);
+        env.apb.rd(REG_EPOCH, ep);
+        tb_info($sformatf("10.0.0.0/8 nh 11 twice: %s epoch %0d, %s epoch %0d, EPOCH %0d",
+                          c1.status.name(), c1.epoch, c2.status.name(), c2.epoch, ep));
+        if (c2.status != ST_REPLACED || c2.epoch != c1.epoch || epoch_t'(ep) != c1.epoch)
+          tb_error("an insert that repeats a route and its next hop advanced the epoch");
+        shadow[ilx_ref_route::rkey(0, 0, 8, 64'h0A00_0000_0000_0000)] = 20'h00011;
+      end
       for (int round = 0; round < 4; round++) begin
         env.host.wait_idle();
         env.wait_cycles(100);
@@ -229,8 +254,13 @@ package audit_pkg;
         env.host.wait_idle();
         foreach (burst[i]) begin
           ilx_cmd c = burst[i];
+          bit same = !c.changed && c.opcode == OP_ROUTE_INSERT && c.status == ST_REPLACED;
           if (c.changed) running++;
-          else if (c.opcode == OP_ROUTE_INSERT && c.status == ST_REPLACED) n_same++;
+          if (same) begin
+            n_same++;
+            if (c.epoch == running + 1) n_same_bumped++;
+            if (!strict_same_nh && c.epoch == running + 1) running++;
+          end
           if (c.epoch != running)
             tb_error($sformatf(
                      "%s: %s with epoch %0d, expected %0d (%s the table)",
@@ -257,7 +287,8 @@ package audit_pkg;
           tb_error($sformatf("EPOCH %0d after the burst, the completions end at %0d", ep, running));
         settle(1500);
       end
-      tb_info($sformatf("REPLACED with the same next hop: %0d", n_same));
+      tb_info($sformatf("REPLACED with the same next hop: %0d, %0d of them advanced the epoch",
+                        n_same, n_same_bumped));
       if (n_same == 0) tb_error("no insert repeated a route with its next hop");
       env.check_free_words("after the bursts");
     endtask
@@ -296,7 +327,8 @@ package audit_pkg;
 
     task add(logic [VRF_W-1:0] vrf, bit af, int unsigned len, logic [63:0] prefix);
       route_t r;
-      window.push_back(env.host.insert(vrf, af, len, prefix, NH_W'(tb_rand(1, 20'hFFFFF))));
+      window.push_back(env.host.insert(vrf, af, len, prefix,
+                                       tb_chance(10) ? '0 : NH_W'(tb_rand(1, 20'hFFFFF))));
       env.keys.gen.add_target(vrf, af, len, prefix);
       r.vrf = vrf;
       r.af = af;
@@ -393,6 +425,18 @@ package audit_pkg;
       return env.host.packet(beats, lasts, 1);
     endfunction
 
+    // One command alone: its status, and whether it sets IRQ_STATUS[2] (then cleared).
+    task irq_for(string what, ilx_cmd c, ilx_status_e want, bit sets);
+      logic [31:0] v;
+      acl.wait_cmd(c);
+      env.wait_cycles(5);
+      env.apb.rd(REG_IRQ_STATUS, v);
+      if (c.status != want) tb_error($sformatf("%s: status %s, expected %s", what, c.status.name(), want.name()));
+      if (v[2] != sets)
+        tb_error($sformatf("%s: IRQ_STATUS[2] = %0d, expected %0d", what, v[2], sets));
+      env.apb.wr(REG_IRQ_STATUS, 32'h4);
+    endtask
+
     task check_counts(string where);
       int unsigned n_status[NUM_STATUS];
       foreach (n_status[s]) n_status[s] = 0;
@@ -426,6 +470,8 @@ package audit_pkg;
       expect_err(0, 12'h103, 0, 4'h0, "read at byte 3 of FREE_WORDS[0]");
       expect_err(1, 12'h021, 32'd200, 4'hF, "write of CTRL at byte 1");
       expect_err(1, 12'h035, 32'h7, 4'hF, "write of IRQ_ENABLE at byte 1");
+      expect_err(1, REG_CTRL, 32'd32, 4'h0, "write of CTRL with pstrb 0");
+      expect_err(1, REG_IRQ_ENABLE, 32'h7, 4'h0, "write of IRQ_ENABLE with pstrb 0");
       expect_reg(env, REG_CTRL, 100, "CTRL after unaligned writes", 32'h1FF);
       expect_reg(env, REG_IRQ_ENABLE, 0, "IRQ_ENABLE after an unaligned write", 32'h7);
       env.apb.wr(REG_CTRL, TB_SLOT_RATIO);
@@ -461,6 +507,9 @@ package audit_pkg;
         void'(env.host.delete(0, 0, 24, {8'd11, 16'(i), 40'h0}));
       env.wait_cycles(5000);
       taken = env.host.n_accepted();
+      env.apb.rd(REG_STATUS, v);
+      if (taken < held.size() + n_flood + 1 && v[3])
+        tb_error("STATUS[3] (command path empty) set while the command port holds packets back");
       tb_info($sformatf("%0d of %0d packets taken with completions held", taken - 1,
                         held.size() + n_flood));
       if (env.host.n_cmds_done != 1) tb_error("a completion left while tready was held low");
@@ -501,6 +550,35 @@ package audit_pkg;
       if (env.vif.irq !== 1'b0) tb_error("irq_o high after the W1C");
       expect_reg(env, REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after W1C", 32'h7);
       env.apb.wr(REG_IRQ_ENABLE, 0);
+      // IRQ_STATUS[2] for each status alone: set from OUT_OF_MEMORY (3) up, not below.
+      irq_for("NOT_FOUND", raw('{ilx_cmd_host::route_beat(OP_ROUTE_DELETE, '0, 0, 0, 20, '0, '0)},
+                                '{1}), ST_NOT_FOUND, 0);
+      irq_for("REPLACED", raw('{ilx_cmd_host::route_beat(OP_ROUTE_INSERT, '0, 0, 0, 8,
+                                                          64'h0A00_0000_0000_0000, 20'h11)}, '{1}),
+              ST_REPLACED, 0);
+      irq_for("BAD_BLOCK", raw('{free_beat(ACL_POOL_RULE, 32, 1)}, '{1}), ST_BAD_BLOCK, 1);
+      irq_for("BAD_COMMAND", raw('{alloc_beat(ACL_POOL_RULE, 7)}, '{1}), ST_BAD_COMMAND, 1);
+      irq_for("BAD_VRF", raw('{ilx_cmd_host::route_beat(OP_ROUTE_INSERT, '0, VRF_W'('1), 0, 8, '0,
+                                                         20'h1)}, '{1}),
+              (TB_VRF_COUNT < 4096) ? ST_BAD_VRF : ST_OK, TB_VRF_COUNT < 4096);
+      begin  // rule rows taken 64 at a time until OUT_OF_MEMORY
+        int unsigned bases[$];
+        for (int i = 0; i <= int'(TB_RULE_ROWS / 64); i++) begin
+          c = raw('{alloc_beat(ACL_POOL_RULE, 6)}, '{1});
+          acl.wait_cmd(c);
+          if (c.status == ST_OK) bases.push_back(c.data);
+          else break;
+        end
+        env.wait_cycles(5);
+        env.apb.rd(REG_IRQ_STATUS, v);
+        if (c.status != ST_OUT_OF_MEMORY) tb_error($sformatf("ACL_ALLOC past the pool: %s", c.status.name()));
+        else if (!v[2]) tb_error("IRQ_STATUS[2] clear after an OUT_OF_MEMORY completion");
+        env.apb.wr(REG_IRQ_STATUS, 32'h4);
+        foreach (bases[i]) begin
+          c = raw('{free_beat(ACL_POOL_RULE, bases[i], 6)}, '{1});
+          acl.wait_cmd(c);
+        end
+      end
       // Free the row the held ALLOC took.
       if (held[10].status == ST_OK) begin
         c = env.host.packet('{free_beat(ACL_POOL_RULE, held[10].data, 0)}, '{1}, 1);
@@ -746,6 +824,7 @@ package audit_pkg;
     localparam int unsigned TABLE_EMPTY = 22;
     int unsigned wins[int unsigned];  // rule number -> results won
     int unsigned n_default;
+    int unsigned n_rule0_hits;
     ilx_key_t key_of[logic [TAG_W-1:0]];
 
     function new();
@@ -830,8 +909,8 @@ package audit_pkg;
       r.af_care = 1;
       r.af = 1;
       r.prio = 40;
-      r.action = 16'hA006;
-      r.rule_num = 6;
+      r.action = 16'h0000;  // a hit with action 0 and rule number 0
+      r.rule_num = 0;
       rules.push_back(r);
       r = open_rule();  // worst priority, largest fields
       r.af_care = 1;
@@ -877,6 +956,7 @@ package audit_pkg;
           if (t != TABLE_A && t != TABLE_B) continue;
           if (r.acl_hit) wins[int'(r.acl_rule)]++;
           else n_default++;
+          if (r.acl_hit && r.acl_rule == 0) n_rule0_hits++;
         end
       end
     endtask
@@ -921,6 +1001,7 @@ package audit_pkg;
           tb_error($sformatf("rule %0d (bank %0d) never won", rules[b].rule_num, b));
       if (wins.exists(3) || wins.exists(11'h7FE)) tb_error("an invalid or empty-range rule won");
       if (n_default == 0) tb_error("no key got the default action");
+      if (n_rule0_hits == 0) tb_error("rule number 0 never won with acl_hit set");
       // Table B still on the first row; free the second after pointing A back.
       flip_leaf(TABLE_A, row, 16'hD3D3, rules);
       c = env.host.packet('{free_beat(ACL_POOL_RULE, row2, 0)}, '{1}, 0);
@@ -930,6 +1011,397 @@ package audit_pkg;
       env.wait_cycles(3000);
       acl_free_prediction(want);
       expect_free_words_acl(want, "end");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_acl_cut_edges: a hand-built tree whose cuts take bits at the ends of their fields
+  // (dst top 3 bits and low 2, src top 6 and low 4, sport and dport top bits, proto top 2,
+  // dscp low 4, tcp_flags bits 0 and 7 as two fields), six cut levels along one spine, a leaf
+  // off the spine at every level and a level-5 cut naming 64 buckets. Every rule fixes the cut
+  // bits of its bucket's region, so the linear scan over the whole table is the answer. The
+  // tree is then replaced by a second one in new blocks and the first freed, under lookups.
+  // ---------------------------------------------------------------------------------------
+  localparam int unsigned CUT_LEVEL_BITS[CUT_LEVELS] = '{4, 6, 6, 2, 6, 6};
+
+  function automatic void set_cut_index(ref ilx_key_t k, input int unsigned level, int unsigned v);
+    case (level)
+      0: begin
+        k.dst[127:125] = v[3:1];
+        k.sport[15] = v[0];
+      end
+      1: k.src[63:58] = v[5:0];
+      2: begin
+        k.proto[7:6] = v[5:4];
+        k.dscp[3:0] = v[3:0];
+      end
+      3: begin
+        k.tcp_flags[0] = v[1];
+        k.tcp_flags[7] = v[0];
+      end
+      4: k.dport[15:10] = v[5:0];
+      default: begin
+        k.dst[1:0] = v[5:4];
+        k.src[3:0] = v[3:0];
+      end
+    endcase
+  endfunction
+
+  function automatic ilx_cut_node_t cut_node(int unsigned level, int unsigned child_base);
+    ilx_cut_node_t n = '0;
+    n.kind = ACL_KIND_CUT;
+    n.child_base = CUT_PTR_W'(child_base);
+    case (level)
+      0: begin
+        n.field_a = ACL_FIELD_DST; n.lsb_a = 125; n.nbits_a = 3;
+        n.field_b = ACL_FIELD_SPORT; n.lsb_b = 15; n.nbits_b = 1;
+      end
+      1: begin
+        n.field_a = ACL_FIELD_SRC; n.lsb_a = 58; n.nbits_a = 6;
+      end
+      2: begin
+        n.field_a = ACL_FIELD_PROTO; n.lsb_a = 6; n.nbits_a = 2;
+        n.field_b = ACL_FIELD_DSCP; n.lsb_b = 0; n.nbits_b = 4;
+      end
+      3: begin
+        n.field_a = ACL_FIELD_FLAGS; n.lsb_a = 0; n.nbits_a = 1;
+        n.field_b = ACL_FIELD_FLAGS; n.lsb_b = 7; n.nbits_b = 1;
+      end
+      4: begin
+        n.field_a = ACL_FIELD_DPORT; n.lsb_a = 10; n.nbits_a = 6;
+      end
+      default: begin
+        n.field_a = ACL_FIELD_DST; n.lsb_a = 0; n.nbits_a = 2;
+        n.field_b = ACL_FIELD_SRC; n.lsb_b = 0; n.nbits_b = 4;
+      end
+    endcase
+    return n;
+  endfunction
+
+  function automatic ilx_cut_node_t leaf_node(int unsigned bucket);
+    ilx_cut_node_t n = '0;
+    n.kind = ACL_KIND_LEAF;
+    n.child_base = CUT_PTR_W'(bucket);
+    return n;
+  endfunction
+
+  // One tree: the spine index and the leaf index off it at every level, its blocks, and its
+  // rules bucket by bucket in bank order (ties go to the lower bank).
+  class cut_tree;
+    int unsigned spine[CUT_LEVELS];
+    int unsigned off[CUT_LEVELS];  // leaf to its own bucket (level 5: buckets with rules)
+    int unsigned deep_used[$];  // level-5 indices whose buckets hold rules
+    int unsigned node_base[CUT_LEVELS];  // row of the spine node at each level
+    int unsigned child_base[CUT_LEVELS];  // block of each spine node's children
+    int unsigned off_bucket[CUT_LEVELS - 1];
+    int unsigned deep_base;  // 64 bucket rows named by the level-5 cut
+    int unsigned none_bucket;  // rows of no rule: every other child
+    acl_held_block_t blocks[$];
+    ilx_rule_t rules[$];
+    ilx_rule_t by_bucket[int unsigned][$];
+    int unsigned next_rule_num;
+
+    function new(int unsigned first_rule_num);
+      next_rule_num = first_rule_num;
+      for (int l = 0; l < CUT_LEVELS; l++) begin
+        spine[l] = tb_rand(0, (1 << CUT_LEVEL_BITS[l]) - 1);
+        do off[l] = tb_rand(0, (1 << CUT_LEVEL_BITS[l]) - 1); while (off[l] == spine[l]);
+      end
+      for (int i = 0; i < 8; i++) deep_used.push_back(tb_rand(0, 63));
+    endfunction
+
+    // A rule that fixes the cut bits of levels 0..level to path values (the spine above,
+    // `idx` at `level`), and tightens other fields at random.
+    function ilx_rule_t region_rule(int unsigned level, int unsigned idx, int unsigned prio_max);
+      ilx_rule_t r = '0;
+      int unsigned v[CUT_LEVELS];
+      logic [15:0] lo, hi;
+      for (int l = 0; l < CUT_LEVELS; l++) v[l] = (l < int'(level)) ? spine[l] : idx;
+      r.valid = 1;
+      r.af_care = tb_chance(20);
+      r.af = 1'(tb_rand(0, 1));
+      // dst: top 3 bits, and at level 5 the whole address (low 2 bits fixed)
+      r.dst_prefix = {tb_rand64(), tb_rand64()};
+      r.dst_prefix[127:125] = v[0][3:1];
+      r.dst_len = 8'(3 + tb_rand(0, 30));
+      // sport: inside the half its top bit names
+      lo = {v[0][0], 15'(tb_rand(0, 16'h7FFF))};
+      hi = {v[0][0], 15'(tb_rand(lo[14:0], 16'h7FFF))};
+      if (tb_chance(30)) begin
+        lo[14:0] = '0;
+        hi[14:0] = '1;
+      end
+      r.sport_lo = lo;
+      r.sport_hi = hi;
+      r.dport_hi = '1;
+      if (tb_chance(30)) begin
+        r.dport_lo = 16'(tb_rand(0, 16'hFFFF));
+        r.dport_hi = 16'(tb_rand(r.dport_lo, 16'hFFFF));
+      end
+      if (level >= 1) begin
+        r.src_prefix = tb_rand64();
+        r.src_prefix[63:58] = v[1][5:0];
+        r.src_len = 7'(6 + tb_rand(0, 20));
+      end
+      if (level >= 2) begin
+        r.proto = 8'($urandom());
+        r.proto[7:6] = v[2][5:4];
+        r.proto_mask = 8'hC0 | (tb_chance(30) ? 8'($urandom()) : 8'h0);
+        r.dscp = 6'($urandom());
+        r.dscp[3:0] = v[2][3:0];
+        r.dscp_mask = 6'h0F | (tb_chance(30) ? 6'($urandom()) : 6'h0);
+      end
+      if (level >= 3) begin
+        r.tcp_flags = 8'($urandom());
+        r.tcp_flags[0] = v[3][1];
+        r.tcp_flags[7] = v[3][0];
+        r.tcp_flags_mask = 8'h81 | (tb_chance(20) ? 8'($urandom()) : 8'h0);
+      end
+      if (level >= 4) begin  // dport inside the 1K block its top 6 bits name
+        lo = {v[4][5:0], 10'(tb_rand(0, 1023))};
+        hi = {v[4][5:0], 10'(tb_rand(lo[9:0], 1023))};
+        if (tb_chance(30)) begin
+          lo[9:0] = '0;
+          hi[9:0] = '1;
+        end
+        r.dport_lo = lo;
+        r.dport_hi = hi;
+      end
+      if (level >= 5) begin  // one address pair: low bits of dst and src fixed
+        r.dst_prefix[1:0] = v[5][5:4];
+        r.dst_len = 128;
+        r.src_prefix[3:0] = v[5][3:0];
+        r.src_len = 64;
+      end
+      r.prio = PRIO_W'(tb_rand(0, prio_max));  // small range: ties are common
+      r.action = ACTION_W'($urandom());
+      r.rule_num = RULE_NUM_W'(next_rule_num++);
+      return r;
+    endfunction
+
+    function void make_rules();
+      rules.delete();
+      by_bucket.delete();
+      for (int l = 0; l < CUT_LEVELS - 1; l++)
+        for (int b = 0; b < int'(TB_RULES_PER_BUCKET); b++) begin
+          by_bucket[l].push_back(region_rule(l, off[l], 20));
+          rules.push_back(by_bucket[l][$]);
+        end
+      foreach (deep_used[i]) begin
+        if (by_bucket.exists(100 + deep_used[i])) continue;
+        for (int b = 0; b < int'(TB_RULES_PER_BUCKET); b++) begin
+          by_bucket[100 + deep_used[i]].push_back(region_rule(5, deep_used[i], 20));
+          rules.push_back(by_bucket[100 + deep_used[i]][$]);
+        end
+      end
+    endfunction
+
+    // A key in a region of the tree: cut bits on the path to a random bucket, then often
+    // inside one of its rules, sometimes nudged off an edge.
+    function void key_in(ref ilx_key_t k);
+      int unsigned depth = tb_rand(0, CUT_LEVELS - 1);  // level of the last cut set
+      int unsigned last = 0;
+      for (int l = 0; l < CUT_LEVELS; l++) begin
+        if (l < int'(depth)) set_cut_index(k, l, spine[l]);
+        else if (l == int'(depth)) begin
+          if (depth == CUT_LEVELS - 1) last = tb_chance(80) ? deep_used[tb_rand(0, 7)] : tb_rand(0, 63);
+          else last = tb_chance(70) ? off[l] : tb_rand(0, (1 << CUT_LEVEL_BITS[l]) - 1);
+          set_cut_index(k, l, last);
+        end
+      end
+      if (depth < CUT_LEVELS - 1 && last == off[depth] && tb_chance(70))
+        edge_key_gen::apply(k, by_bucket[depth][tb_rand(0, by_bucket[depth].size() - 1)]);
+      if (depth == CUT_LEVELS - 1 && by_bucket.exists(100 + last) && tb_chance(80))
+        edge_key_gen::apply(k, by_bucket[100 + last][tb_rand(0, by_bucket[100 + last].size() - 1)]);
+      if (tb_chance(25)) edge_key_gen::perturb(k, rules[tb_rand(0, rules.size() - 1)]);
+    endfunction
+  endclass
+
+  class cut_key_gen extends ilx_key_gen;
+    cut_tree trees[$];
+    int unsigned table_id;
+
+    virtual function void fill_acl(ref ilx_key_t k);
+      super.fill_acl(k);
+      if (trees.size() == 0 || !tb_chance(90)) return;
+      k.acl_table = ACL_TABLE_W'(table_id);
+      trees[tb_rand(0, trees.size() - 1)].key_in(k);
+    endfunction
+  endclass
+
+  class audit_acl_cut_edges_test extends ilx_acl_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+    cut_key_gen cut_keys;
+    localparam int unsigned TABLE_ID = 30;
+
+    function new();
+      super.new("audit_acl_cut_edges");
+      max_cycles = 1_500_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+      cut_keys = new();
+      cut_keys.table_id = TABLE_ID;
+      env.keys.gen = cut_keys;
+      env.sink.stall_pct = 20;
+      env.sink.burst_max = 16;
+    endfunction
+
+    task take(int unsigned pool, int unsigned order, cut_tree t, output int unsigned base);
+      ilx_status_e st;
+      acl.alloc(pool, order, st, base);
+      if (st != ST_OK) tb_error($sformatf("ACL_ALLOC pool %0d order %0d: %s", pool, order, st.name()));
+      t.blocks.push_back('{pool: pool, base: base, order: order});
+    endtask
+
+    // Allocate, write every node and rule row of the tree, flip it in.
+    task build(cut_tree t, logic [ACTION_W-1:0] dflt, output ilx_cmd flip_cmd);
+      ilx_rule_t invalid = '0;
+      ilx_acl_root_t root = '0;
+      int unsigned base;
+      t.make_rules();
+      take(ACL_POOL_RULE, 0, t, t.none_bucket);
+      take(ACL_POOL_RULE, 6, t, t.deep_base);
+      for (int l = 0; l < CUT_LEVELS - 1; l++) take(ACL_POOL_RULE, 0, t, t.off_bucket[l]);
+      take(0, 0, t, t.node_base[0]);
+      for (int l = 0; l < CUT_LEVELS - 1; l++) begin
+        take(l + 1, CUT_LEVEL_BITS[l], t, t.child_base[l]);
+        t.node_base[l+1] = t.child_base[l] | t.spine[l];
+      end
+      t.child_base[CUT_LEVELS-1] = t.deep_base;
+      // rule rows: the empty bucket, the leaf buckets, the 64 named by the level-5 cut (banks
+      // interleaved so that every bank's staging queue is fed)
+      for (int b = 0; b < int'(TB_RULES_PER_BUCKET); b++) acl.write_rule(b, t.none_bucket, invalid);
+      for (int l = 0; l < CUT_LEVELS - 1; l++)
+        for (int b = 0; b < int'(TB_RULES_PER_BUCKET); b++)
+          acl.write_rule(b, t.off_bucket[l], t.by_bucket[l][b]);
+      for (int i = 0; i < 64; i++)
+        for (int b = 0; b < int'(TB_RULES_PER_BUCKET); b++)
+          acl.write_rule(b, t.deep_base + i, t.by_bucket.exists(100 + i) ? t.by_bucket[100 + i][b] : invalid);
+      // cut rows: the spine node and its children at every level
+      for (int l = 0; l < CUT_LEVELS; l++) begin
+        acl.write_node(l, t.node_base[l], cut_node(l, t.child_base[l]));
+        if (l == CUT_LEVELS - 1) break;
+        for (int i = 0; i < (1 << CUT_LEVEL_BITS[l]); i++) begin
+          if (i == int'(t.spine[l])) continue;
+          acl.write_node(l + 1, t.child_base[l] | i,
+                         leaf_node(i == int'(t.off[l]) ? t.off_bucket[l] : t.none_bucket));
+        end
+      end
+      root.valid = 1;
+      root.kind = ACL_KIND_CUT;
+      root.row = CUT_PTR_W'(t.node_base[0]);
+      root.default_action = dflt;
+      acl.flip(TABLE_ID, root, t.rules, flip_cmd);
+      acl.wait_cmd(flip_cmd);
+      acl.wait_writes();
+      if (flip_cmd.status != ST_OK) tb_error($sformatf("flip of the cut tree: %s", flip_cmd.status.name()));
+    endtask
+
+    virtual task run();
+      cut_tree first, second;
+      ilx_cmd fc;
+      int unsigned want[NUM_POOLS];
+      env.keys.gen.vrfs = '{0};
+      first = new(1);
+      build(first, 16'hDEF0, fc);
+      cut_keys.trees.push_back(first);
+      tb_info($sformatf("first tree live at epoch %0d: %0d rules", fc.epoch, first.rules.size()));
+      env.wait_cycles(15_000);
+      second = new(1000);
+      cut_keys.trees.push_back(second);  // keys meet both trees' regions across the flip
+      build(second, 16'hDEF1, fc);
+      acl.free_blocks(first.blocks);
+      tb_info($sformatf("second tree live at epoch %0d", fc.epoch));
+      env.wait_cycles(15_000);
+      tb_info($sformatf("ACL results checked %0d, hits %0d", acl_check.n_checked, acl_check.n_hits));
+      if (acl_check.n_hits < 2000) tb_error("too few ACL hits checked");
+      acl_free_prediction(want);
+      expect_free_words_acl(want, "after the second tree");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_acl_rewrite: several writes to one rule row and one cut row outstanding at once
+  // (up to ACL_STAGE_DEPTH per bank), then a flip that waits for them: the last write of each
+  // word is the one in memory (ACL commands take effect in order). Two rows alternate, so
+  // the rows written are never the live ones.
+  // ---------------------------------------------------------------------------------------
+  class audit_acl_rewrite_test extends ilx_acl_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+    localparam int unsigned TABLE_ID = 40;
+
+    function new();
+      super.new("audit_acl_rewrite");
+      max_cycles = 1_500_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+    endfunction
+
+    virtual task run();
+      int unsigned row[2];
+      int unsigned cut_row[2];
+      int unsigned leaf_rows[2];  // level-1 leaves under each cut row
+      ilx_status_e st;
+      ilx_rule_t final_rules[$];
+      ilx_cmd fc;
+      env.keys.gen.vrfs = '{0};
+      for (int i = 0; i < 2; i++) begin
+        acl.alloc(ACL_POOL_RULE, 0, st, row[i]);
+        acl.alloc(0, 0, st, cut_row[i]);
+        acl.alloc(1, 1, st, leaf_rows[i]);
+      end
+      for (int round = 0; round < 24; round++) begin
+        int unsigned side = round % 2;
+        ilx_rule_t tries[$];
+        ilx_acl_root_t root = '0;
+        ilx_cut_node_t n;
+        make_rules(500 + round, TB_RULES_PER_BUCKET * TB_ACL_STAGE_DEPTH, tries);
+        final_rules.delete();
+        // Rule words: ACL_STAGE_DEPTH versions per bank back to back, the last one kept.
+        for (int v = 0; v < int'(TB_ACL_STAGE_DEPTH); v++)
+          for (int b = 0; b < int'(TB_RULES_PER_BUCKET); b++) begin
+            ilx_rule_t r = tries[v * TB_RULES_PER_BUCKET + b];
+            r.prio = PRIO_W'(tb_rand(0, 30));
+            r.rule_num = RULE_NUM_W'(100 * v + b);
+            if (tb_chance(15)) r.valid = 0;
+            acl.write_rule(b, row[side], r);
+            if (v == TB_ACL_STAGE_DEPTH - 1) final_rules.push_back(r);
+          end
+        // Cut words: a first version aimed at a wrong child block, then leaves both ways and
+        // the real cut (on sport bit 15), all outstanding together.
+        n = cut_node(0, 0);
+        n.field_a = ACL_FIELD_SPORT;
+        n.lsb_a = 15;
+        n.nbits_a = 1;
+        n.field_b = ACL_FIELD_DST;
+        n.lsb_b = 0;
+        n.nbits_b = 0;
+        n.child_base = CUT_PTR_W'(leaf_rows[1 - side]);
+        acl.write_node(0, cut_row[side], n);
+        acl.write_node(1, leaf_rows[side], leaf_node(row[1 - side]));
+        acl.write_node(1, leaf_rows[side], leaf_node(row[side]));
+        acl.write_node(1, leaf_rows[side] + 1, leaf_node(row[side]));
+        n.child_base = CUT_PTR_W'(leaf_rows[side]);
+        acl.write_node(0, cut_row[side], n);
+        root.valid = 1;
+        root.kind = (round % 4 < 2) ? ACL_KIND_LEAF : ACL_KIND_CUT;
+        root.row = CUT_PTR_W'((root.kind == ACL_KIND_LEAF) ? row[side] : cut_row[side]);
+        root.default_action = ACTION_W'(16'hF000 + round);
+        acl_keys.aim(TABLE_ID, final_rules);
+        acl.flip(TABLE_ID, root, final_rules, fc);
+        acl.wait_cmd(fc);
+        acl.wait_writes();
+        env.wait_cycles(tb_rand(1500, 3000));
+      end
+      if (acl_check.n_hits < 1000) tb_error("too few ACL hits checked");
     endtask
   endclass
 
@@ -1071,6 +1543,10 @@ package audit_pkg;
       expect_reg(env, ADDR_ECC_UE_STATUS, 0, {"ECC_UE_STATUS ", where}, 32'h11F);
       expect_reg(env, REG_CPL_COUNT, 0, {"CPL_COUNT ", where});
       expect_reg(env, REG_CMD_COUNT, 0, {"CMD_COUNT ", where});
+      expect_reg(env, REG_KEY_COUNT, 0, {"KEY_COUNT ", where});
+      expect_reg(env, REG_RESULT_COUNT, 0, {"RESULT_COUNT ", where});
+      for (int st = 0; st < NUM_STATUS; st++)
+        expect_reg(env, REG_STATUS_COUNT0 + 12'(4 * st), 0, $sformatf("STATUS_COUNT[%0d] %s", st, where));
       env.read_free_words(fw);
       for (int p = 0; p < NUM_POOLS; p++)
         if (fw[p] != init_free_words(p))
@@ -1243,10 +1719,13 @@ package audit_pkg;
   endclass
 
   audit_route_status_test audit_route_status_inst = new();
+  audit_route_status_test audit_replace_same_nh_inst = new("audit_replace_same_nh", 1);
   audit_full_node_test audit_full_node_inst = new();
   audit_cpl_hold_test audit_cpl_hold_inst = new();
   audit_acl_order_test audit_acl_order_inst = new();
   audit_acl_edges_test audit_acl_edges_inst = new();
+  audit_acl_cut_edges_test audit_acl_cut_edges_inst = new();
+  audit_acl_rewrite_test audit_acl_rewrite_inst = new();
   audit_acl_stall_test audit_acl_stall_inst = new();
   audit_reset_mid_test audit_reset_mid_inst = new();
   audit_intake_test audit_intake_inst = new();

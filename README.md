@@ -187,6 +187,11 @@ reports without failing `make test`.
 - **Completion FIFO errors not injected at the top level** (`ecc_cpl_fifo` fails): the FIFO is
   held in flops (under 4,096 bits) and the macro fault models cannot flip its bits; completion
   bit 88 is shown only by the ilx_regs unit test.
+- **Epoch advanced by an insert that changes nothing** (`audit_replace_same_nh` fails): an
+  insert of an existing route with its current next hop completes REPLACED and advances EPOCH
+  by one. The interface specification (Epochs and consistency) counts only inserts that change
+  the table as visible writes, but its REPLACED row ("next hop changed") leaves the case open;
+  the specification is to say which.
 - **Setup missed at WC by 239 ps** (`make synth`, commit f2b72e7; each of the two measured
   fixes of a failing path moved the worst path elsewhere): the worst path runs from a flush/reclaim walk state flop (an 800 ps chain of gain
   buffers on its fanout) through the allocator port's take logic into the walk's claim-word
