@@ -226,6 +226,15 @@ package audit_pkg;
       int unsigned n_same_bumped;
       vrfs = '{0, top};
       env.keys.gen.vrfs = vrfs;
+      // Keys at the VRF boundary: VRF_COUNT-1 is a table, VRF_COUNT and 4095 give bad_vrf.
+      for (int i = 0; i < 40; i++) begin
+        ilx_key_t k;
+        k = ilx_key_gen::make_key(VRF_W'((i % 3 == 0) ? TB_VRF_COUNT - 1 :
+                                         (i % 3 == 1) ? TB_VRF_COUNT % 4096 : 4095),
+                                  1'(i % 2), tb_rand64());
+        env.keys.gen.fill_acl(k);
+        env.keys.gen.directed.push_back(k);
+      end
       if (strict_same_nh) begin  // the short case: one route inserted twice with one next hop
         ilx_cmd c1, c2;
         env.insert(0, 0, 8, 64'h0A00_0000_0000_0000, 20'h00011, c1);
@@ -629,6 +638,8 @@ package audit_pkg;
       ilx_cmd seen_acl[$];
       ilx_cmd c;
       int unsigned fw[NUM_POOLS];
+      int unsigned tables[4];
+      tables = '{0, 1, TB_ACL_TABLES - 2, TB_ACL_TABLES - 1};  // the first and last tables
       env.keys.gen.vrfs = '{0, 1};
       // One bucket of rules for the leaf roots.
       make_rules(7, TB_RULES_PER_BUCKET, rules);
@@ -644,7 +655,7 @@ package audit_pkg;
       empty = '0;
       empty.valid = 1;
       empty.kind = ACL_KIND_EMPTY;
-      for (int t = 10; t < 14; t++) acl_keys.aim(t, rules);
+      foreach (tables[t]) acl_keys.aim(tables[t], rules);
       for (int round = 0; round < 6; round++) begin
         acl_cmds.delete();
         all_cmds.delete();
@@ -658,7 +669,7 @@ package audit_pkg;
             c = env.host.packet('{free_beat(CUT_LEVELS - 1, TB_CUT_DEPTH - 8, 3)}, '{1}, 1);
             acl_cmds.push_back(c);
           end else if (pick < 65) begin
-            int unsigned t = tb_rand(10, 13);
+            int unsigned t = tables[tb_rand(0, 3)];
             if (tb_chance(50)) begin
               leaf.default_action = ACTION_W'(16'hC000 + 16 * t + i);
               acl.flip(t, leaf, rules, c);
@@ -724,8 +735,8 @@ package audit_pkg;
         env.wait_cycles(500);
       end
       // Tables back to empty roots, then every block freed: FREE_WORDS as after init.
-      for (int t = 10; t < 14; t++) begin
-        acl.flip(t, empty, none, c);
+      foreach (tables[t]) begin
+        acl.flip(tables[t], empty, none, c);
         acl.wait_cmd(c);
       end
       for (int p = 0; p < NUM_ACL_POOLS; p++) begin
@@ -1406,6 +1417,116 @@ package audit_pkg;
   endclass
 
   // ---------------------------------------------------------------------------------------
+  // audit_acl_top_rows: the last rows of the ACL memories in use. A pool is allocated in
+  // 64-row blocks to OUT_OF_MEMORY and only its top block kept: a bucket at row RULE_ROWS-1,
+  // a level-0 cut at row CUT_DEPTH-1 whose children are the last two rows of cut bank 1, and
+  // tables 0 and 63 (the first and last) pointing at them.
+  // ---------------------------------------------------------------------------------------
+  class audit_acl_top_rows_test extends ilx_acl_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+
+    function new();
+      super.new("audit_acl_top_rows");
+      max_cycles = 1_000_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+    endfunction
+
+    // Base of the highest 64-row block of a pool; the others are freed again.
+    task top_block(int unsigned pool, output int unsigned top);
+      ilx_status_e st;
+      int unsigned base;
+      int unsigned bases[$];
+      top = 0;
+      forever begin
+        acl.alloc(pool, 6, st, base);
+        if (st != ST_OK) break;
+        bases.push_back(base);
+        if (base >= top) top = base;
+      end
+      if (bases.size() == 0) tb_error($sformatf("pool %0d: no 64-row block", pool));
+      foreach (bases[i])
+        if (bases[i] != top) begin
+          ilx_cmd c;
+          acl.free(pool, bases[i], 6, c);
+          acl.wait_cmd(c);
+          if (c.status != ST_OK) tb_error($sformatf("ACL_FREE pool %0d base %0d: %s", pool, bases[i], c.status.name()));
+        end
+      tb_info($sformatf("pool %0d: top block at %0d", pool, top));
+    endtask
+
+    virtual task run();
+      int unsigned rule_top, cut0_top, cut1_top;
+      int unsigned bucket, cut_row;
+      ilx_rule_t rules[$];
+      ilx_rule_t none[$];
+      ilx_acl_root_t root;
+      ilx_cut_node_t n;
+      ilx_cmd c;
+      int unsigned want[NUM_POOLS];
+      env.keys.gen.vrfs = '{0};
+      top_block(ACL_POOL_RULE, rule_top);
+      top_block(0, cut0_top);
+      top_block(1, cut1_top);
+      bucket = rule_top + 63;
+      cut_row = cut0_top + 63;
+      if (bucket != TB_RULE_ROWS - 1 || cut_row != TB_CUT_DEPTH - 1 || cut1_top + 63 != TB_CUT_DEPTH - 1)
+        tb_error($sformatf("top blocks end at %0d, %0d and %0d", bucket, cut_row, cut1_top + 63));
+      make_rules(77, TB_RULES_PER_BUCKET, rules);
+      foreach (rules[b]) begin
+        rules[b].prio = PRIO_W'(tb_rand(0, 9));
+        acl.write_rule(b, bucket, rules[b]);
+      end
+      n = cut_node(0, cut1_top + 62);
+      n.field_a = ACL_FIELD_SPORT;
+      n.lsb_a = 15;
+      n.nbits_a = 1;
+      n.field_b = ACL_FIELD_DST;
+      n.lsb_b = 0;
+      n.nbits_b = 0;
+      acl.write_node(0, cut_row, n);
+      acl.write_node(1, cut1_top + 62, leaf_node(bucket));
+      acl.write_node(1, cut1_top + 63, leaf_node(bucket));
+      acl.wait_writes();
+      root = '0;
+      root.valid = 1;
+      root.kind = ACL_KIND_LEAF;
+      root.row = CUT_PTR_W'(bucket);
+      root.default_action = 16'h0A0A;
+      acl.flip(0, root, rules, c);
+      acl.wait_cmd(c);
+      root.kind = ACL_KIND_CUT;
+      root.row = CUT_PTR_W'(cut_row);
+      root.default_action = 16'h3F3F;
+      acl.flip(ACL_TABLE_W'(TB_ACL_TABLES - 1), root, rules, c);
+      acl.wait_cmd(c);
+      acl_keys.aim(0, rules);
+      acl_keys.aim(TB_ACL_TABLES - 1, rules);
+      env.wait_cycles(20_000);
+      if (acl_check.n_hits < 1000) tb_error("too few ACL hits checked");
+      // Tables back to empty roots, blocks returned.
+      root.kind = ACL_KIND_EMPTY;
+      acl.flip(0, root, none, c);
+      acl.wait_cmd(c);
+      acl.flip(ACL_TABLE_W'(TB_ACL_TABLES - 1), root, none, c);
+      acl.wait_cmd(c);
+      acl.free(ACL_POOL_RULE, rule_top, 6, c);
+      acl.wait_cmd(c);
+      acl.free(0, cut0_top, 6, c);
+      acl.wait_cmd(c);
+      acl.free(1, cut1_top, 6, c);
+      acl.wait_cmd(c);
+      env.wait_cycles(2000);
+      acl_free_prediction(want);
+      expect_free_words_acl(want, "top blocks freed");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
   // audit_acl_stall: hitless ACL replacement with keys offered every cycle and heavy, bursty
   // backpressure on the result port (half the cycles, bursts up to 64), route commands in
   // flight, keys with bad VRFs, two tables replaced in turn, the old tree's rows reallocated
@@ -1726,6 +1847,7 @@ package audit_pkg;
   audit_acl_edges_test audit_acl_edges_inst = new();
   audit_acl_cut_edges_test audit_acl_cut_edges_inst = new();
   audit_acl_rewrite_test audit_acl_rewrite_inst = new();
+  audit_acl_top_rows_test audit_acl_top_rows_inst = new();
   audit_acl_stall_test audit_acl_stall_inst = new();
   audit_reset_mid_test audit_reset_mid_inst = new();
   audit_intake_test audit_intake_inst = new();
