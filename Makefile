@@ -34,8 +34,9 @@ LINT_WAIVERS := -Wno-UNUSEDPARAM
 
 # Unit and top-level test directories; each has `make run BUILD_DIR=...` that
 # exits non-zero on failure and prints "N passed, M failed".
-TEST_DIRS ?= dv/unit/secded dv/unit/fifo dv/unit/ram dv/unit/commit dv/unit/lpm_pipe \
-             dv/unit/regs dv/unit/alloc dv/unit/lpm_upd dv/unit/acl_pipe dv
+TEST_DIRS ?= dv/unit/secded dv/unit/fifo dv/unit/ram dv/unit/commit dv/unit/commit_clamp \
+             dv/unit/key dv/unit/lpm_pipe dv/unit/regs dv/unit/framer_stall dv/unit/alloc \
+             dv/unit/lpm_upd dv/unit/acl_pipe dv
 
 .PHONY: all lint elab test synth clean FORCE
 all: lint elab test

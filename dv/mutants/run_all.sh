@@ -1,7 +1,9 @@
 #!/bin/bash
-# Runs every mutant of mutants.tsv (3 at a time) and fails unless each non-waived one is killed.
+# Runs every mutant of mutants.tsv (MUTANT_JOBS at a time), prints the counts per unit and in all,
+# and fails unless each mutant is killed or waived with a reason in the table.
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 table=$repo/dv/mutants/mutants.tsv
+units=$repo/dv/mutants/units.tsv
 export MUTANT_BUILD=${MUTANT_BUILD:-$repo/build/mutants}
 mkdir -p "$MUTANT_BUILD"
 start=$(date +%s)
@@ -9,16 +11,36 @@ start=$(date +%s)
 awk -F'\t' '$1 ~ /^m[0-9]+$/ {print ($7 ~ /^top:/ ? 0 : 1), $1}' "$table" | sort -s -n -k1,1 |
   cut -d' ' -f2 | xargs -P "${MUTANT_JOBS:-3}" -n 1 "$repo/dv/mutants/run_mutant.sh" > "$MUTANT_BUILD/results.txt"
 sort -o "$MUTANT_BUILD/results.txt" "$MUTANT_BUILD/results.txt"
-killed=0; waived=0; missed=0
-while read -r id result seconds; do
-  status=$(awk -F'\t' -v id="$id" '$1 == id {print $8}' "$table")
-  if [ "$result" = KILLED ]; then killed=$((killed + 1)); echo "$id $result $seconds"
-  elif [ "${status%%:*}" = WAIVED ]; then waived=$((waived + 1)); echo "$id $result $seconds (waived)"
-  else missed=$((missed + 1)); echo "$id $result $seconds (log $MUTANT_BUILD/$id/test.log)"; fi
-done < "$MUTANT_BUILD/results.txt"
-# a mutant with no result line (the runner died) counts as not killed
-ran=$(wc -l < "$MUTANT_BUILD/results.txt")
-drawn=$(awk -F'\t' '$1 ~ /^m[0-9]+$/' "$table" | wc -l)
-missed=$((missed + drawn - ran))
+
+# one line per drawn mutant: id, unit, outcome (KILLED, WAIVED or what the runner said, NO_RESULT)
+awk -F'\t' -v results="$MUTANT_BUILD/results.txt" -v units="$units" '
+  BEGIN {
+    while ((getline line < units) > 0) if (line !~ /^#/) { split(line, u, "\t"); order[++n] = u[1]; regex[u[1]] = u[2] }
+    while ((getline line < results) > 0) { split(line, r, " "); outcome[r[1]] = r[2]; secs[r[1]] = r[3] }
+  }
+  $1 ~ /^m[0-9]+$/ {
+    file = $2; sub(/^.*\//, "", file)
+    unit = "?"
+    for (i = 1; i <= n; i++) if (file ~ ("^(" regex[order[i]] ")[a-z_0-9]*\\.sv$")) { unit = order[i]; break }
+    res = ($1 in outcome) ? outcome[$1] : "NO_RESULT"
+    if (res != "KILLED" && $8 ~ /^WAIVED:/) res = "WAIVED"
+    printf "%s %s %s %s\n", $1, unit, res, ($1 in secs) ? secs[$1] : "-"
+  }' "$table" > "$MUTANT_BUILD/outcomes.txt"
+
+while read -r id unit res secs; do
+  case $res in
+    KILLED | WAIVED) echo "$id $unit $res $secs" ;;
+    *) echo "$id $unit $res $secs (log $MUTANT_BUILD/$id/test.log)" ;;
+  esac
+done < "$MUTANT_BUILD/outcomes.txt"
+awk '{ drawn[$2]++; if ($3 == "KILLED") killed[$2]++; else if ($3 == "WAIVED") waived[$2]++; else missed[$2]++ }
+  END { for (u in drawn) printf "unit %s: %d drawn, %d killed, %d waived, %d not killed\n", u, drawn[u], killed[u], waived[u], missed[u] }' \
+  "$MUTANT_BUILD/outcomes.txt" | sort
+killed=$(awk '$3 == "KILLED"' "$MUTANT_BUILD/outcomes.txt" | wc -l)
+waived=$(awk '$3 == "WAIVED"' "$MUTANT_BUILD/outcomes.txt" | wc -l)
+missed=$(awk '$3 != "KILLED" && $3 != "WAIVED"' "$MUTANT_BUILD/outcomes.txt" | wc -l)
+unknown=$(awk '$2 == "?"' "$MUTANT_BUILD/outcomes.txt" | wc -l)
 echo "mutants: $killed killed, $waived waived, $missed not killed, $(( $(date +%s) - start )) s"
-[ $missed = 0 ]
+[ "$unknown" = 0 ] || echo "mutants: $unknown in a file of no unit in units.tsv"
+[ "$waived" -le 2 ] || echo "mutants: $waived waived, more than the two allowed"
+[ "$missed" = 0 ] && [ "$unknown" = 0 ] && [ "$waived" -le 2 ]

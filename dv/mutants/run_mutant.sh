@@ -2,7 +2,7 @@
 # Applies one mutant of mutants.tsv to a copy of the repository in $MUTANT_BUILD/<id>/ and
 # runs its test there (unit:<dv/unit dir>, mutants:<dv/mutants dir> or top:<dv test>);
 # prints "<id> KILLED|SURVIVED|BUILD_ERROR|TIMEOUT|BAD_MUTANT <seconds>".
-# Lines were drawn once with: dv/mutants/candidates.sh | shuf -n 60 --random-source=<(yes 1)
+# Lines were drawn once by dv/mutants/draw.sh (see the table header).
 set -u
 id=$1
 repo=$(cd "$(dirname "$0")/../.." && pwd)

@@ -350,6 +350,10 @@ task automatic test_default(bit af);
   del(2, af, 16, af ? 64'h2001_0000_0000_0000 : v4(10, 1, 0, 0));
   if (vrf_mem[{12'd2, af}].root_valid) fail("root left after the last delete");
   ins(2, af, 0, '0, 11);
+  // the last route under a default: the root goes, the default stays (checked at accounting)
+  ins(2, af, 16, af ? 64'h2001_0000_0000_0000 : v4(10, 1, 0, 0), 12);
+  del(2, af, 16, af ? 64'h2001_0000_0000_0000 : v4(10, 1, 0, 0));
+  if (vrf_mem[{12'd2, af}].root_valid) fail("root left after the last delete under a default");
   quiet_and_account();
   end_test();
 endtask

@@ -229,8 +229,11 @@ module tb_framer_stall;
                route_expected.size());
     end
     $display("%0d ACL and %0d route commands checked, %0d cycles", acl_seen, route_seen, cycles);
-    if (errors == 0) $display("PASS");
-    else $fatal(1, "FAIL: %0d errors", errors);
+    if (errors == 0) $display("PASS framer_stall\n1 passed, 0 failed");
+    else begin
+      $display("FAIL framer_stall (%0d errors)\n0 passed, 1 failed", errors);
+      $fatal(1, "framer_stall failed");
+    end
     $finish;
   end
 endmodule

@@ -1,6 +1,6 @@
-# Command framer test with long ACL queue stalls (Verilator), written for mutant m14.
+# Command framer test with long ACL queue stalls (Verilator).
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD_DIR ?= $(REPO_ROOT)/build/mutants/framer_stall
+BUILD_DIR ?= $(REPO_ROOT)/build/framer_stall
 VERILATOR ?= verilator
 JOBS      ?= 2
 

@@ -1,6 +1,6 @@
-# Output credit test of ilx_key (Verilator), written for mutant m05.
+# ilx_key unit test (Verilator): output credits against a testbench count.
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD_DIR ?= $(REPO_ROOT)/build/mutants/key_credit
+BUILD_DIR ?= $(REPO_ROOT)/build/key
 VERILATOR ?= verilator
 JOBS      ?= 2
 

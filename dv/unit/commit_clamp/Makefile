@@ -1,6 +1,6 @@
-# Reserved-slot ratio clamp test of ilx_commit (Verilator), written for mutant m01.
+# ilx_commit reserved-slot ratio clamp test (Verilator).
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD_DIR ?= $(REPO_ROOT)/build/mutants/commit_clamp
+BUILD_DIR ?= $(REPO_ROOT)/build/commit_clamp
 VERILATOR ?= verilator
 JOBS      ?= 2
 

@@ -111,8 +111,11 @@ module tb_key_credit;
       errors++;
       $display("FAIL: only %0d keys taken", taken);
     end
-    if (errors == 0) $display("PASS");
-    else $fatal(1, "FAIL: %0d errors", errors);
+    if (errors == 0) $display("PASS key_credit\n1 passed, 0 failed");
+    else begin
+      $display("FAIL key_credit (%0d errors)\n0 passed, 1 failed", errors);
+      $fatal(1, "key_credit failed");
+    end
     $finish;
   end
 endmodule
