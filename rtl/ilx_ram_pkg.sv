@@ -18,7 +18,7 @@ package ilx_ram_pkg;
   //   result map  1536 x 137      fakeram7_2048x39   1 x 4
   //   cut map       64 x 137      fakeram7_64x28     1 x 5
   //   result FIFO   48 x 92       fakeregfile_64x64  1 x 2
-  //   cmd FIFO      16 x 267      fakeregfile_32x46  1 x 6
+  //   cmd FIFO      16 x 266      fakeregfile_32x46  1 x 6
   //   cpl FIFO      16 x 266      fakeregfile_32x46  1 x 6
   localparam int unsigned HALO = 200;
   localparam longint unsigned MACRO_OVERHEAD = 200_000;

@@ -66,7 +66,6 @@ module ilx_regs
   localparam int unsigned CPL_FIFO_DEPTH = 16;
   localparam int unsigned ROUTE_QUEUE_DEPTH = 4;
   localparam int unsigned ACL_QUEUE_DEPTH = 2;  // wide entries; commit drains them fast
-  localparam int unsigned CMD_BEAT_W = AXIS_W + 1;  // {tlast, tdata}
   localparam int unsigned CPL_W = $bits(ilx_cpl_t);
   localparam int unsigned ROUTE_CMD_W = $bits(ilx_route_cmd_t);
   localparam int unsigned ACL_CMD_W = $bits(ilx_acl_cmd_t);
@@ -83,9 +82,15 @@ module ilx_regs
   logic cmd_accept;
   logic cmd_beat_valid;
   logic cmd_beat_ready;
-  logic [CMD_BEAT_W-1:0] cmd_beat;
+  logic cmd_beat_take;
+  logic [AXIS_W-1:0] cmd_beat;
   logic cmd_beat_uncorr;
   logic [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_fifo_count;
+  logic cmd_beat_tlast;
+  // The tlast store's handshake and count equal the FIFO's; the checker compares them.
+  logic cmd_tlast_ready;
+  logic cmd_tlast_valid;
+  logic [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_tlast_count;
   ilx_ecc_evt_t cmd_fifo_ecc;
   logic route_push_valid;
   logic route_push_ready;
@@ -142,7 +147,7 @@ module ilx_regs
   assign cmd_accept   = cmd_tvalid_i & cmd_tready_o;
 
   ilx_fifo #(
-      .WIDTH (CMD_BEAT_W),
+      .WIDTH (AXIS_W),
       .DEPTH (CMD_FIFO_DEPTH),
       .RAM_ID(RAM_ID_CMD_FIFO),
       .BYPASS(1'b1)
@@ -151,7 +156,7 @@ module ilx_regs
       .rst_ni      (rst_ni),
       .push_valid_i(cmd_accept),
       .push_ready_o(cmd_push_ready),
-      .push_data_i ({cmd_tlast_i, cmd_tdata_i}),
+      .push_data_i (cmd_tdata_i),
       .pop_valid_o (cmd_beat_valid),
       .pop_ready_i (cmd_beat_ready),
       .pop_data_o  (cmd_beat),
@@ -160,13 +165,34 @@ module ilx_regs
       .ecc_evt_o   (cmd_fifo_ecc)
   );
 
+  // Each beat's tlast is kept in flops beside the FIFO, not in its RAM word, so
+  // that an uncorrectable word cannot move a packet boundary: the framer drops
+  // the bad packet and no other. Pushed and popped with the FIFO (same depth,
+  // same handshakes), so its head is the tlast of the FIFO's head beat.
+  assign cmd_beat_take = cmd_beat_valid & cmd_beat_ready;
+
+  ilx_regs_queue #(
+      .WIDTH(1),
+      .DEPTH(CMD_FIFO_DEPTH)
+  ) u_cmd_tlast (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .push_valid_i(cmd_accept),
+      .push_ready_o(cmd_tlast_ready),
+      .push_data_i (cmd_tlast_i),
+      .pop_valid_o (cmd_tlast_valid),
+      .pop_ready_i (cmd_beat_take),
+      .pop_data_o  (cmd_beat_tlast),
+      .count_o     (cmd_tlast_count)
+  );
+
   ilx_regs_framer u_framer (
       .clk               (clk),
       .rst_ni            (rst_ni),
       .beat_valid_i      (cmd_beat_valid),
       .beat_ready_o      (cmd_beat_ready),
-      .beat_tdata_i      (cmd_beat[AXIS_W-1:0]),
-      .beat_tlast_i      (cmd_beat[AXIS_W]),
+      .beat_tdata_i      (cmd_beat),
+      .beat_tlast_i      (cmd_beat_tlast),
       .beat_uncorr_i     (cmd_beat_uncorr),
       .route_push_valid_o(route_push_valid),
       .route_push_ready_i(route_push_ready),

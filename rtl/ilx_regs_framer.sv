@@ -6,7 +6,7 @@ module ilx_regs_framer
 (
     input  logic                         clk,
     input  logic                         rst_ni,
-    // beats from the command FIFO: {tlast, tdata}
+    // beats from the command FIFO, tlast from its own store beside it
     input  logic                         beat_valid_i,
     output logic                         beat_ready_o,
     input  logic           [ AXIS_W-1:0] beat_tdata_i,

@@ -1,6 +1,6 @@
-// Assertions for ilx_regs: stream handshakes at the command, completion and
-// dispatch ports, completion merge grants, APB response rules, ECC log bounds
-// and filters; uncorrectable command beats are never decoded.
+// Assertions for ilx_regs: stream handshakes, completion merge grants, APB
+// response rules, ECC log bounds and filters; the tlast store in step with the
+// command FIFO; uncorrectable command beats are never decoded.
 `ifndef SYNTHESIS
 module ilx_regs_chk
   import ilx_pkg::*;
@@ -17,6 +17,11 @@ module ilx_regs_chk
     input logic                        cmd_beat_ready,
     input logic                        cmd_beat_tlast,
     input logic                        cmd_beat_uncorr,
+    input logic                        cmd_push_ready,
+    input logic           [       4:0] cmd_fifo_count,
+    input logic                        cmd_tlast_ready,
+    input logic                        cmd_tlast_valid,
+    input logic           [       4:0] cmd_tlast_count,
     input logic                        cpl_tvalid_o,
     input logic                        cpl_tready_i,
     input logic           [AXIS_W-1:0] cpl_tdata_o,
@@ -99,9 +104,18 @@ module ilx_regs_chk
   a_framer_cpl_status :
   assert property (cpl_src_valid[2] |-> framer_cpl.status inside {ST_BAD_COMMAND, ST_ECC_ERROR});
 
-  // Uncorrectable command beats: from such a beat to the packet's tlast (as
-  // read) nothing reaches the class queues, and the packet completes
-  // ECC_ERROR with its last beat.
+  // The tlast store runs in step with the command FIFO: same count, and a
+  // tlast for every beat the framer sees.
+  a_tlast_count :
+  assert property (cmd_tlast_count == cmd_fifo_count);
+  a_tlast_ready :
+  assert property (cmd_tlast_ready == cmd_push_ready);
+  a_tlast_head :
+  assert property (cmd_beat_valid |-> cmd_tlast_valid);
+
+  // Uncorrectable command beats: from such a beat to the packet's tlast
+  // nothing reaches the class queues, and the packet completes ECC_ERROR with
+  // its last beat.
   logic cmd_beat_take;
   logic bad_packet_q;  // an uncorrectable beat was taken, tlast not yet
   assign cmd_beat_take = cmd_beat_valid && cmd_beat_ready;
@@ -171,8 +185,13 @@ bind ilx_regs ilx_regs_chk u_ilx_regs_chk (
     .cmd_tready_o      (cmd_tready_o),
     .cmd_beat_valid    (cmd_beat_valid),
     .cmd_beat_ready    (cmd_beat_ready),
-    .cmd_beat_tlast    (cmd_beat[AXIS_W]),
+    .cmd_beat_tlast    (cmd_beat_tlast),
     .cmd_beat_uncorr   (cmd_beat_uncorr),
+    .cmd_push_ready    (cmd_push_ready),
+    .cmd_fifo_count    (cmd_fifo_count),
+    .cmd_tlast_ready   (cmd_tlast_ready),
+    .cmd_tlast_valid   (cmd_tlast_valid),
+    .cmd_tlast_count   (cmd_tlast_count),
     .cpl_tvalid_o      (cpl_tvalid_o),
     .cpl_tready_i      (cpl_tready_i),
     .cpl_tdata_o       (cpl_tdata_o),

@@ -1496,7 +1496,7 @@ endtask
 // ---------------------------------------------------------------------------
 typedef struct {
   int unsigned addr;
-  logic [AXIS_W:0] word;  // {tlast, tdata}
+  logic [AXIS_W-1:0] tdata;  // the low bits of the stored word
 } cmd_ram_write_t;
 
 typedef struct {
@@ -1509,14 +1509,15 @@ cpl_ram_write_t cpl_ram_writes[$];
 
 always @(posedge clk) begin
   if (rst_ni && dut.u_cmd_fifo.ram_write)
-    cmd_ram_writes.push_back('{int'(dut.u_cmd_fifo.wr_ptr_q), dut.u_cmd_fifo.push_data_i});
+    cmd_ram_writes.push_back('{int'(dut.u_cmd_fifo.wr_ptr_q),
+                               dut.u_cmd_fifo.push_data_i[AXIS_W-1:0]});
   if (rst_ni && dut.u_cpl_fifo.ram_write)
     cpl_ram_writes.push_back('{int'(dut.u_cpl_fifo.wr_ptr_q), dut.u_cpl_fifo.push_data_i});
 end
 
-function automatic int cmd_ram_addr(input logic [AXIS_W:0] word);
+function automatic int cmd_ram_addr(input logic [AXIS_W-1:0] tdata);
   for (int i = cmd_ram_writes.size() - 1; i >= 0; i--)
-    if (cmd_ram_writes[i].word == word) return int'(cmd_ram_writes[i].addr);
+    if (cmd_ram_writes[i].tdata == tdata) return int'(cmd_ram_writes[i].addr);
   return -1;
 endfunction
 
@@ -1533,13 +1534,14 @@ function automatic ilx_cpl_t ecc_cpl(input int code, input int tag);
 endfunction
 
 // Command beats to corrupt once they sit in the RAM: bit_b < 0 is a single flip.
-logic [AXIS_W:0] cmd_flip_word[$];
+// Codeword bits are tdata at [255:0], then whatever the word holds above it
+// (check bits, and tlast if it were stored there).
+logic [AXIS_W-1:0] cmd_flip_word[$];
 int cmd_flip_bit_a[$];
 int cmd_flip_bit_b[$];
 
-function automatic void plan_cmd_flip(input logic [255:0] tdata, input bit tlast, input int bit_a,
-                                      input int bit_b);
-  cmd_flip_word.push_back({tlast, tdata});
+function automatic void plan_cmd_flip(input logic [255:0] tdata, input int bit_a, input int bit_b);
+  cmd_flip_word.push_back(tdata);
   cmd_flip_bit_a.push_back(bit_a);
   cmd_flip_bit_b.push_back(bit_b);
 endfunction
@@ -1606,38 +1608,38 @@ task automatic test_cmd_fifo_ecc();
   route = rand_route_cmd(OP_ROUTE_INSERT, new_tag());
   beat  = encode_route(route);
   cpl_expected.push_back(ecc_cpl(OP_ROUTE_INSERT, route.tag));
-  plan_cmd_flip(beat, 1'b1, 40, 100);
+  plan_cmd_flip(beat, 40, 100);
   send_packet(one_beat(beat, 1'b1));
   send_good_route(OP_ROUTE_DELETE);
   // a code bit and a tag bit: the completion carries them as read
   route = rand_route_cmd(OP_ROUTE_DELETE, new_tag());
   beat  = encode_route(route);
   cpl_expected.push_back(ecc_cpl(OP_ROUTE_DELETE ^ 1, route.tag ^ 1));
-  plan_cmd_flip(beat, 1'b1, 0, 8);
+  plan_cmd_flip(beat, 0, 8);
   send_packet(one_beat(beat, 1'b1));
   // ACL_WRITE_RULE, beat 0 bad: its good beat 1 is dropped, not read as a stray
   acl = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
   pkt = encode_acl(acl);
   cpl_expected.push_back(ecc_cpl(OP_ACL_WRITE_RULE, acl.tag));
-  plan_cmd_flip(pkt.tdata[0], pkt.tlast[0], 50, 140);
+  plan_cmd_flip(pkt.tdata[0], 50, 140);
   send_packet(pkt);
   send_good_acl(OP_ACL_FLIP);
   // ACL_WRITE_RULE, beat 1 bad: nothing written
   acl = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
   pkt = encode_acl(acl);
   cpl_expected.push_back(ecc_cpl(OP_ACL_WRITE_RULE, acl.tag));
-  plan_cmd_flip(pkt.tdata[1], pkt.tlast[1], 10, 200);
+  plan_cmd_flip(pkt.tdata[1], 10, 200);
   send_packet(pkt);
   // a single flip is corrected and the command runs as sent
   route = rand_route_cmd(OP_ROUTE_INSERT, new_tag());
   beat  = encode_route(route);
   route_expected.push_back(route);
-  plan_cmd_flip(beat, 1'b1, 60, -1);
+  plan_cmd_flip(beat, 60, -1);
   send_packet(one_beat(beat, 1'b1));
   send_good_acl(OP_ACL_WRITE_RULE);
   cmd_fifo_release("command FIFO double flips", 4);
 
-  // Round 2: framing errors meet uncorrectable beats, and a corrupt tlast.
+  // Round 2: framing errors meet uncorrectable beats, and a flip just above tdata.
   cmd_fifo_stall();
   // tlast late, the extra beat uncorrectable: one ECC_ERROR for the packet
   tag = new_tag();
@@ -1646,23 +1648,23 @@ task automatic test_cmd_fifo_ecc();
   beat = encode_route(rand_route_cmd(OP_ROUTE_INSERT, new_tag()));
   pkt.tdata.push_back(beat);
   pkt.tlast.push_back(1'b1);
-  plan_cmd_flip(beat, 1'b1, 70, 71);
+  plan_cmd_flip(beat, 70, 71);
   send_packet(pkt);
   send_good_route(OP_ROUTE_FLUSH);
-  // tlast read as 0: the next packet is dropped as this one's tail
+  // the packet behind a bad one-beat packet runs: tlast is not in the bad word
   route = rand_route_cmd(OP_ROUTE_INSERT, new_tag());
   beat  = encode_route(route);
   cpl_expected.push_back(ecc_cpl(OP_ROUTE_INSERT, route.tag));
-  plan_cmd_flip(beat, 1'b1, AXIS_W, 90);
+  plan_cmd_flip(beat, AXIS_W, 90);
   send_packet(one_beat(beat, 1'b1));
-  send_packet(encode_acl(rand_acl_cmd(OP_ACL_FLIP, new_tag())));  // swallowed
+  send_good_acl(OP_ACL_FLIP);
   send_good_route(OP_ROUTE_INSERT);
   // both beats of a rule write bad: one completion
   acl = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
   pkt = encode_acl(acl);
   cpl_expected.push_back(ecc_cpl(OP_ACL_WRITE_RULE, acl.tag));
-  plan_cmd_flip(pkt.tdata[0], pkt.tlast[0], 33, 34);
-  plan_cmd_flip(pkt.tdata[1], pkt.tlast[1], 250, 5);
+  plan_cmd_flip(pkt.tdata[0], 33, 34);
+  plan_cmd_flip(pkt.tdata[1], 250, 5);
   send_packet(pkt);
   // framing error without ECC still completes BAD_COMMAND at its last beat
   tag = new_tag();
@@ -1673,6 +1675,95 @@ task automatic test_cmd_fifo_ecc();
   send_packet(pkt);
   send_good_acl(OP_ACL_WRITE_RULE);
   cmd_fifo_release("command FIFO framing with double flips", 4);
+endtask
+
+// Packet boundaries under uncorrectable command words: every codeword bit
+// above tdata (check bits, or a stored tlast) is flipped with a tdata bit in a
+// one-beat packet and in each beat of a rule write, each with a good packet
+// right behind it. Each bad packet completes ECC_ERROR once; every other packet
+// is dispatched. Then a reset with a rule write half received and a bad word
+// in the FIFO: framing starts again at a packet boundary.
+task automatic test_cmd_fifo_tlast();
+  localparam int unsigned ABOVE = secded_check_w(AXIS_W);  // bits above tdata in every layout
+  ilx_route_cmd_t route;
+  ilx_acl_cmd_t acl;
+  packet_t pkt;
+  logic [255:0] beat;
+
+  for (int k = 0; k < ABOVE; k++) begin
+    cmd_fifo_stall();
+    route = rand_route_cmd(OP_ROUTE_DELETE, new_tag());
+    beat  = encode_route(route);
+    cpl_expected.push_back(ecc_cpl(OP_ROUTE_DELETE, route.tag));
+    plan_cmd_flip(beat, AXIS_W + k, 40 + k);
+    send_packet(one_beat(beat, 1'b1));
+    send_good_acl(OP_ACL_FLIP);
+    acl = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+    pkt = encode_acl(acl);
+    cpl_expected.push_back(ecc_cpl(OP_ACL_WRITE_RULE, acl.tag));
+    plan_cmd_flip(pkt.tdata[0], AXIS_W + (k + 3) % ABOVE, 180 + k);
+    send_packet(pkt);
+    send_good_route(OP_ROUTE_INSERT);
+    acl = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+    pkt = encode_acl(acl);
+    cpl_expected.push_back(ecc_cpl(OP_ACL_WRITE_RULE, acl.tag));
+    plan_cmd_flip(pkt.tdata[1], AXIS_W + (k + 6) % ABOVE, 100 + k);
+    send_packet(pkt);
+    send_good_acl(OP_ACL_WRITE_RULE);
+    cmd_fifo_release($sformatf("codeword bit %0d above tdata", k), 3);
+  end
+
+  // Reset in mid-packet, twice: first with a rule write's beat 0, a bad
+  // one-beat packet and another beat 0 waiting in the FIFO RAM; then with a
+  // rule write's beat 0 taken by the framer, which waits for its continuation.
+  cmd_fifo_stall();
+  acl  = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+  pkt  = encode_acl(acl);
+  send_packet(one_beat(pkt.tdata[0], 1'b0));
+  beat = encode_route(rand_route_cmd(OP_ROUTE_INSERT, new_tag()));
+  send_packet(one_beat(beat, 1'b1));
+  send_packet(one_beat(pkt.tdata[0], 1'b0));
+  while (cmd_queue.size() != 0 || cmd_tvalid) @(negedge clk);
+  repeat (5) @(negedge clk);
+  begin
+    string paths[$] = ilx_sram_fault_pkg::find_ram("u_cmd_fifo.u_ram");
+    int addr = cmd_ram_addr(beat);
+    check(paths.size() == 1 && addr >= 0, "reset in mid-packet: bad beat not in the FIFO RAM");
+    if (paths.size() == 1 && addr >= 0) begin
+      ilx_sram_fault_pkg::flip(paths[0], addr, AXIS_W);
+      ilx_sram_fault_pkg::flip(paths[0], addr, 7);
+    end
+  end
+  for (int phase = 0; phase < 2; phase++) begin
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+    route_seen.delete();
+    acl_seen.delete();
+    cpl_seen.delete();
+    route_expected.delete();
+    acl_expected.delete();
+    cpl_expected.delete();
+    route_ready_pct = 70;
+    acl_ready_pct = 70;
+    repeat (5) @(negedge clk);
+    expect_read("REG_STATUS", hdr_value("STATUS_CMD_EMPTY") | hdr_value("STATUS_INIT_DONE"));
+    if (phase == 0) begin
+      acl = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+      pkt = encode_acl(acl);
+      send_packet(one_beat(pkt.tdata[0], 1'b0));
+      while (cmd_queue.size() != 0 || cmd_tvalid) @(negedge clk);
+      repeat (20) @(negedge clk);
+      check(route_seen.size() == 0 && acl_seen.size() == 0 && cpl_seen.size() == 0,
+            "reset in mid-packet: a rule write's first beat alone was dispatched or completed");
+    end
+  end
+  for (int n = 0; n < 30; n++) begin
+    if (n % 3 == 0) send_good_acl(OP_ACL_WRITE_RULE);
+    else send_good_random();
+  end
+  drain("after a reset in mid-packet");
 endtask
 
 // Completion FIFO: a double flip leaves as read with the ecc bit set; a
@@ -1787,9 +1878,10 @@ int test_running = -1;
 `REGS_TEST(21, reclaim_framing)
 `REGS_TEST(22, cmd_fifo_ecc)
 `REGS_TEST(23, cpl_fifo_ecc)
+`REGS_TEST(24, cmd_fifo_tlast)
 
 task automatic run_all_tests();
-  for (int id = 0; id < 24; id++) begin
+  for (int id = 0; id < 25; id++) begin
     test_running = id;
     wait (test_running == -1);
   end
