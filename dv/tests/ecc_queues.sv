@@ -1,8 +1,7 @@
 // Uncorrectable words in the block's queues under full-rate lookups (interface specification,
 // Errors on lookup, Commands, Completion, ECC log): a result FIFO entry gives its result the
 // marked form in its place in the stream; a command FIFO beat makes its packet complete
-// ECC_ERROR, not executed, its beats dropped through tlast; a completion FIFO word leaves
-// with bit 88 set. Each is logged with RAM id 46, 47 or 48 at the entry, and every other
+// ECC_ERROR, not executed, and no other packet; a completion FIFO word leaves with bit 88 set. Each is logged with RAM id 46, 47 or 48 at the entry, and every other
 // key and command is answered as the models say. The entry that holds a given result, beat
 // or completion is found from the writes at the RAM's macro ports.
 package ecc_queues_pkg;
@@ -246,12 +245,28 @@ package ecc_queues_pkg;
 
   // ---------------------------------------------------------------------------------------
   // Command FIFO: route inserts queue behind the route engine; chosen beats of packets
-  // behind them are made uncorrectable while they wait: an insert, both beats of one rule
-  // write, the second beat of another. Each of those packets completes ECC_ERROR with its
-  // code and tag and does nothing; every other packet does what it was sent for.
+  // behind them are made uncorrectable while they wait: an insert, the first beat of one
+  // rule write, the second beat of the next. Each of those packets completes ECC_ERROR with
+  // its code and tag and does nothing; every other packet does what it was sent for and
+  // completes once. The first rounds flip two tdata bits; each later round flips one tdata
+  // bit and one codeword bit outside tdata, so over the rounds every such bit (where a
+  // stored tlast would sit) is flipped in each of the three beats: a 1-beat packet, and a
+  // rule write's first and last beat, each with a packet right behind it.
   // ---------------------------------------------------------------------------------------
   class ecc_cmd_fifo_test extends ecc_queue_test;
+    localparam int unsigned DATA_ROUNDS = 3;
+    // Shortest codeword that holds a beat: tdata and its SECDED check bits.
+    localparam int unsigned MIN_CODE_W = AXIS_W + secded_check_w(AXIS_W);
+    localparam int unsigned OUTSIDE_BITS = MIN_CODE_W - AXIS_W;
     int tdata_at = -1;  // codeword bit of tdata[0] in an entry (0 or 1), found from the writes
+    int unsigned n_full_flips;  // flips made while the FIFO was full (tready low)
+
+    // Codeword bits below MIN_CODE_W outside tdata: check bits or a stored tlast.
+    function void outside_bits(ref int unsigned bits[$]);
+      bits.delete();
+      for (int b = 0; b < MIN_CODE_W; b++)
+      if (b < tdata_at || b >= tdata_at + AXIS_W) bits.push_back(b);
+    endfunction
 
     function new();
       super.new("ecc_cmd_fifo");
@@ -272,9 +287,13 @@ package ecc_queues_pkg;
       return -1;
     endfunction
 
-    // Waits until the beat is in the FIFO, then makes its entry uncorrectable with two bits
-    // of tdata[255:224], zero in every packet here. Returns the entry, -1 if it went by.
-    task break_beat(logic [AXIS_W-1:0] beat, string what, output int entry);
+    // Waits until the beat is in the FIFO, then makes its entry uncorrectable: tdata bit
+    // `tdata_bit` (in [255:224], zero in every packet here) and either tdata bit 241
+    // (outside < 0) or outside bit number `outside`. Returns the entry, -1 if it went by.
+    task break_beat(logic [AXIS_W-1:0] beat, string what, int unsigned tdata_bit, int outside,
+                    output int entry);
+      int unsigned bits[$];
+      int unsigned second;
       entry = -1;
       for (int i = 0; i < 4000 && entry < 0; i++) begin
         @(posedge env.vif.clk);
@@ -284,8 +303,18 @@ package ecc_queues_pkg;
         tb_error($sformatf("%s: beat never seen waiting in the command FIFO", what));
         return;
       end
-      flip_bits(ram, entry, '{tdata_at + 230, tdata_at + 241});
-      tb_info($sformatf("%s: command FIFO entry %0d made uncorrectable", what, entry));
+      outside_bits(bits);
+      second = outside < 0 ? tdata_at + 241 : bits[outside%bits.size()];
+      flip_bits(ram, entry, '{tdata_at + tdata_bit, second});
+      if (env.vif.cmd_tvalid && !env.vif.cmd_tready) n_full_flips++;
+      tb_info($sformatf(
+              "%s: command FIFO entry %0d made uncorrectable (codeword bits %0d, %0d)%s",
+              what,
+              entry,
+              tdata_at + tdata_bit,
+              second,
+              env.vif.cmd_tvalid && !env.vif.cmd_tready ? ", FIFO full" : ""
+              ));
     endtask
 
     // Rule writes to one row of a rule block the host owns; a write that reaches the bank
@@ -334,7 +363,9 @@ package ecc_queues_pkg;
       if (bank_ram == "" || ram_log.watch(bank_ram) == 0)
         tb_error("rule bank 2 is not a macro with a tap");
       clear_filters();
-      for (int round = 0; round < 3 && !tb_stop_request; round++) begin
+      for (int round = 0; round < DATA_ROUNDS + OUTSIDE_BITS && !tb_stop_request; round++) begin
+        int k;
+        k = round < DATA_ROUNDS ? -1 : round - DATA_ROUNDS;  // outside bit of this round
         ins.delete();
         words.delete();
         ram_log.clear();
@@ -350,21 +381,23 @@ package ecc_queues_pkg;
         // so the host leaves it to this test (raw) and the model sees no change.
         bad_ins = ins[14];
         bad_ins.raw = 1;
-        rule_beats(bank, row, probe_rule(3 * round), b0, b1);
-        rule_b1 = env.host.packet('{b0, b1}, '{0, 1}, 1);  // second beat bad
-        rule_beats(bank, row, probe_rule(3 * round + 1), c0b, c1b);
+        rule_beats(bank, row, probe_rule(3 * round), c0b, c1b);
         rule_b0 = env.host.packet('{c0b, c1b}, '{0, 1}, 1);  // first beat bad
+        rule_beats(bank, row, probe_rule(3 * round + 1), b0, b1);
+        rule_b1 = env.host.packet('{b0, b1}, '{0, 1}, 1);  // second beat bad
         rule_beats(bank, row, probe_rule(3 * round + 2), g0, g1);
         rule_ok = env.host.packet('{g0, g1}, '{0, 1}, 1);  // good, and seen at the bank
         tail = env.host.insert(1, 1, 48, {16'h2001, 16'h0DB8, 8'(round), 24'h0},
                                NH_W'(20'h4000 + round));
         env.keys.gen.add_target(1, 1, 48, {16'h2001, 16'h0DB8, 8'(round), 24'h0});
         // The host writes the tag into beat 0 when it queues the packet.
-        break_beat(bad_ins.beats[0], $sformatf("round %0d insert", round), entry);
+        break_beat(bad_ins.beats[0], $sformatf("round %0d insert", round), 230, k, entry);
         if (entry >= 0) words.push_back(entry);
-        break_beat(rule_b1.beats[1], $sformatf("round %0d rule write beat 1", round), entry);
+        break_beat(rule_b0.beats[0], $sformatf("round %0d rule write beat 0", round), 235,
+                   k < 0 ? k : k + 3, entry);
         if (entry >= 0) words.push_back(entry);
-        break_beat(rule_b0.beats[0], $sformatf("round %0d rule write beat 0", round), entry);
+        break_beat(rule_b1.beats[1], $sformatf("round %0d rule write beat 1", round), 250,
+                   k < 0 ? k : k + 6, entry);
         if (entry >= 0) words.push_back(entry);
         foreach (ins[i]) acl.wait_cmd(ins[i]);
         acl.wait_cmd(rule_b1);
@@ -425,6 +458,8 @@ package ecc_queues_pkg;
         end
       end
       ram_log.unwatch_all();
+      if (n_full_flips == 0) tb_error("no beat was made uncorrectable while the FIFO was full");
+      tb_metric("ecc_cmd_fifo_full_flips", n_full_flips, "info");
     endtask
   endclass
 
