@@ -108,6 +108,28 @@ S6    major     An uncorrectable map word in a rule-row       ACL_REBUILD start 
                                                                                                             use); top ecc_acl_map, route_map_ecc
 ====  ========  ============================================  ============================================  ============================================
 
+Command packet boundaries
+-------------------------
+
+A later review worked double-bit errors in the command FIFO through the
+framer: a 1-beat packet, either beat of ACL_WRITE_RULE, a packet right
+behind a bad one, a bad beat while the FIFO is full, and a reset in
+mid-packet.
+
+====  ========  ============================================  ============================================  ============================================
+id    severity  failing case                                  fix                                           covered by
+====  ========  ============================================  ============================================  ============================================
+C1    major     Insert A, one beat, then ACL_FLIP B queue in  tlast is no longer in the FIFO's RAM word: a  regs unit test (cmd_fifo_tlast: every
+                the command FIFO; a double-bit error in A's   16 x 1 flop queue beside the FIFO, pushed     codeword bit above tdata flipped with a
+                word flips its stored tlast to 0. The framer  and popped with it, gives the framer each     tdata bit in a 1-beat packet and in each
+                drops through tlast as read, so it drops B    beat's tlast; a bad word cannot move a        rule-write beat, a good packet behind each;
+                as A's tail: one ECC_ERROR for A, none for    packet boundary (29 flops, RAM word 267 ->    reset in mid-packet); top ecc_cmd_fifo (the
+                B, and the host loses B. With beat 0 of a     266 bits; microarchitecture: Uncorrectable    same bits per round, FIFO full at the
+                rule write read as tlast 1, its beat 1 is     FIFO words); checker: the store's count       flips, a packet right behind each bad one,
+                taken as a stray continuation: a second       equals the FIFO's.                            each completes once)
+                completion with a tag from rule bits.
+====  ========  ============================================  ============================================  ============================================
+
 Node bank depths per level
 --------------------------
 

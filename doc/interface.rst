@@ -153,9 +153,13 @@ BAD_COMMAND with the code and tag of its first beat, and its beats are dropped
 through the one with tlast. Nothing else happens for it.
 
 A packet with a beat that is uncorrectable in the command FIFO is not
-executed: it completes ECC_ERROR with the code and tag as read from its first
-beat, and its beats are dropped through the one with tlast (as read). The
-error is logged (RAM id 47).
+executed: it completes ECC_ERROR once, with the code and tag as read from its
+first beat, and its beats are dropped through the one with tlast. The FIFO
+keeps tlast apart from the beat's data word, so such a beat never moves a
+packet boundary: every other packet runs and completes as usual. The error
+is logged (RAM id 47). An error in the first beat's code or tag bits shows in
+the completion as read; the lost command is then the one that gets no
+completion of its own.
 
 ==== ================= ==========================================================
 code opcode            body fields (tdata bits)

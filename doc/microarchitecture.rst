@@ -278,16 +278,39 @@ FIFO           marked word
 command        the framer takes the beat as an error, whatever it decodes
                to. A bad beat with tlast completes at once; otherwise the
                packet's first-beat code and tag are held and the beats are
-               dropped through tlast (as read), where it completes
-               ECC_ERROR. Nothing of the packet reaches a class queue. A
-               framing error also completes at the packet's last beat, so
-               an uncorrectable beat later in it turns it into ECC_ERROR.
+               dropped through tlast, where it completes ECC_ERROR.
+               Nothing of the packet reaches a class queue. A framing
+               error also completes at the packet's last beat, so an
+               uncorrectable beat later in it turns it into ECC_ERROR.
 completion     leaves as read with beat bit 88 ``ecc`` set (the 88 stored
                bits do not include it)
 result         leaves in its place with tag, epoch, bad_vrf and
                bad_acl_table as read, ``lpm_ecc`` and ``acl_ecc`` set, and
                the answer fields 0: one AND/OR level after the buffer flops
 ============== ============================================================
+
+The command FIFO's RAM word is tdata only. Each beat's tlast goes into a
+16 x 1 flop queue beside it (``ilx_regs_queue``, ``u_cmd_tlast``), pushed
+with every accepted beat and popped with every beat the framer takes; same
+depth and handshakes, so its head is the tlast of the FIFO's head beat
+(checker: equal counts). A double-bit error in a stored word cannot reach
+tlast, so packet boundaries are those the host sent:
+
+==================================== ==========================================
+case                                 framer
+==================================== ==========================================
+bad 1-beat packet                    tlast 1: ECC_ERROR at once
+bad first beat of ACL_WRITE_RULE     tlast 0: held, beat 1 dropped, ECC_ERROR
+bad second beat                      tlast 1: ECC_ERROR with the held tag
+packet right behind a bad one        starts in FR_HEAD as sent
+bad beat while the FIFO is full      as above; the store fills with the FIFO
+reset in mid-packet                  store, FIFO and framer reset together
+==================================== ==========================================
+
+Cost: 29 flops (16 tlast bits, two 4-bit pointers, a 5-bit count) and a
+16-to-1 one-bit read mux; the RAM word shrinks from 267 to 266 bits (still
+six 46-bit macro columns). The framer's tlast input now comes through that
+mux, not straight from the FIFO's output flop.
 
 Reset and init
 --------------
