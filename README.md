@@ -228,9 +228,6 @@ reports without failing `make test`.
   pool's map words (up to the pool's superblock count + 7 cycles, 1,543 in the full result bank);
   for those cycles the register still shows the old count, though the answer of the operation
   that found the error waits for the scan.
-- **Corrupt tlast in the command FIFO**: a packet is dropped through tlast as read, so when the
-  uncorrectable beat's tlast reads 0 the next packet is dropped with it and gets no completion of
-  its own (one ECC_ERROR completion for both).
 - **Unspecified corners, untested**: ACL_WRITE_RULE to a bank at or past RULES_PER_BUCKET in the
   4-rule build; a second ACL_CLAIM into a superblock that already answered ECC_ERROR.
 - **route_scratch_reuse** also passes on the RTL from before the scratch review (the design already
