@@ -1,7 +1,9 @@
 // Bit-flip injection into the SRAM macro models. Each model registers itself
 // at time 0; flip() maps (RAM wrapper path, word, code bit) to (macro, row, bit)
 // and the macro model applies it at its next clock edge, before that edge's
-// write. Flop-based small RAMs (<= 4096 bits) have no model and can't be flipped.
+// write. Flop arrays of ilx_ram_1r1w (<= 4096 bits) have no model: the top-level
+// testbench binds a hook into the wrapper that registers them (find_flop_ram) and
+// applies their flips at the next falling clock edge.
 //
 //   ilx_sram_fault_pkg::flip("TOP.tb.dut.u_lpm_pipe.g_node[3].u_ram", word, bit);
 //   paths = ilx_sram_fault_pkg::find_ram("g_node[3].u_ram");
@@ -27,6 +29,9 @@ package ilx_sram_fault_pkg;
   macro_info_t macros[$];
   flip_t pending[$];
   int unsigned pending_count = 0;  // models look only when nonzero
+  macro_info_t flop_rams[$];  // one entry per flop array, registered by its hook
+  flip_t flop_pending[$];  // macro_id indexes flop_rams
+  int unsigned flop_pending_count = 0;
 
   // Index of `pattern` in `text` at or after `from`, or -1.
   function automatic int find_text(string text, string pattern, int from);
@@ -97,6 +102,29 @@ package ilx_sram_fault_pkg;
     return hits;
   endfunction
 
+  // Called by the flop-array hook with its wrapper's path.
+  function automatic int unsigned register_flops(string ram_path, int unsigned depth,
+                                                 int unsigned width);
+    macro_info_t info;
+    info.macro_path = ram_path;
+    info.ram_path = ram_path;
+    info.tile_row = 0;
+    info.tile_col = 0;
+    info.depth = depth;
+    info.width = width;
+    flop_rams.push_back(info);
+    return flop_rams.size() - 1;
+  endfunction
+
+  // Wrapper paths of registered flop arrays that end with `suffix`.
+  function automatic path_list_t find_flop_ram(string suffix);
+    path_list_t hits;
+    foreach (flop_rams[i]) begin
+      if (ends_with(flop_rams[i].ram_path, suffix)) hits.push_back(flop_rams[i].ram_path);
+    end
+    return hits;
+  endfunction
+
   // Schedule a persistent flip of codeword bit `bit_idx` of word `word_addr`.
   function automatic void flip(string ram_path, int unsigned word_addr, int unsigned bit_idx);
     int unsigned macro_depth;
@@ -112,7 +140,17 @@ package ilx_sram_fault_pkg;
       end
     end
     if (!found) begin
-      $error("flip: no macro-based RAM at %s", ram_path);
+      foreach (flop_rams[i]) begin
+        if (flop_rams[i].ram_path != ram_path) continue;
+        if (word_addr >= flop_rams[i].depth || bit_idx >= flop_rams[i].width) begin
+          $error("flip: word %0d bit %0d is outside %s", word_addr, bit_idx, ram_path);
+          return;
+        end
+        flop_pending.push_back('{macro_id: i, row: word_addr, bit_idx: bit_idx});
+        flop_pending_count++;
+        return;
+      end
+      $error("flip: no macro-based or registered flop RAM at %s", ram_path);
       return;
     end
     foreach (macros[i]) begin
@@ -136,6 +174,21 @@ package ilx_sram_fault_pkg;
         bit_idx = pending[i].bit_idx;
         pending.delete(i);
         pending_count--;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Flop-array hook side: next pending flip for this array, if any.
+  function automatic bit take_flop_flip(int unsigned ram_id, output int unsigned row,
+                                        output int unsigned bit_idx);
+    foreach (flop_pending[i]) begin
+      if (flop_pending[i].macro_id == ram_id) begin
+        row = flop_pending[i].row;
+        bit_idx = flop_pending[i].bit_idx;
+        flop_pending.delete(i);
+        flop_pending_count--;
         return 1'b1;
       end
     end

@@ -422,6 +422,20 @@ class ilx_ram_log;
     return macros.size() - 1;
   endfunction
 
+  // A flop array (one tile), registered by its hook with the wrapper's path.
+  function int unsigned register_flops(string ram_path, int unsigned depth, int unsigned width);
+    ilx_macro_t m;
+    m.path = ram_path;
+    m.ram_path = ram_path;
+    m.depth = depth;
+    m.width = width;
+    m.tile_row = 0;
+    m.tile_col = 0;
+    macros.push_back(m);
+    watched.push_back(0);
+    return macros.size() - 1;
+  endfunction
+
   // Start logging the RAM whose wrapper path is `ram_path`; returns the number of macros.
   function int unsigned watch(string ram_path);
     int unsigned n;

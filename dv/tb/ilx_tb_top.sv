@@ -71,6 +71,20 @@ module ilx_tb;
       .addr (addr),
       .wdata(wdata)
   );
+
+  // Flop arrays of the 1R1W wrapper (small FIFOs) have no macro model: this hook logs their
+  // accesses and flips their bits.
+  bind ilx_ram_1r1w ilx_tb_mon_flop_ram #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_tb_flop_ram (
+      .clk  (clk),
+      .we   (we_i),
+      .waddr(waddr_i),
+      .wdata(wdata_i),
+      .re   (re_i),
+      .raddr(raddr_i)
+  );
 `endif
 
   // Reads and writes of watched RAMs (FIFO error tests) reach the RAM access log.
@@ -124,6 +138,13 @@ module ilx_tb;
           mem_mon.macros[i].path,
           mem_mon.macros[i].depth,
           mem_mon.macros[i].width
+      );
+      foreach (ilx_sram_fault_pkg::flop_rams[i])
+      $display(
+          "INFO  flop RAM %s (%0d x %0d)",
+          ilx_sram_fault_pkg::flop_rams[i].ram_path,
+          ilx_sram_fault_pkg::flop_rams[i].depth,
+          ilx_sram_fault_pkg::flop_rams[i].width
       );
     end
     test = ilx_test_registry[test_name];
