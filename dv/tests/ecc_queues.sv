@@ -4,7 +4,8 @@
 // ECC_ERROR, not executed, its beats dropped through tlast; a completion FIFO word leaves
 // with bit 88 set. Each is logged with RAM id 46, 47 or 48 at the entry, and every other
 // key and command is answered as the models say. The entry that holds a given result, beat
-// or completion is found from the writes at the RAM's macro ports.
+// or completion is found from the writes at the RAM's ports (macro ports, or the ports of a
+// flop array's wrapper).
 package ecc_queues_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
@@ -27,9 +28,10 @@ package ecc_queues_pkg;
       ilx_sram_fault_pkg::path_list_t hits;
       ram_paths_all = ilx_sram_fault_pkg::ram_paths();
       hits = ilx_sram_fault_pkg::find_ram(ram_suffix);
+      if (hits.size() == 0) hits = ilx_sram_fault_pkg::find_flop_ram(ram_suffix);
       if (hits.size() != 1) begin
         tb_error($sformatf(
-                 "%s (%s) is not one macro-based RAM in this build (%0d found): its bits cannot be flipped",
+                 "%s (%s) is not one macro-based or flop RAM in this build (%0d found): its bits cannot be flipped",
                  what,
                  ram_suffix,
                  hits.size()
@@ -37,7 +39,7 @@ package ecc_queues_pkg;
         return;
       end
       ram = hits[0];
-      if (ram_log.watch(ram) == 0) tb_error($sformatf("no macro tap on %s", ram));
+      if (ram_log.watch(ram) == 0) tb_error($sformatf("no access tap on %s", ram));
       env.keys.gen.vrfs = '{0, 1};
       add_route(0, 0, 0, '0, 20'hD0);
       add_route(0, 0, 8, 64'h0A00_0000_0000_0000, 20'hA);
@@ -430,7 +432,8 @@ package ecc_queues_pkg;
 
   // ---------------------------------------------------------------------------------------
   // Completion FIFO: completions are held at the port; chosen ones get a double-bit error in
-  // their data field while they wait and leave with bit 88 set, the rest as read.
+  // their data field while they wait and leave with bit 88 set, the rest as read. Only words
+  // seen written and not yet read are chosen: the first ones held may have gone past the RAM.
   // ---------------------------------------------------------------------------------------
   class ecc_cpl_fifo_test extends ecc_queue_test;
     function new();
@@ -483,16 +486,44 @@ package ecc_queues_pkg;
           q.push_back(env.host.insert(0, 0, 24, p, NH_W'(20'h5000 + 16 * round + i)));
           env.keys.gen.add_target(0, 0, 24, p);
         end
-        // Wait for all eight completions to sit in the FIFO.
-        for (int t = 0; t < 20000; t++) begin
-          int found;
+        // Wait for the eight completions to be held (no new one stored for 3,000 cycles),
+        // then take those stored in the RAM.
+        begin
+          int last_found;
+          int quiet;
+          int unsigned stored[$];
           int data_at;
-          env.wait_cycles(1);
-          found = 0;
-          foreach (q[i]) if (find_cpl(q[i], data_at) >= 0) found++;
-          if (found == q.size()) break;
+          last_found = 0;
+          quiet = 0;
+          for (int t = 0; t < 20000 && quiet < 3000; t++) begin
+            int found;
+            env.wait_cycles(1);
+            found = 0;
+            foreach (q[i]) if (find_cpl(q[i], data_at) >= 0) found++;
+            if (found == q.size()) break;
+            quiet = (found == last_found && found > 0) ? quiet + 1 : 0;
+            last_found = found;
+          end
+          foreach (q[i]) if (find_cpl(q[i], data_at) >= 0) stored.push_back(i);
+          if (stored.size() < 2) begin
+            tb_error($sformatf(
+                     "round %0d: %0d of %0d held completions seen stored in the FIFO RAM",
+                     round,
+                     stored.size(),
+                     q.size()
+                     ));
+            env.host.cpl_hold = 0;
+            break;
+          end
+          tb_info($sformatf(
+                  "round %0d: %0d of %0d held completions stored in the FIFO RAM",
+                  round,
+                  stored.size(),
+                  q.size()
+                  ));
+          stored.shuffle();
+          targets = '{stored[0], stored[1]};
         end
-        targets = '{1, 4 + round % 3};
         foreach (targets[k]) begin
           int w;
           int data_at;
@@ -510,6 +541,9 @@ package ecc_queues_pkg;
           q[targets[k]].allow_cpl_ecc = 1;
           words.push_back(w);
         end
+        tb_info($sformatf(
+                "round %0d: completions %p made uncorrectable in entries %p", round, targets, words
+                ));
         env.wait_cycles(2);
         env.host.cpl_hold = 0;
         foreach (q[i]) acl.wait_cmd(q[i]);
