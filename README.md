@@ -74,7 +74,8 @@ review findings and the tests that cover them), `doc/table_model.rst` (synthetic
 |---|---|
 | `rtl/` | RTL, `rtl/ilx.f` file list, `rtl/checkers/` bound assertion modules |
 | `dv/models/` | SRAM macro models with bit-flip control (`ilx_sram_fault_pkg`) |
-| `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, lookup pipe, route engine, allocator, commit, ACL pipe, registers) |
+| `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, key intake credits, lookup pipe, route engine, allocator, commit and its slot-ratio clamp, ACL pipe, registers, command framer under queue stalls) |
+| `dv/mutants/` | deliberate test bugs: the table of one-line RTL faults, the script that drew their lines, the runner, quick builds of two unit tests |
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
 | `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
 | `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` |
@@ -184,9 +185,6 @@ Verilator was not run (see known issues).
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **Completion FIFO errors not injected at the top level** (`ecc_cpl_fifo` fails): the FIFO is
-  held in flops (under 4,096 bits) and the macro fault models cannot flip its bits; completion
-  bit 88 is shown only by the ilx_regs unit test.
 - **Setup missed at WC by 239 ps** (`make synth`, commit f2b72e7; each of the two measured
   fixes of a failing path moved the worst path elsewhere): the worst path runs from a flush/reclaim walk state flop (an 800 ps chain of gain
   buffers on its fanout) through the allocator port's take logic into the walk's claim-word
