@@ -150,31 +150,53 @@ synth:
 	    { echo "synth report lacks '$$section'"; exit 1; }; \
 	done
 
-# --- gls: the reduced netlist in one top-level test (Verilator) and from X through reset (Icarus) --
+# --- gls: the reduced netlist in Icarus, a top-level smoke test and from X through reset --
 GLS_DIR ?= $(BUILD)/gls
 GLS_NETLIST := $(GLS_DIR)/synth/$(TOP).v
-GLS_TEST ?= route_smoke
 CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
 IVERILOG ?= iverilog
 VVP ?= vvp
-.PHONY: gls
+GLS_DEFINES := $(addprefix ILX_,$(REDUCED_PARAMS))
+GLS_MODELS := $(filter-out dv/models/ilx_sram_fault_pkg.sv,$(MODELS))  # no bit flips in Icarus
+GLS_CELLS := $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+# One testbench on the netlist in Icarus (about 20 minutes and 6 GB to compile, so each
+# build is kept): run log and pass line; the rc file holds 0 on a pass.
+gls_icarus = rm -f $(GLS_DIR)/$(1).log; { $(MAKE) --no-print-directory $(GLS_DIR)/$(1).vvp && \
+	       $(VVP) -n $(GLS_DIR)/$(1).vvp > $(GLS_DIR)/$(1).log 2>&1 && \
+	       grep -q "^TEST gls_$(1) PASSED" $(GLS_DIR)/$(1).log; }; echo $$? > $(GLS_DIR)/$(1).rc; \
+	     grep -hE "^(INFO|ERROR|TEST)" $(GLS_DIR)/$(1).log 2>/dev/null | head -40
+.PHONY: gls gls_rtl
 # Both checks run; either failing fails the target.
 gls: $(GLS_NETLIST)
 	@mkdir -p $(GLS_DIR)
-	@echo "gls $(GLS_TEST) on the netlist in Verilator (logs $(GLS_DIR)/dv)"
-	@$(MAKE) --no-print-directory -C dv run TESTS=$(GLS_TEST) EXTRA_TESTS= BUILD_$(GLS_TEST)=gls \
-	  NETLIST=$(abspath $(GLS_NETLIST)) CELL_DIR=$(CELL_DIR) JOBS=$(JOBS) \
-	  BUILD_DIR=$(abspath $(GLS_DIR))/dv; echo $$? > $(GLS_DIR)/test.rc
+	@echo "gls smoke test on the netlist in Icarus (log $(GLS_DIR)/smoke.log)"
+	@start=$$(date +%s); $(call gls_icarus,smoke); \
+	  echo "gls smoke test: $$(( $$(date +%s) - start )) s wall"
 	@echo "gls X check in Icarus (log $(GLS_DIR)/xcheck.log)"
-	@{ $(IVERILOG) -g2012 -DILX_SRAM_NO_FLIP -o $(GLS_DIR)/xcheck.vvp dv/gls/ilx_gls_xcheck_tb.sv \
-	     $(GLS_NETLIST) $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v \
-	     $(filter-out dv/models/ilx_sram_fault_pkg.sv,$(MODELS)) > $(GLS_DIR)/xcheck_build.log 2>&1 && \
-	   $(VVP) -n $(GLS_DIR)/xcheck.vvp > $(GLS_DIR)/xcheck.log 2>&1 && \
-	   grep -q "^TEST gls_xcheck PASSED" $(GLS_DIR)/xcheck.log; }; echo $$? > $(GLS_DIR)/xcheck.rc; \
-	  grep -hE "^(INFO|ERROR|TEST)" $(GLS_DIR)/xcheck.log 2>/dev/null | head -30; \
-	  grep -v "sorry: ifnone" $(GLS_DIR)/xcheck_build.log | grep -i error | head -10
-	@echo "gls: top-level test rc $$(cat $(GLS_DIR)/test.rc), X check rc $$(cat $(GLS_DIR)/xcheck.rc)"
-	@[ "$$(cat $(GLS_DIR)/test.rc)" = 0 ] && [ "$$(cat $(GLS_DIR)/xcheck.rc)" = 0 ]
+	@$(call gls_icarus,xcheck)
+	@echo "gls: smoke test rc $$(cat $(GLS_DIR)/smoke.rc), X check rc $$(cat $(GLS_DIR)/xcheck.rc)"
+	@[ "$$(cat $(GLS_DIR)/smoke.rc)" = 0 ] && [ "$$(cat $(GLS_DIR)/xcheck.rc)" = 0 ]
+
+$(GLS_DIR)/%.vvp: dv/gls/ilx_gls_%_tb.sv $(GLS_NETLIST) $(GLS_MODELS)
+	@echo "gls build $* (log $(GLS_DIR)/$*_build.log)"
+	@$(IVERILOG) -g2012 -DILX_GLS -DILX_SRAM_NO_FLIP $(addprefix -D,$(GLS_DEFINES)) -o $@.tmp \
+	  $< $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MODELS) > $(GLS_DIR)/$*_build.log 2>&1 || \
+	  { grep -v "sorry: ifnone" $(GLS_DIR)/$*_build.log | tail -10; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+# The same smoke test on the RTL at the reduced sizes (Verilator), to debug the test itself.
+gls_rtl:
+	@mkdir -p $(GLS_DIR)/rtl
+	@echo "gls smoke test on the RTL in Verilator (log $(GLS_DIR)/rtl/smoke.log)"
+	@$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps --top-module ilx_gls_smoke_tb \
+	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl \
+	  --build-jobs $(JOBS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 \
+	  $(addprefix +define+,$(GLS_DEFINES)) --Mdir $(GLS_DIR)/rtl/obj -o ../Vsmoke \
+	  $(RTL) $(MODELS) dv/gls/ilx_gls_smoke_tb.sv > $(GLS_DIR)/rtl/build.log 2>&1 || \
+	  { tail -30 $(GLS_DIR)/rtl/build.log; exit 1; }
+	@$(GLS_DIR)/rtl/Vsmoke +verilator+rand+reset+2 > $(GLS_DIR)/rtl/smoke.log 2>&1; \
+	  grep -hE "^(INFO|ERROR|TEST)" $(GLS_DIR)/rtl/smoke.log | head -40; \
+	  grep -q "^TEST gls_smoke PASSED" $(GLS_DIR)/rtl/smoke.log
 
 $(GLS_NETLIST):
 	@$(MAKE) --no-print-directory synth SYNTH_PARAMS="$(REDUCED_PARAMS)" SYNTH_DIR=$(GLS_DIR)/synth

@@ -58,9 +58,6 @@ DEFINES_full := ILX_VRF_COUNT=4096 ILX_NODE_DEPTH=16384 ILX_RESULT_DEPTH=98304 \
 DEFINES_node2k := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=2048 ILX_RESULT_DEPTH=2048 \
                   ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
 BUILD_route_map_ecc := node2k
-# Gate-level: the netlist synthesized at the reduced sizes (NETLIST, see below).
-include $(REPO)/syn/reduced.mk
-DEFINES_gls := $(addprefix ILX_,$(REDUCED_PARAMS)) ILX_GLS
 
 # Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
@@ -97,19 +94,6 @@ $(BUILD_DIR)/%/Vilx_tb: $(BUILD_DIR)/%/flags $(RTL_DEPS) $(TB_DEPS) $(TEST_SRCS)
 	  $(RTL_SRCS) $(CHECKERS) $(MODELS) $(TB_SRCS) $(EXTRA_TB_SRCS) $(ROUTE_TB_SRCS) \
 	  $(TEST_SRCS) $(TB_TOP) \
 	  -o ../Vilx_tb > $(BUILD_DIR)/$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
-
-# Gate-level build: the synthesized ilx_top (NETLIST) and the ASAP7 cell models replace the
-# RTL; the packages stay for the testbench's types. Bound checkers, the write-invariant
-# monitor and the epoch-register check need the RTL hierarchy and are left out (ILX_GLS).
-NETLIST ?=
-CELL_DIR ?= /opt/orfs/flow/platforms/asap7/verilog/stdcell
-CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
-$(BUILD_DIR)/gls/Vilx_tb: $(BUILD_DIR)/gls/flags $(NETLIST) $(TB_DEPS) $(TEST_SRCS) $(EXTRA_TB_SRCS) $(MODELS)
-	@test -f "$(NETLIST)" || { echo "gls build: NETLIST '$(NETLIST)' not found"; exit 1; }
-	$(VERILATOR) $(VFLAGS) $(addprefix +define+,$(DEFINES_gls)) --Mdir $(BUILD_DIR)/gls/obj \
-	  $(filter %_pkg.sv,$(RTL_SRCS)) $(NETLIST) $(CELL_MODELS) $(MODELS) $(TB_SRCS) \
-	  $(EXTRA_TB_SRCS) $(ROUTE_TB_SRCS) $(TEST_SRCS) $(TB_TOP) \
-	  -o ../Vilx_tb > $(BUILD_DIR)/gls/build.log 2>&1 || (tail -40 $(BUILD_DIR)/gls/build.log; exit 1)
 
 build: $(foreach r,$(RUNS),$(call bin_of,$(call run_build,$r)))
 
