@@ -78,7 +78,7 @@ review findings and the tests that cover them), `doc/table_model.rst` (synthetic
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
 | `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
 | `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` |
-| `dv/gls/` | Icarus testbench of the synthesized netlist from X through reset |
+| `dv/gls/` | Icarus testbenches of the synthesized netlist: a smoke test at the ports, and from X through reset |
 | `sw/ilx_regs.h` | register header |
 
 ## Build and test
@@ -93,7 +93,8 @@ make coverage               # RTL lines and branches (fails under 90%) and test-
 make mutants                # deliberate one-line RTL faults, each on a copy, against its test
 make synth                  # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
 make pnr                    # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
-make gls                    # reduced netlist: one top-level test, and from X through reset (not in CI)
+make gls                    # reduced netlist in Icarus: smoke test, and from X through reset (not in CI)
+make gls_rtl                # the same smoke test on the RTL (Verilator)
 make -C dv perf             # full-size table load and churn (long; not in CI)
 ```
 
@@ -173,11 +174,24 @@ unchanged since, the shared package is not.
 | `ilx_key` | 2,115 | +1,221 / +1,373 ps | +85 / +38 ps | 0 | 0 |
 | `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | 7,098 | +1,189 / +1,379 ps | +71 / +33 ps | 0 | 0 |
 
-Gate level (`make gls`): the reduced netlist (648,657 cells), started from X in Icarus with reset
-asserted and released, keeps every control output known (key_ready, result_valid, cmd_tready,
-cpl_tvalid, pready, pslverr, irq) over 341 cycles and reads STATUS as 0x9 with no unknown bit:
-`dv/gls/ilx_gls_xcheck_tb.sv`, run on commit 330ff96. The top-level test on the netlist in
-Verilator was not run (see known issues).
+Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak while Icarus
+compiles the netlist): the reduced netlist (648,451 cells) in Icarus with zero-delay cell models
+and the SRAM macro models without bit flips; both checks pass. Its synthesis (the first step of
+`make gls`) took 31 minutes of Yosys; the OpenROAD timing that follows it was stopped to free
+memory for Icarus, so the reduced netlist has no timing figures here.
+
+- `dv/gls/ilx_gls_smoke_tb.sv`, driving only the top's ports: reset and init; nine ROUTE_INSERTs
+  (VRF 1: IPv4 /8, /24, /32 nested, IPv6 /32 and /64 nested; VRF 2: IPv4 /16 and the IPv4
+  default, IPv6 /48; one REPLACED), each completion checked whole (status, tag, epoch 1 to 9);
+  14 lookups with stated results (every prefix, the VRF default, a miss with and without a
+  default, an empty VRF, bad_vrf); a ROUTE_DELETE (OK) and its repeat (NOT_FOUND), then 5
+  lookups under result backpressure; EPOCH, STATUS and the key, result and completion counters
+  read back. Passes in 720 cycles (2.5 minutes to compile, 7 to run). The RTL run
+  (`make gls_rtl`, Verilator, random initial state) gives the same cycle counts: init done 131
+  cycles after reset release, first result 40 cycles after its key.
+- `dv/gls/ilx_gls_xcheck_tb.sv`: started from X with reset asserted and released, every control
+  output stays known (key_ready, result_valid, cmd_tready, cpl_tvalid, pready, pslverr, irq)
+  over 341 cycles, and STATUS reads 0x9 with no unknown bit.
 
 ## Known issues
 
@@ -197,10 +211,11 @@ reports without failing `make test`.
   engine parts, an allocator pool and the deferred-free list) were not taken through layout, and
   a whole `make pnr` was never run. Going by sub-units leaves each parent's own glue logic out of
   layout, and one instance (level 0, pool 0) stands for its copies.
-- **Gate-level top-level test not run** (`make gls`): the Verilator build of the 648,657-cell
-  netlist with the ASAP7 cell models needed over 7 GB and did not finish Verilating in 21
-  minutes on the shared machine, so `route_smoke` on the netlist has no result; the Icarus X
-  check passes. Icarus runs the netlist without bit-flip models.
+- **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
+  (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
+  Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
+  after 21 minutes. The netlist runs the port-level `dv/gls/ilx_gls_smoke_tb.sv` in Icarus
+  instead, zero delay (timing is left to STA) and without bit-flip models.
 - **Full-size timing is pre-placement only** (`make synth`): hierarchical mapping (no
   optimization across unit boundaries), ideal clock, no wires, gain buffering and hold repair by
   OpenROAD without placement. The as-mapped netlist misses setup by 4.7 ns on unbuffered
