@@ -179,7 +179,8 @@ Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak
 compiles the netlist): the reduced netlist (648,451 cells) in Icarus with zero-delay cell models
 and the SRAM macro models without bit flips; both checks pass. Its synthesis (the first step of
 `make gls`) took 31 minutes of Yosys; the OpenROAD timing that follows it was stopped to free
-memory for Icarus, so the reduced netlist has no timing figures here.
+memory for Icarus, so the reduced netlist has no timing figures here. The command FIFO's tlast
+store in ilx_regs came later and was not run at gate level.
 
 - `dv/gls/ilx_gls_smoke_tb.sv`, driving only the top's ports: reset and init; nine ROUTE_INSERTs
   (VRF 1: IPv4 /8, /24, /32 nested, IPv6 /32 and /64 nested; VRF 2: IPv4 /16 and the IPv4
