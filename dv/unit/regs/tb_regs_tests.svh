@@ -1778,10 +1778,14 @@ task automatic test_cpl_fifo_ecc();
   int bit_a[3] = '{3, 81, 40};
   int bit_b[3] = '{20, 70, -1};
   int unsigned guard = 0;
+  logic [31:0] ce_before, ce_after, ue_before, ue_after;
+  bit err;
 
   cpl_ready_pct = 0;
   repeat (4) @(negedge clk);
   cpl_ram_writes.delete();
+  apb_read(12'(reg_addr("REG_ECC_CORR_COUNT")), ce_before, err);
+  apb_read(12'(reg_addr("REG_ECC_UNCORR_COUNT")), ue_before, err);
   for (int i = 0; i < NUM_CPL; i++) begin
     ilx_cpl_t cpl;
     cpl.opcode = ilx_opcode_e'($urandom_range(1, 9));
@@ -1836,6 +1840,15 @@ task automatic test_cpl_fifo_ecc();
           "completion FIFO flips: marked completion %0d is %p, expected %p", i, cpl_marked[i],
           marked[i]));
   end
+  // the FIFO is the log's last event source: its words are counted like any other
+  apb_read(12'(reg_addr("REG_ECC_CORR_COUNT")), ce_after, err);
+  apb_read(12'(reg_addr("REG_ECC_UNCORR_COUNT")), ue_after, err);
+  check(ue_after - ue_before == 32'(marked.size()), $sformatf(
+        "completion FIFO flips: %0d uncorrectable errors counted, expected %0d",
+        ue_after - ue_before, marked.size()));
+  check(ce_after - ce_before == 32'($size(victims) - marked.size()), $sformatf(
+        "completion FIFO flips: %0d corrected errors counted, expected %0d", ce_after - ce_before,
+        $size(victims) - marked.size()));
   cpl_seen.delete();
   cpl_marked.delete();
 endtask
