@@ -1,4 +1,4 @@
-# ilx_ram_sp_ecc unit test (Verilator, random initial state).
+# ilx_ram_sp_ecc and ilx_ram_1r1w unit test (Verilator, random initial state).
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(REPO_ROOT)/build/ram
 VERILATOR ?= verilator
@@ -15,7 +15,9 @@ SOURCES := $(REPO_ROOT)/rtl/ilx_pkg.sv \
            $(REPO_ROOT)/rtl/ilx_secded_syn.sv \
            $(REPO_ROOT)/rtl/ilx_secded_cor.sv \
            $(REPO_ROOT)/rtl/ilx_ram_sp_ecc.sv \
+           $(REPO_ROOT)/rtl/ilx_ram_1r1w.sv \
            tb_ram_cfg.sv \
+           tb_ram_1r1w_cfg.sv \
            tb_ram.sv
 
 .PHONY: run clean

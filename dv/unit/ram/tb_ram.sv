@@ -1,4 +1,4 @@
-// ilx_ram_sp_ecc unit test over flop and macro sizes; fault package checks.
+// ilx_ram_sp_ecc and ilx_ram_1r1w unit test over flop and macro sizes; fault package checks.
 module tb_ram;
   localparam int unsigned NUM_CFGS = 8;
 
@@ -6,8 +6,32 @@ module tb_ram;
   int unsigned passed     [NUM_CFGS];
   int unsigned failed     [NUM_CFGS];
   logic        done       [NUM_CFGS];
+  // ilx_ram_1r1w (FIFO storage): two multi-row tilings, the FIFO shapes, flops
+  localparam int unsigned NUM_1R1W = 5;
+  localparam int unsigned DEPTH_1R1W[NUM_1R1W] = '{300, 200, 16, 48, 16};
+  localparam int unsigned WIDTH_1R1W[NUM_1R1W] = '{40, 130, 266, 92, 104};
+  localparam bit MULTI_1R1W[NUM_1R1W] = '{1, 1, 0, 0, 0};
+  int unsigned passed_1r1w[NUM_1R1W];
+  int unsigned failed_1r1w[NUM_1R1W];
+  int unsigned macros_1r1w[NUM_1R1W];
+  logic        done_1r1w  [NUM_1R1W];
 
   always #5 clk = ~clk;
+
+  for (genvar g = 0; g < NUM_1R1W; g++) begin : g_1r1w
+    tb_ram_1r1w_cfg #(
+        .DEPTH    (DEPTH_1R1W[g]),
+        .WIDTH    (WIDTH_1R1W[g]),
+        .SEED     (40 + g),
+        .MULTI_ROW(MULTI_1R1W[g])
+    ) u_cfg (
+        .clk     (clk),
+        .passed_o(passed_1r1w[g]),
+        .failed_o(failed_1r1w[g]),
+        .macros_o(macros_1r1w[g]),
+        .done_o  (done_1r1w[g])
+    );
+  end
 
   // Expected tilings from the choice table in ilx_ram_pkg.
   tb_ram_cfg #(
@@ -103,18 +127,26 @@ module tb_ram;
   initial begin
     int unsigned total_passed;
     int unsigned total_failed;
+    int unsigned macros_expected;
     #20;
-    wait (done.and());
+    wait (done.and() && done_1r1w.and());
     total_passed = 0;
     total_failed = 0;
+    macros_expected = 76;  // the single-port configurations
     for (int unsigned g = 0; g < NUM_CFGS; g++) begin
       total_passed += passed[g];
       total_failed += failed[g];
     end
-    if (ilx_sram_fault_pkg::macro_count() == 76) total_passed++;
+    for (int unsigned g = 0; g < NUM_1R1W; g++) begin
+      total_passed += passed_1r1w[g];
+      total_failed += failed_1r1w[g];
+      macros_expected += macros_1r1w[g];
+    end
+    if (ilx_sram_fault_pkg::macro_count() == macros_expected) total_passed++;
     else begin
       total_failed++;
-      $display("FAIL macro_count %0d, expected 76", ilx_sram_fault_pkg::macro_count());
+      $display("FAIL macro_count %0d, expected %0d", ilx_sram_fault_pkg::macro_count(),
+               macros_expected);
     end
     $display("%0d passed, %0d failed", total_passed, total_failed);
     if (total_failed != 0) $fatal(1, "ram unit test failed");
