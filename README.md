@@ -131,8 +131,17 @@ target is named. Targets are the requirements'.
 | ROUTE_RECLAIM over 8,192 VRF entries (VRF_COUNT 4096 build) under saturating lookups | 60,914 cycles | reported | `make test`: `param_vrf_top_vrf4k` |
 | RTL line / branch coverage (branches merged over instances) | 99.3% / 99.1% | ≥ 90% | `make coverage` |
 | test-plan cover points hit | 106 of 107 (`cp_cpl_fifo_ecc` a known miss) | all | `make coverage` |
-| deliberate one-line RTL faults killed | 29 of 30 (m10 waived) | 30, at most 2 waived | `make mutants` |
+| deliberate one-line RTL faults killed | 28 of 30 (m05, m30 waived) | 30, at most 2 waived | `make mutants` |
 | allocator, reclamation and scratch proofs | 11 of 11 pass (5 unbounded, 4 bounded, 2 cover) | all | `make formal` |
+
+Mutants (`make mutants`, `dv/mutants/`; deliberate test bugs, each applied to a copy): 30
+one-line faults on lines drawn once by `dv/mutants/draw.sh`, shared among the units by their
+logic lines: ilx_lpm_upd 9, ilx_alloc 5, ilx_regs 5, ilx_lpm_pipe 3, ilx_top with the shared RAM,
+FIFO and SECDED files 3, ilx_acl_pipe 2, ilx_commit 2, ilx_key 1; 15 in control logic. Each runs
+against its unit's own test, except the one in ilx_top, which has no unit test and runs
+`route_cases_v4`. Every unit's tests pass, so no unit's share is still to come. The runner prints
+the counts per unit and fails on a mutant that is neither killed nor waived, or on more than two
+waived.
 
 Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 3f0622a;
 the later commits change the reclaim walk's claim-word sum (route engine unit test and the
@@ -251,7 +260,10 @@ reports without failing `make test`.
   counts, conservation) to 20 cycles, which is short of a whole error-open-claim-end sequence
   (the cover task reaches one); deferred-free release progress to 28. The other proofs are
   unbounded (k-induction). The allocator proofs use two superblocks.
-- **Mutant m10 waived** by argument (equivalent at the outputs), not proved with eqy or mcy.
+- **Mutants m05 and m30 waived** by argument, not proved with eqy or mcy (`dv/mutants/mutants.tsv`
+  gives each reason): m05 (a scratch-busy reset value) is equivalent only in the whole block,
+  where the in-flight counts are zero out of reset, so a proof on the unit's own ports cannot
+  hold; m30 (a probe slot's epoch) writes a field that nothing reads.
 - **Branch coverage per instance** (printed, not gated) is 81.9%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
