@@ -209,8 +209,10 @@ bits    field    meaning
 status name           when
 ====== ============== =========================================================
 0      OK
-1      REPLACED       insert of an existing (vrf, af, prefix, len): next hop
-                      changed
+1      REPLACED       insert of an existing (vrf, af, prefix, len). A new next
+                      hop replaces the old one (a visible write); the same
+                      next hop changes nothing: no block is allocated, no
+                      visible write is made and the epoch stays
 2      NOT_FOUND      delete of an absent route or default
 3      OUT_OF_MEMORY  insert or ACL_ALLOC that found no room; nothing changed
 4      BAD_LENGTH     IPv4 len > 32, IPv6 len > 64
