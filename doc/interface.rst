@@ -153,9 +153,13 @@ BAD_COMMAND with the code and tag of its first beat, and its beats are dropped
 through the one with tlast. Nothing else happens for it.
 
 A packet with a beat that is uncorrectable in the command FIFO is not
-executed: it completes ECC_ERROR with the code and tag as read from its first
-beat, and its beats are dropped through the one with tlast (as read). The
-error is logged (RAM id 47).
+executed: it completes ECC_ERROR once, with the code and tag as read from its
+first beat, and its beats are dropped through the one with tlast. The FIFO
+keeps tlast apart from the beat's data word, so such a beat never moves a
+packet boundary: every other packet runs and completes as usual. The error
+is logged (RAM id 47). An error in the first beat's code or tag bits shows in
+the completion as read; the lost command is then the one that gets no
+completion of its own.
 
 ==== ================= ==========================================================
 code opcode            body fields (tdata bits)
@@ -205,8 +209,10 @@ bits    field    meaning
 status name           when
 ====== ============== =========================================================
 0      OK
-1      REPLACED       insert of an existing (vrf, af, prefix, len): next hop
-                      changed
+1      REPLACED       insert of an existing (vrf, af, prefix, len). A new next
+                      hop replaces the old one (a visible write); the same
+                      next hop changes nothing: no block is allocated, no
+                      visible write is made and the epoch stays
 2      NOT_FOUND      delete of an absent route or default
 3      OUT_OF_MEMORY  insert or ACL_ALLOC that found no room; nothing changed
 4      BAD_LENGTH     IPv4 len > 32, IPv6 len > 64

@@ -1259,6 +1259,7 @@ package audit_pkg;
       env.keys.gen = cut_keys;
       env.sink.stall_pct = 20;
       env.sink.burst_max = 16;
+      env.host.cmd_gap_pct = 25;  // idle cycles between beats, inside rule writes too
     endfunction
 
     task take(int unsigned pool, int unsigned order, cut_tree t, output int unsigned base);
@@ -1339,7 +1340,8 @@ package audit_pkg;
   // audit_acl_rewrite: several writes to one rule row and one cut row outstanding at once
   // (up to ACL_STAGE_DEPTH per bank), then a flip that waits for them: the last write of each
   // word is the one in memory (ACL commands take effect in order). Two rows alternate, so
-  // the rows written are never the live ones.
+  // the rows written are never the live ones. Idle cycles between command beats (inside the
+  // two-beat rule writes too) and completion backpressure.
   // ---------------------------------------------------------------------------------------
   class audit_acl_rewrite_test extends ilx_acl_test;
     audit_port_check ports;
@@ -1354,6 +1356,8 @@ package audit_pkg;
     virtual function void configure();
       super.configure();
       install_checks(env, ports, cpls);
+      env.host.cmd_gap_pct = 40;
+      env.host.cpl_stall_pct = 30;
     endfunction
 
     virtual task run();
@@ -1602,9 +1606,10 @@ package audit_pkg;
 
   // ---------------------------------------------------------------------------------------
   // audit_reset_mid: reset (a) with ACL writes staged and a flip queued, (b) between the two
-  // beats of an ACL_WRITE_RULE packet, (c) with completions and results held at the ports.
-  // After each: the registers read their reset values even where software had changed them
-  // (CTRL, IRQ_ENABLE, IRQ_STATUS, EPOCH, logs, FREE_WORDS), nothing from before the reset
+  // beats of an ACL_WRITE_RULE packet, (c) with completions and results held at the ports,
+  // and once by a pulse shorter than a clock cycle. After each: the registers read their reset
+  // values even where software had changed them (CTRL, IRQ_ENABLE, IRQ_STATUS, EPOCH,
+  // counters, logs, FREE_WORDS), nothing from before the reset
   // leaves the block, every ACL table reads invalid and every route table empty, and the next
   // two-beat packet is framed normally (Reset and init, Registers).
   // ---------------------------------------------------------------------------------------
@@ -1732,9 +1737,13 @@ package audit_pkg;
         acl_keys.aim(0, few_rules);
         if (st != ST_OK) tb_error($sformatf("replacement after reset %0d: %s", round, st.name()));
         env.wait_cycles(2000);
-        // Leave the next round a clean start.
+        // Leave the next round a clean start; in round 1 by a pulse shorter than a clock
+        // cycle (the reset is asynchronous).
         env.keys.enabled = 0;
-        env.reset(tb_rand(1, 20));
+        // A pulse between clock edges is not seen by the key source, which would then offer
+        // its held key after init: let it go first.
+        for (int i = 0; i < 200 && env.keys.holding; i++) @(posedge env.vif.clk);
+        env.reset(round == 1 ? 0 : tb_rand(1, 20));
         after_reset(10 + round);
         env.keys.enabled = 1;
       end

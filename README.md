@@ -74,11 +74,12 @@ review findings and the tests that cover them), `doc/table_model.rst` (synthetic
 |---|---|
 | `rtl/` | RTL, `rtl/ilx.f` file list, `rtl/checkers/` bound assertion modules |
 | `dv/models/` | SRAM macro models with bit-flip control (`ilx_sram_fault_pkg`) |
-| `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, lookup pipe, route engine, allocator, commit, ACL pipe, registers) |
+| `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, key intake credits, lookup pipe, route engine, allocator, commit and its slot-ratio clamp, ACL pipe, registers, command framer under queue stalls) |
+| `dv/mutants/` | deliberate test bugs: the table of one-line RTL faults, the script that drew their lines, the runner, quick builds of two unit tests |
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
 | `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
 | `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` |
-| `dv/gls/` | Icarus testbench of the synthesized netlist from X through reset |
+| `dv/gls/` | Icarus testbenches of the synthesized netlist: a smoke test at the ports, and from X through reset |
 | `sw/ilx_regs.h` | register header |
 
 ## Build and test
@@ -93,7 +94,8 @@ make coverage               # RTL lines and branches (fails under 90%) and test-
 make mutants                # deliberate one-line RTL faults, each on a copy, against its test
 make synth                  # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
 make pnr                    # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
-make gls                    # reduced netlist: one top-level test, and from X through reset (not in CI)
+make gls                    # reduced netlist in Icarus: smoke test, and from X through reset (not in CI)
+make gls_rtl                # the same smoke test on the RTL (Verilator)
 make -C dv perf             # full-size table load and churn (long; not in CI)
 ```
 
@@ -129,8 +131,17 @@ target is named. Targets are the requirements'.
 | ROUTE_RECLAIM over 8,192 VRF entries (VRF_COUNT 4096 build) under saturating lookups | 60,914 cycles | reported | `make test`: `param_vrf_top_vrf4k` |
 | RTL line / branch coverage (branches merged over instances) | 99.3% / 99.1% | ≥ 90% | `make coverage` |
 | test-plan cover points hit | 106 of 107 (`cp_cpl_fifo_ecc` a known miss) | all | `make coverage` |
-| deliberate one-line RTL faults killed | 29 of 30 (m10 waived) | 30, at most 2 waived | `make mutants` |
+| deliberate one-line RTL faults killed | 28 of 30 (m05, m30 waived) | 30, at most 2 waived | `make mutants` |
 | allocator, reclamation and scratch proofs | 11 of 11 pass (5 unbounded, 4 bounded, 2 cover) | all | `make formal` |
+
+Mutants (`make mutants`, `dv/mutants/`; deliberate test bugs, each applied to a copy): 30
+one-line faults on lines drawn once by `dv/mutants/draw.sh`, shared among the units by their
+logic lines: ilx_lpm_upd 9, ilx_alloc 5, ilx_regs 5, ilx_lpm_pipe 3, ilx_top with the shared RAM,
+FIFO and SECDED files 3, ilx_acl_pipe 2, ilx_commit 2, ilx_key 1; 15 in control logic. Each runs
+against its unit's own test, except the one in ilx_top, which has no unit test and runs
+`route_cases_v4`. Every unit's tests pass, so no unit's share is still to come. The runner prints
+the counts per unit and fails on a mutant that is neither killed nor waived, or on more than two
+waived.
 
 Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 3f0622a;
 the later commits change the reclaim walk's claim-word sum (route engine unit test and the
@@ -173,25 +184,35 @@ unchanged since, the shared package is not.
 | `ilx_key` | 2,115 | +1,221 / +1,373 ps | +85 / +38 ps | 0 | 0 |
 | `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | 7,098 | +1,189 / +1,379 ps | +71 / +33 ps | 0 | 0 |
 
-Gate level (`make gls`): the reduced netlist (648,657 cells), started from X in Icarus with reset
-asserted and released, keeps every control output known (key_ready, result_valid, cmd_tready,
-cpl_tvalid, pready, pslverr, irq) over 341 cycles and reads STATUS as 0x9 with no unknown bit:
-`dv/gls/ilx_gls_xcheck_tb.sv`, run on commit 330ff96. The top-level test on the netlist in
-Verilator was not run (see known issues).
+Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak while Icarus
+compiles the netlist): the reduced netlist (648,451 cells) in Icarus with zero-delay cell models
+and the SRAM macro models without bit flips; both checks pass. Its synthesis (the first step of
+`make gls`) took 31 minutes of Yosys; the OpenROAD timing that follows it was stopped to free
+memory for Icarus, so the reduced netlist has no timing figures here. The command FIFO's tlast
+store in ilx_regs came later and was not run at gate level.
+
+- `dv/gls/ilx_gls_smoke_tb.sv`, driving only the top's ports: reset and init; nine ROUTE_INSERTs
+  (VRF 1: IPv4 /8, /24, /32 nested, IPv6 /32 and /64 nested; VRF 2: IPv4 /16 and the IPv4
+  default, IPv6 /48; one REPLACED), each completion checked whole (status, tag, epoch 1 to 9);
+  14 lookups with stated results (every prefix, the VRF default, a miss with and without a
+  default, an empty VRF, bad_vrf); a ROUTE_DELETE (OK) and its repeat (NOT_FOUND), then 5
+  lookups under result backpressure; EPOCH, STATUS and the key, result and completion counters
+  read back. Passes in 720 cycles (2.5 minutes to compile, 7 to run). The RTL run
+  (`make gls_rtl`, Verilator, random initial state) gives the same cycle counts: init done 131
+  cycles after reset release, first result 40 cycles after its key.
+- `dv/gls/ilx_gls_xcheck_tb.sv`: started from X with reset asserted and released, every control
+  output stays known (key_ready, result_valid, cmd_tready, cpl_tvalid, pready, pslverr, irq)
+  over 341 cycles, and STATUS reads 0x9 with no unknown bit.
 
 ## Known issues
 
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **Completion FIFO errors not injected at the top level** (`ecc_cpl_fifo` fails): the FIFO is
-  held in flops (under 4,096 bits) and the macro fault models cannot flip its bits; completion
-  bit 88 is shown only by the ilx_regs unit test.
 - **Epoch advanced by an insert that changes nothing** (`audit_replace_same_nh` fails): an
-  insert of an existing route with its current next hop completes REPLACED and advances EPOCH
-  by one. The interface specification (Epochs and consistency) counts only inserts that change
-  the table as visible writes, but its REPLACED row ("next hop changed") leaves the case open;
-  the specification is to say which.
+  insert of an existing route with its current next hop completes REPLACED but copies the
+  result array, makes a visible write and advances EPOCH, where the interface specification
+  (status REPLACED) says it changes nothing and keeps the epoch.
 - **Setup missed at WC by 239 ps** (`make synth`, commit f2b72e7; each of the two measured
   fixes of a failing path moved the worst path elsewhere): the worst path runs from a flush/reclaim walk state flop (an 800 ps chain of gain
   buffers on its fanout) through the allocator port's take logic into the walk's claim-word
@@ -202,10 +223,11 @@ reports without failing `make test`.
   engine parts, an allocator pool and the deferred-free list) were not taken through layout, and
   a whole `make pnr` was never run. Going by sub-units leaves each parent's own glue logic out of
   layout, and one instance (level 0, pool 0) stands for its copies.
-- **Gate-level top-level test not run** (`make gls`): the Verilator build of the 648,657-cell
-  netlist with the ASAP7 cell models needed over 7 GB and did not finish Verilating in 21
-  minutes on the shared machine, so `route_smoke` on the netlist has no result; the Icarus X
-  check passes. Icarus runs the netlist without bit-flip models.
+- **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
+  (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
+  Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
+  after 21 minutes. The netlist runs the port-level `dv/gls/ilx_gls_smoke_tb.sv` in Icarus
+  instead, zero delay (timing is left to STA) and without bit-flip models.
 - **Full-size timing is pre-placement only** (`make synth`): hierarchical mapping (no
   optimization across unit boundaries), ideal clock, no wires, gain buffering and hold repair by
   OpenROAD without placement. The as-mapped netlist misses setup by 4.7 ns on unbuffered
@@ -233,9 +255,6 @@ reports without failing `make test`.
   pool's map words (up to the pool's superblock count + 7 cycles, 1,543 in the full result bank);
   for those cycles the register still shows the old count, though the answer of the operation
   that found the error waits for the scan.
-- **Corrupt tlast in the command FIFO**: a packet is dropped through tlast as read, so when the
-  uncorrectable beat's tlast reads 0 the next packet is dropped with it and gets no completion of
-  its own (one ECC_ERROR completion for both).
 - **Unspecified corners, untested**: ACL_WRITE_RULE to a bank at or past RULES_PER_BUCKET in the
   4-rule build; a second ACL_CLAIM into a superblock that already answered ECC_ERROR.
 - **route_scratch_reuse** also passes on the RTL from before the scratch review (the design already
@@ -245,7 +264,10 @@ reports without failing `make test`.
   counts, conservation) to 20 cycles, which is short of a whole error-open-claim-end sequence
   (the cover task reaches one); deferred-free release progress to 28. The other proofs are
   unbounded (k-induction). The allocator proofs use two superblocks.
-- **Mutant m10 waived** by argument (equivalent at the outputs), not proved with eqy or mcy.
+- **Mutants m05 and m30 waived** by argument, not proved with eqy or mcy (`dv/mutants/mutants.tsv`
+  gives each reason): m05 (a scratch-busy reset value) is equivalent only in the whole block,
+  where the in-flight counts are zero out of reset, so a proof on the unit's own ports cannot
+  hold; m30 (a probe slot's epoch) writes a field that nothing reads.
 - **Branch coverage per instance** (printed, not gated) is 81.9%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
