@@ -1,13 +1,15 @@
 // Audit of the top level against the interface specification: completion status, epoch and
 // data of every route outcome, full nodes and the longest lengths, counting and interrupts with
 // completions held, ACL class order, comparator and tie edges, ACL commits under heavy
-// backpressure, reset in the middle of commands, and key intake with and without update work.
+// backpressure, reset in the middle of commands and of repair work, key intake with and without
+// update work, the ECC log filter with a full log, and ACL_FREE of inexact blocks.
 package audit_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
   import ilx_acl_pkg::*;
   import ilx_acl_tb_pkg::*;
   import acl_replace_pkg::*;
+  import ecc_inject_pkg::*;
 
   // ---------------------------------------------------------------------------------------
   // Port rules checked in every audit test (interface specification, Ports, Result,
@@ -264,6 +266,9 @@ package audit_pkg;
         foreach (burst[i]) begin
           ilx_cmd c = burst[i];
           bit same = !c.changed && c.opcode == OP_ROUTE_INSERT && c.status == ST_REPLACED;
+          string how;
+          if (c.changed) how = "changed";
+          else how = "left";
           if (c.changed) running++;
           if (same) begin
             n_same++;
@@ -277,7 +282,7 @@ package audit_pkg;
                      c.status.name(),
                      c.epoch,
                      running,
-                     c.changed ? "changed" : "left"
+                     how
                      ));
           running = c.epoch;  // one mismatch is reported once
         end
@@ -1617,8 +1622,8 @@ package audit_pkg;
     audit_port_check ports;
     audit_cpl_check cpls;
 
-    function new();
-      super.new("audit_reset_mid");
+    function new(string name = "audit_reset_mid");
+      super.new(name);
       max_cycles = 2_000_000;
     endfunction
 
@@ -1848,6 +1853,602 @@ package audit_pkg;
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------------------
+  // audit_ecc_filter: the corrected log's filter with a full log (ECC log). Seventeen VRF
+  // entries hold a single-bit error and are read one after another: the first 16 log in
+  // that order, the 17th finds the log full, is dropped, sets overflow and stays out of the
+  // filter. With the log popped empty the dropped word logs on its next read and the 16
+  // logged ones do not; its record pushes the oldest out of the filter (the last 16 logged
+  // records), which then logs again. IRQ_STATUS[0] follows the log and drives irq_o through
+  // IRQ_ENABLE[0] (Registers).
+  // ---------------------------------------------------------------------------------------
+  class audit_ecc_filter_test extends ecc_inject_test;
+    localparam int unsigned FIRST_VPN = 10;
+    localparam int unsigned NUM_VPN = 17;  // one more than a log holds
+    audit_port_check ports;
+    audit_cpl_check cpls;
+
+    function new();
+      super.new("audit_ecc_filter");
+      max_cycles = 600_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+    endfunction
+
+    static function int unsigned entry(int unsigned vrf);
+      return {VRF_W'(vrf), 1'b0};
+    endfunction
+
+    // Keys of (vrf, IPv4) ahead of the random mix, which stays in VRF 0.
+    function void read_entry(int unsigned vrf, int unsigned n = 12);
+      for (int i = 0; i < n; i++) begin
+        ilx_key_t k = ilx_key_gen::make_key(VRF_W'(vrf), 0, tb_rand64());
+        acl_keys.fill_acl(k);
+        acl_keys.directed.push_back(k);
+      end
+    endfunction
+
+    task expect_held(int unsigned want, bit want_overflow, string what);
+      int unsigned held;
+      bit overflow;
+      ecc_status(0, held, overflow);
+      if (held != want || overflow != want_overflow)
+        tb_error($sformatf("%s: CE log holds %0d, overflow %0d; expected %0d, overflow %0d", what,
+                           held, overflow, want, want_overflow));
+    endtask
+
+    // The log holds the entries of these VRFs in this order; they are popped (the overflow
+    // bit stays until its W1C).
+    task pop_expect(int unsigned vrfs[$], string what, bit want_overflow = 0);
+      foreach (vrfs[i]) begin
+        ecc_record_t r;
+        ecc_head(0, r);
+        if (!r.valid || r.uncorr || r.ram_id != RAM_ID_VRF || r.addr != entry(vrfs[i]) ||
+            !r.table_valid || r.vrf != vrfs[i] || r.af != 0 || r.syndrome == 0)
+          tb_error($sformatf("%s: record %0d is %s, expected the VRF entry of (%0d, IPv4)", what,
+                             i, record_str(r), vrfs[i]));
+        if (r.valid) ecc_pop(0);
+      end
+      expect_held(0, want_overflow, {what, ", popped"});
+    endtask
+
+    task expect_irq(bit want_status, bit want_irq, string what);
+      logic [31:0] v;
+      env.wait_cycles(3);  // irq_o is registered
+      env.apb.rd(REG_IRQ_STATUS, v);
+      if (v[0] != want_status) tb_error($sformatf("%s: IRQ_STATUS[0] = %0d", what, v[0]));
+      if (env.vif.irq !== want_irq) tb_error($sformatf("%s: irq_o = %b", what, env.vif.irq));
+    endtask
+
+    virtual task run();
+      ilx_cmd c;
+      int unsigned logged[$];
+      env.keys.gen.vrfs = '{0};
+      env.insert(0, 0, 0, '0, 20'h000D0, c);
+      env.insert(0, 0, 8, 64'h0A00_0000_0000_0000, 20'h0000A, c);
+      env.insert(0, 1, 16, 64'h2001_0000_0000_0000, 20'h0000B, c);
+      for (int v = FIRST_VPN; v < FIRST_VPN + NUM_VPN; v++) begin
+        c = env.host.insert(VRF_W'(v), 0, 0, '0, NH_W'(20'h1000 + v));  // no key target
+        env.expect_status(c, ST_OK);
+      end
+      env.wait_cycles(500);
+      clear_filters();
+      expect_held(0, 0, "before the flips");
+      for (int v = FIRST_VPN; v < FIRST_VPN + NUM_VPN; v++)
+        flip_bits(route_ram(MEM_VRF), entry(v), '{(v * 5) % 36});
+      // One entry after the other: 16 log, the 17th is dropped.
+      for (int i = 0; i < int'(NUM_VPN); i++) begin
+        read_entry(FIRST_VPN + i);
+        env.wait_cycles(300);
+        expect_held(i < 16 ? i + 1 : 16, i >= 16, $sformatf("after reading entry %0d", i));
+      end
+      // Read again: the logged ones are filtered, the dropped one finds the log full again.
+      for (int i = 0; i < int'(NUM_VPN); i++) read_entry(FIRST_VPN + i, 4);
+      env.wait_cycles(600);
+      expect_held(16, 1, "after reading every entry again");
+      expect_irq(1, 0, "records held, IRQ_ENABLE 0");
+      env.apb.wr(REG_IRQ_ENABLE, 32'h6);
+      expect_irq(1, 0, "records held, IRQ_ENABLE[0] clear");
+      env.apb.wr(REG_IRQ_ENABLE, 32'h1);
+      expect_irq(1, 1, "records held, IRQ_ENABLE[0] set");
+      for (int i = 0; i < 16; i++) logged.push_back(FIRST_VPN + i);
+      pop_expect(logged, "the first 16 entries", 1);
+      ecc_clear_overflow(0);
+      expect_held(0, 0, "after the overflow W1C");
+      expect_irq(0, 0, "log empty");
+      // The 16 logged entries stay filtered; the dropped one was never in the filter.
+      for (int i = 1; i < 16; i++) read_entry(FIRST_VPN + i, 4);
+      env.wait_cycles(600);
+      expect_held(0, 0, "after reading the logged entries");
+      read_entry(FIRST_VPN + 16);
+      env.wait_cycles(300);
+      expect_held(1, 0, "after reading the dropped entry");
+      expect_irq(1, 1, "one record");
+      // Its record pushed the oldest (the first entry) out of the filter.
+      for (int i = 1; i < int'(NUM_VPN); i++) read_entry(FIRST_VPN + i, 4);
+      env.wait_cycles(600);
+      expect_held(1, 0, "after reading the 16 entries in the filter");
+      read_entry(FIRST_VPN);
+      env.wait_cycles(300);
+      expect_held(2, 0, "after reading the entry pushed out of the filter");
+      pop_expect('{FIRST_VPN + 16, FIRST_VPN}, "the dropped and the pushed-out entries");
+      expect_irq(0, 0, "log empty again");
+      for (int v = FIRST_VPN; v < FIRST_VPN + NUM_VPN; v++)
+        flip_bits(route_ram(MEM_VRF), entry(v), '{(v * 5) % 36});
+      env.apb.wr(REG_IRQ_ENABLE, 32'h0);
+      env.wait_cycles(1000);
+      expect_held(0, 0, "after the repair");
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_acl_free_exact: the ACL allocator at its block edges (ACL commands). Every pool
+  // gives an aligned block of each order 0..6 and FREE_WORDS drops by exactly its size.
+  // ACL_FREE of anything but an exact allocated block (half of one, a row inside, the block
+  // holding it, two buddy rows as one, a block already freed, a second free right behind the
+  // first) completes BAD_BLOCK and changes nothing. An empty pool gives one 64-row block per
+  // superblock, and one fewer while a single row is held.
+  // ---------------------------------------------------------------------------------------
+  class audit_acl_free_exact_test extends ilx_acl_test;
+    audit_port_check ports;
+    audit_cpl_check cpls;
+
+    function new();
+      super.new("audit_acl_free_exact");
+      max_cycles = 1_500_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+    endfunction
+
+    function int unsigned pool_rows(int unsigned pool);
+      return (pool == ACL_POOL_RULE) ? TB_RULE_ROWS : TB_CUT_DEPTH;
+    endfunction
+
+    task expect_fw(int unsigned pool, int unsigned want, string what);
+      logic [31:0] v;
+      env.apb.rd(reg_free_words(POOL_CUT0 + pool), v);
+      if (v != want)
+        tb_error($sformatf("pool %0d %s: FREE_WORDS = %0d, expected %0d", pool, what, v, want));
+    endtask
+
+    function ilx_cmd send_free(int unsigned pool, int unsigned base, int unsigned order);
+      return env.host.packet('{free_beat(pool, base, order)}, '{1}, 1);
+    endfunction
+
+    task free_expect(int unsigned pool, int unsigned base, int unsigned order, ilx_status_e want,
+                     string what);
+      ilx_cmd c = send_free(pool, base, order);
+      acl.wait_cmd(c);
+      if (c.status != want)
+        tb_error($sformatf("pool %0d ACL_FREE base %0d order %0d (%s): %s, expected %s", pool, base,
+                           order, what, c.status.name(), want.name()));
+      if (want == ST_OK) acl.held_rows[pool] -= 1 << order;
+    endtask
+
+    // 64-row blocks until OUT_OF_MEMORY; none may overlap the row `avoid` (-1: none).
+    task take_all(int unsigned pool, int avoid, output int unsigned bases[$]);
+      ilx_status_e st;
+      int unsigned base;
+      bases.delete();
+      forever begin
+        acl.alloc(pool, 6, st, base);
+        if (st != ST_OK) break;
+        bases.push_back(base);
+        if (base + 64 > pool_rows(pool))
+          tb_error($sformatf("pool %0d: 64-row block at %0d past the pool", pool, base));
+        if (avoid >= 0 && int'(base) <= avoid && avoid < int'(base) + 64)
+          tb_error($sformatf("pool %0d: 64-row block at %0d holds the allocated row %0d", pool,
+                             base, avoid));
+        if (bases.size() > pool_rows(pool) / 64) break;
+      end
+    endtask
+
+    virtual task run();
+      logic [31:0] e0, e1;
+      env.keys.gen.vrfs = '{0};
+      acl.track_blocks = 1;  // an ALLOC overlapping a held block is an error
+      for (int pool = 0; pool < int'(NUM_ACL_POOLS); pool++) begin
+        int unsigned base[7];
+        int unsigned extra, fw, lo;
+        int unsigned bases[$];
+        ilx_status_e st;
+        ilx_cmd c1, c2;
+        fw = init_free_words(POOL_CUT0 + pool);
+        expect_fw(pool, fw, "after init");
+        for (int order = 0; order <= 6; order++) begin
+          acl.alloc(pool, order, st, base[order]);
+          if (st != ST_OK) tb_error($sformatf("pool %0d ALLOC order %0d: %s", pool, order, st.name()));
+          if (base[order] + (1 << order) > pool_rows(pool))
+            tb_error($sformatf("pool %0d ALLOC order %0d: base %0d past the pool", pool, order,
+                               base[order]));
+          fw -= 1 << order;
+          env.wait_cycles(4);
+          expect_fw(pool, fw, $sformatf("after the order-%0d ALLOC", order));
+        end
+        acl.alloc(pool, 0, st, extra);
+        fw -= 1;
+        env.apb.rd(REG_EPOCH, e0);
+        free_expect(pool, base[2], 1, ST_BAD_BLOCK, "lower half of an order-2 block");
+        free_expect(pool, base[2] + 2, 1, ST_BAD_BLOCK, "upper half of an order-2 block");
+        free_expect(pool, base[2] + 1, 0, ST_BAD_BLOCK, "a row inside an order-2 block");
+        free_expect(pool, base[2] & ~32'h7, 3, ST_BAD_BLOCK, "the order-3 block holding it");
+        free_expect(pool, base[6] + 32, 5, ST_BAD_BLOCK, "half of an order-6 block");
+        free_expect(pool, base[6], 5, ST_BAD_BLOCK, "an order-6 block freed as order 5");
+        free_expect(pool, base[3], 4, ST_BAD_BLOCK, "an order-3 block freed as order 4");
+        lo = (base[0] < extra) ? base[0] : extra;
+        if ((base[0] ^ extra) == 1)
+          free_expect(pool, lo, 1, ST_BAD_BLOCK, "two buddy rows as one block");
+        else tb_info($sformatf("pool %0d: rows %0d and %0d are not buddies", pool, base[0], extra));
+        env.wait_cycles(300);
+        expect_fw(pool, fw, "after the BAD_BLOCK frees");
+        env.apb.rd(REG_EPOCH, e1);
+        if (e1 != e0) tb_error($sformatf("pool %0d: EPOCH %0d -> %0d over BAD_BLOCK frees", pool, e0, e1));
+        // A second free right behind the first, and one after the first has taken effect.
+        c1 = send_free(pool, base[1], 1);
+        c2 = send_free(pool, base[1], 1);
+        acl.wait_cmd(c1);
+        acl.wait_cmd(c2);
+        if (c1.status != ST_OK || c2.status != ST_BAD_BLOCK)
+          tb_error($sformatf("pool %0d: two frees of one block: %s then %s", pool, c1.status.name(),
+                             c2.status.name()));
+        if (c1.status == ST_OK) acl.held_rows[pool] -= 2;
+        acl.held_order[pool].delete(base[1]);
+        wait_for_quiet();
+        free_expect(pool, base[1], 1, ST_BAD_BLOCK, "a block freed already");
+        free_expect(pool, extra, 0, ST_OK, "the extra row");
+        acl.held_order[pool].delete(extra);
+        for (int order = 0; order <= 6; order++)
+          if (order != 1) begin
+            free_expect(pool, base[order], order, ST_OK, "exact");
+            acl.held_order[pool].delete(base[order]);
+          end
+        wait_for_quiet();
+        expect_fw(pool, init_free_words(POOL_CUT0 + pool), "after every block was freed");
+        // 64-row blocks: one per superblock, one fewer with a row held.
+        take_all(pool, -1, bases);
+        if (bases.size() != pool_rows(pool) / 64)
+          tb_error($sformatf("pool %0d: %0d 64-row blocks from the empty pool, expected %0d", pool,
+                             bases.size(), pool_rows(pool) / 64));
+        foreach (bases[i]) begin
+          free_expect(pool, bases[i], 6, ST_OK, "64-row block");
+          acl.held_order[pool].delete(bases[i]);
+        end
+        wait_for_quiet();
+        acl.alloc(pool, 0, st, extra);
+        take_all(pool, int'(extra), bases);
+        if (bases.size() != pool_rows(pool) / 64 - 1)
+          tb_error($sformatf("pool %0d: %0d 64-row blocks with row %0d held, expected %0d", pool,
+                             bases.size(), extra, pool_rows(pool) / 64 - 1));
+        foreach (bases[i]) begin
+          free_expect(pool, bases[i], 6, ST_OK, "64-row block");
+          acl.held_order[pool].delete(bases[i]);
+        end
+        free_expect(pool, extra, 0, ST_OK, "the held row");
+        acl.held_order[pool].delete(extra);
+        wait_for_quiet();
+        expect_fw(pool, init_free_words(POOL_CUT0 + pool), "at the end");
+      end
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_reset_repair: reset while repair and release work runs (Reset and init): a
+  // ROUTE_RECLAIM walking loaded tables with route commands queued behind it, an
+  // ACL_REBUILD left open, ACL_FREEs on the deferred-free list behind a held output, and a
+  // flush walk freeing a loaded trie. After each reset the registers and FREE_WORDS read
+  // their reset values, no rebuild is open (an end completes BAD_COMMAND; a start and an end
+  // complete OK with data 0), and reloaded tables answer as the models say with FREE_WORDS
+  // as the layout model predicts.
+  // ---------------------------------------------------------------------------------------
+  class audit_reset_repair_test extends audit_reset_mid_test;
+    function new();
+      super.new("audit_reset_repair");
+      max_cycles = 3_000_000;
+    endfunction
+
+    task rebuild_expect(bit phase_end, ilx_status_e want, string what);
+      ilx_cmd c = env.host.packet('{rebuild_beat(ACL_POOL_RULE, phase_end)}, '{1}, 1);
+      acl.wait_cmd(c);
+      if (c.status != want || (want == ST_OK && c.data != 0))
+        tb_error($sformatf("ACL_REBUILD %s of the rule pool (%s): %s data %0d, expected %s data 0",
+                           phase_end ? "end" : "start", what, c.status.name(), c.data, want.name()));
+    endtask
+
+    // Routes in VRFs 0..2, a few commands outstanding at a time.
+    task load_routes(int unsigned n);
+      ilx_cmd q[$];
+      for (int i = 0; i < int'(n); i++) begin
+        logic [VRF_W-1:0] vrf = VRF_W'(i % 3);
+        bit af = 1'(tb_rand(0, 1));
+        int unsigned len = af ? tb_rand(1, 64) : tb_rand(1, 32);
+        logic [63:0] p = tb_rand64();
+        q.push_back(env.host.insert(vrf, af, len, p, NH_W'(tb_rand(1, 20'hFFFFF))));
+        env.keys.gen.add_target(vrf, af, len, p);
+        if (q.size() >= 4) env.host.wait_done(q.pop_front());
+      end
+      foreach (q[i]) env.host.wait_done(q[i]);
+    endtask
+
+    // FREE_WORDS at a quiet point: route pools from the layout model, ACL pools from the rows
+    // the host holds.
+    task check_pools(string where);
+      int unsigned fw[NUM_POOLS];
+      int unsigned want[NUM_POOLS];
+      env.quiesce();
+      env.read_free_words(fw);
+      acl_free_prediction(want);
+      for (int p = 0; p < NUM_POOLS; p++) begin
+        if (p < NUM_LPM_POOLS && env.layout != null) want[p] = env.layout.free_words(p, env.model);
+        if (fw[p] != want[p])
+          tb_error($sformatf("%s: FREE_WORDS[%0d] = %0d, expected %0d", where, p, fw[p], want[p]));
+      end
+    endtask
+
+    virtual task run();
+      ilx_rule_t rules[$];
+      ilx_rule_t none[$];
+      ilx_status_e st;
+      ilx_cmd fc, c, rc;
+      int unsigned n_mid_reclaim;
+      env.keys.gen.vrfs = '{0, 1, 2};
+      for (int round = 0; round < 4; round++) begin
+        dirty_state();
+        case (round)
+          0: begin  // ROUTE_RECLAIM walking loaded tables, route commands behind it
+            load_routes(150);
+            rc = env.host.reclaim();
+            for (int i = 0; i < 4; i++)
+              void'(env.host.insert(VRF_W'(i % 3), 0, 24, {8'd10, 8'(i), 48'h0}, 20'h77));
+            while (!rc.accepted) @(posedge env.vif.clk);
+            env.wait_cycles(tb_rand(1, 120));
+            if (!rc.done) n_mid_reclaim++;
+            tb_info($sformatf("reset %s the reclaim completed", rc.done ? "after" : "before"));
+          end
+          1: begin  // a rebuild left open
+            rebuild_expect(0, ST_OK, "start, nothing out of use");
+            c = env.host.packet('{claim_beat(ACL_POOL_RULE, 0, 0)}, '{1}, 1);
+            acl.wait_cmd(c);
+            if (c.status != ST_BAD_BLOCK)
+              tb_error($sformatf("ACL_CLAIM with no superblock under rebuild: %s", c.status.name()));
+            env.wait_cycles(tb_rand(1, 60));
+          end
+          2: begin  // frees on the deferred-free list: the output is held
+            ilx_acl_root_t root = '0;
+            acl_held_block_t old[$];
+            root.valid = 1;
+            root.kind = ACL_KIND_EMPTY;
+            env.sink.hold = 1;
+            env.wait_cycles(100);
+            if (acl.live_blocks.exists(0)) old = acl.live_blocks[0];
+            acl.flip(0, root, none, fc);
+            acl.free_blocks(old, 0);
+            env.wait_cycles(tb_rand(50, 300));
+          end
+          default: begin  // a flush walk freeing a loaded trie
+            load_routes(150);
+            c = env.host.flush(0, 0, 1, 20'h0F0F0);
+            void'(env.host.flush(1, 1, 0, '0));
+            env.host.wait_done(c);
+            env.wait_cycles(tb_rand(1, 40));
+          end
+        endcase
+        env.keys.enabled = 0;
+        env.reset(tb_rand(1, 20));
+        after_reset(round);
+        rebuild_expect(1, ST_BAD_COMMAND, "end after the reset, none open");
+        rebuild_expect(0, ST_OK, "start after the reset");
+        rebuild_expect(1, ST_OK, "end after the reset");
+        env.keys.enabled = 1;
+        load_routes(60);
+        make_rules(60 + round, 120, rules);
+        acl.replace(0, rules, 16'h6A00, st, fc);
+        acl_keys.aim(0, rules);
+        if (st != ST_OK) tb_error($sformatf("replacement after reset %0d: %s", round, st.name()));
+        env.wait_cycles(3000);
+        check_pools($sformatf("reloaded after reset %0d", round));
+        // The next round starts from a clean reset.
+        env.keys.enabled = 0;
+        env.reset(tb_rand(1, 20));
+        after_reset(10 + round);
+        env.keys.enabled = 1;
+      end
+      tb_info($sformatf("resets with the reclaim still running: %0d of 1", n_mid_reclaim));
+    endtask
+  endclass
+
+  // ---------------------------------------------------------------------------------------
+  // audit_intake_update: key intake while each kind of update work is pending, at SLOT_RATIO
+  // 16, 64 and 256 (Timing). With the output always ready only the reserved cycle may refuse
+  // a key, so two refusals are at least SLOT_RATIO cycles apart and every 64 cycles take at
+  // least 64 - ceil(64 / SLOT_RATIO) keys; the latency stays 40. The work: an ACL
+  // replacement (allocs, staged writes, a flip and the old tree's frees), a ROUTE_RECLAIM
+  // of loaded tables (sent with junk in its body bits, which are ignored), and a flush
+  // whose walk frees a loaded trie after its completion.
+  // ---------------------------------------------------------------------------------------
+  class intake_gap_check extends ilx_cycle_observer;
+    bit armed;
+    int unsigned ratio;
+    longint unsigned last_refusal;
+    longint unsigned n_refusals;
+    int unsigned n_errors;
+
+    function void arm(int unsigned r);
+      armed = 1;
+      ratio = r;
+      last_refusal = 0;
+    endfunction
+
+    virtual function void on_cycle(virtual ilx_tb_if vif);
+      if (vif.rst_ni !== 1'b1 || !armed) return;
+      if (vif.key_valid === 1'b1 && vif.key_ready !== 1'b1) begin
+        n_refusals++;
+        if (last_refusal != 0 && tb_cycle - last_refusal < ratio) begin
+          n_errors++;
+          if (n_errors <= 5)
+            tb_error($sformatf("key refused %0d cycles after the previous refusal, SLOT_RATIO %0d",
+                               tb_cycle - last_refusal, ratio));
+        end
+        last_refusal = tb_cycle;
+      end
+    endfunction
+  endclass
+
+  class audit_intake_update_test extends ilx_acl_test;
+    localparam int unsigned SPEC_LATENCY = 40;  // Timing: result valid in cycle t+40
+    audit_port_check ports;
+    audit_cpl_check cpls;
+    intake_gap_check gaps;
+
+    function new();
+      super.new("audit_intake_update");
+      max_cycles = 3_000_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      install_checks(env, ports, cpls);
+      gaps = new();
+      env.observers.push_back(gaps);
+      env.sink.stall_pct = 0;
+      acl.cmd_timeout = 1_000_000;  // update work gets few slots at SLOT_RATIO 256
+    endfunction
+
+    task load_routes(logic [VRF_W-1:0] vrf, int unsigned n);
+      ilx_cmd q[$];
+      for (int i = 0; i < int'(n); i++) begin
+        bit af = 1'(tb_rand(0, 1));
+        int unsigned len = af ? tb_rand(16, 64) : tb_rand(8, 32);
+        logic [63:0] p = tb_rand64();
+        q.push_back(env.host.insert(vrf, af, len, p, NH_W'(tb_rand(1, 20'hFFFFF))));
+        env.keys.gen.add_target(vrf, af, len, p);
+        if (q.size() >= 4) env.host.wait_done(q.pop_front());
+      end
+      foreach (q[i]) env.host.wait_done(q[i]);
+    endtask
+
+    task start(int unsigned ratio);
+      set_slot_ratio(ratio);
+      env.wait_cycles(2 * 256);  // the new ratio in force
+      gaps.arm(ratio);
+      env.keys.start_measure();
+      env.sb.start_latency(tb_cycle);
+    endtask
+
+    task finish(string what, int unsigned ratio);
+      int unsigned want_min = 64 - (64 + ratio - 1) / ratio;
+      gaps.armed = 0;
+      env.keys.stop_measure();
+      env.sb.stop_latency();
+      tb_metric({"audit_update_keys_per_64_min_", what}, env.keys.win_min, $sformatf(">=%0d", want_min));
+      if (env.keys.win_count == 0) tb_error({what, ": no complete 64-cycle window"});
+      else if (env.keys.win_min < want_min)
+        tb_error($sformatf("%s: %0d keys in the worst 64-cycle window, at least %0d specified",
+                           what, env.keys.win_min, want_min));
+      for (int af = 0; af < 2; af++)
+        if (env.sb.lat_n[af] != 0 &&
+            (env.sb.lat_min[af] != SPEC_LATENCY || env.sb.lat_max[af] != SPEC_LATENCY))
+          tb_error($sformatf("%s: %s latency %0d..%0d with the output ready, specified %0d", what,
+                             af_name(af), env.sb.lat_min[af], env.sb.lat_max[af], SPEC_LATENCY));
+    endtask
+
+    // Until STATUS shows no route or ACL work left.
+    task wait_not_busy();
+      logic [31:0] st;
+      do begin
+        env.wait_cycles(16);
+        env.apb.rd(REG_STATUS, st);
+      end while (st[2:1] != 2'b00);
+    endtask
+
+    virtual task run();
+      int unsigned ratios[3];
+      ilx_rule_t rules[$];
+      ilx_status_e st;
+      ilx_cmd fc, c;
+      logic [31:0] e0, e1;
+      int unsigned n_rules[3];
+      int unsigned n_walk[3];
+      // Less work at the larger ratios: with keys every cycle it gets one slot in SLOT_RATIO.
+      ratios = '{16, 64, 256};
+      n_rules = '{400, 150, 40};
+      n_walk = '{60, 30, 15};
+      env.keys.gen.vrfs = '{0, 1, 2};
+      env.keys.gap_pct = 30;
+      load_routes(0, 60);
+      load_routes(2, 30);
+      env.keys.gap_pct = 0;
+      foreach (ratios[i]) begin
+        int unsigned r = ratios[i];
+        // ACL replacement
+        make_rules(700 + i, n_rules[i], rules);
+        acl_keys.aim(i, rules);
+        start(r);
+        acl.replace(i, rules, 16'(16'hC100 + i), st, fc);
+        if (st != ST_OK) tb_error($sformatf("replacement at SLOT_RATIO %0d: %s", r, st.name()));
+        wait_not_busy();
+        finish($sformatf("acl_r%0d", r), r);
+        env.wait_cycles(500);
+        // ROUTE_RECLAIM with junk body bits
+        env.host.wait_idle();
+        env.wait_cycles(300);
+        env.apb.rd(REG_EPOCH, e0);
+        start(r);
+        begin
+          logic [AXIS_W-1:0] b = ilx_cmd_host::header(OP_ROUTE_RECLAIM, 1, '0);
+          b[AXIS_W-1:32] = {tb_rand64(), tb_rand64(), tb_rand64(), tb_rand64()};
+          c = env.host.packet('{b}, '{1}, 1);
+        end
+        acl.wait_cmd(c);
+        finish($sformatf("reclaim_r%0d", r), r);
+        env.apb.rd(REG_EPOCH, e1);
+        if (c.status != ST_OK || c.epoch != e0 || e1 != e0)
+          tb_error($sformatf("ROUTE_RECLAIM with body bits set: %s epoch %0d, EPOCH %0d -> %0d",
+                             c.status.name(), c.epoch, e0, e1));
+        check_words($sformatf("after the reclaim at SLOT_RATIO %0d", r), c.data);
+        // Flush walk
+        env.keys.gap_pct = 30;
+        load_routes(1, n_walk[i]);
+        env.keys.gap_pct = 0;
+        env.host.wait_idle();
+        env.wait_cycles(300);
+        start(r);
+        env.flush(1, i[0], 1, NH_W'(20'h0F100 + i), c);
+        env.flush(1, !i[0], 0, '0, c);
+        wait_not_busy();
+        finish($sformatf("flush_r%0d", r), r);
+      end
+      set_slot_ratio(TB_SLOT_RATIO);
+      tb_info($sformatf("keys refused in the measured spans: %0d", gaps.n_refusals));
+    endtask
+
+    // FREE_WORDS of the route pools against the layout model, and a reclaim's data against
+    // the words the live tries hold (the default build reserves delete blocks apart).
+    task check_words(string where, int unsigned reclaim_data);
+      int unsigned fw[NUM_POOLS];
+      int unsigned used;
+      if (env.layout == null) return;
+      env.quiesce();
+      env.read_free_words(fw);
+      used = 0;
+      for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+        int unsigned want = env.layout.free_words(p, env.model);
+        used += init_free_words(p) - want;
+        if (fw[p] != want)
+          tb_error($sformatf("%s: FREE_WORDS[%0d] = %0d, layout model predicts %0d", where, p,
+                             fw[p], want));
+      end
+      if (reclaim_data != used)
+        tb_error($sformatf("%s: ROUTE_RECLAIM data %0d, the live tries hold %0d words", where,
+                           reclaim_data, used));
+    endtask
+  endclass
+
   audit_route_status_test audit_route_status_inst = new();
   audit_route_status_test audit_replace_same_nh_inst = new("audit_replace_same_nh", 1);
   audit_full_node_test audit_full_node_inst = new();
@@ -1860,4 +2461,8 @@ package audit_pkg;
   audit_acl_stall_test audit_acl_stall_inst = new();
   audit_reset_mid_test audit_reset_mid_inst = new();
   audit_intake_test audit_intake_inst = new();
+  audit_ecc_filter_test audit_ecc_filter_inst = new();
+  audit_acl_free_exact_test audit_acl_free_exact_inst = new();
+  audit_reset_repair_test audit_reset_repair_inst = new();
+  audit_intake_update_test audit_intake_update_inst = new();
 endpackage
