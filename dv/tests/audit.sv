@@ -615,8 +615,8 @@ package audit_pkg;
     audit_cpl_check cpls;
     int unsigned held[NUM_ACL_POOLS][int unsigned];  // base -> order
 
-    function new();
-      super.new("audit_acl_order");
+    function new(string name = "audit_acl_order");
+      super.new(name);
       max_cycles = 800_000;
     endfunction
 
@@ -2449,6 +2449,44 @@ package audit_pkg;
     endtask
   endclass
 
+  // ---------------------------------------------------------------------------------------
+  // audit_route_backpressure and audit_acl_order_backpressure: the route-outcome burst and
+  // the ACL class order with every stream throttled at once (Ports): idle cycles between
+  // command beats, completions and results refused in bursts, keys offered with gaps. The
+  // checks are those of audit_route_status and audit_acl_order.
+  // ---------------------------------------------------------------------------------------
+  function automatic void throttle_all(ilx_env env);
+    env.host.cmd_gap_pct = 30;
+    env.host.cpl_stall_pct = 40;
+    env.sink.stall_pct = 40;
+    env.sink.burst_max = 16;
+    env.keys.gap_pct = 20;
+  endfunction
+
+  class audit_route_backpressure_test extends audit_route_status_test;
+    function new();
+      super.new("audit_route_backpressure");
+      max_cycles = 1_000_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      throttle_all(env);
+    endfunction
+  endclass
+
+  class audit_acl_order_backpressure_test extends audit_acl_order_test;
+    function new();
+      super.new("audit_acl_order_backpressure");
+      max_cycles = 1_200_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      throttle_all(env);
+    endfunction
+  endclass
+
   audit_route_status_test audit_route_status_inst = new();
   audit_route_status_test audit_replace_same_nh_inst = new("audit_replace_same_nh", 1);
   audit_full_node_test audit_full_node_inst = new();
@@ -2465,4 +2503,6 @@ package audit_pkg;
   audit_acl_free_exact_test audit_acl_free_exact_inst = new();
   audit_reset_repair_test audit_reset_repair_inst = new();
   audit_intake_update_test audit_intake_update_inst = new();
+  audit_route_backpressure_test audit_route_backpressure_inst = new();
+  audit_acl_order_backpressure_test audit_acl_order_backpressure_inst = new();
 endpackage
