@@ -2487,6 +2487,92 @@ package audit_pkg;
     endfunction
   endclass
 
+  // ---------------------------------------------------------------------------------------
+  // audit_cpl_epoch_route and audit_cpl_epoch_acl: every completion's epoch lies between
+  // the epoch when its first beat was taken and the epoch when it left (Completion: the
+  // epoch after the visible write, or the epoch when the command completed), for route
+  // outcomes, ACL commands and packets the framer rejects. One cycle of slack each side.
+  // ---------------------------------------------------------------------------------------
+  class cpl_epoch_check extends ilx_cpl_listener;
+    epoch_t epoch_at[longint unsigned];  // EPOCH as the ports saw it, per cycle
+    ilx_cmd waiting[$];
+    longint unsigned n_checked;
+
+    virtual function void on_cpl(ilx_cmd c);
+      if (!c.aborted && c.accepted && !tb_ports_only) waiting.push_back(c);
+    endfunction
+
+    function void on_cycle(epoch_t now);
+      epoch_at[tb_cycle] = now;
+      while (waiting.size() != 0 && waiting[0].t_done + 1 < tb_cycle) begin
+        ilx_cmd c = waiting.pop_front();
+        epoch_t lo = epoch_at.exists(c.t_first - 1) ? epoch_at[c.t_first - 1] : 0;
+        epoch_t hi = epoch_at[c.t_done + 1];
+        n_checked++;
+        if (c.epoch < lo || c.epoch > hi)
+          tb_error($sformatf("%s: completion epoch %0d, outside [%0d, %0d] (first beat taken to completion left)",
+                             c.describe(), c.epoch, lo, hi));
+      end
+    endfunction
+  endclass
+
+  class cpl_epoch_tap extends ilx_cycle_observer;
+    cpl_epoch_check check;
+
+    virtual function void on_cycle(virtual ilx_tb_if vif);
+      if (vif.rst_ni === 1'b1) check.on_cycle(epoch_t'(vif.epoch));
+    endfunction
+  endclass
+
+  function automatic cpl_epoch_check install_epoch_check(ilx_env env);
+    cpl_epoch_check check = new();
+    cpl_epoch_tap tap = new();
+    tap.check = check;
+    env.observers.push_back(tap);
+    env.host.listeners.push_back(check);
+    return check;
+  endfunction
+
+  class audit_cpl_epoch_route_test extends audit_route_status_test;
+    cpl_epoch_check epochs;
+
+    function new();
+      super.new("audit_cpl_epoch_route");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      epochs = install_epoch_check(env);
+      env.host.cpl_stall_pct = 20;
+    endfunction
+
+    virtual task run();
+      super.run();
+      tb_info($sformatf("completion epochs checked: %0d", epochs.n_checked));
+      if (epochs.n_checked < 100) tb_error("too few completion epochs checked");
+    endtask
+  endclass
+
+  class audit_cpl_epoch_acl_test extends audit_acl_order_test;
+    cpl_epoch_check epochs;
+
+    function new();
+      super.new("audit_cpl_epoch_acl");
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      epochs = install_epoch_check(env);
+      env.host.cpl_stall_pct = 20;
+    endfunction
+
+    virtual task run();
+      super.run();
+      tb_info($sformatf("completion epochs checked: %0d", epochs.n_checked));
+      if (epochs.n_checked < 100) tb_error("too few completion epochs checked");
+    endtask
+  endclass
+
   audit_route_status_test audit_route_status_inst = new();
   audit_route_status_test audit_replace_same_nh_inst = new("audit_replace_same_nh", 1);
   audit_full_node_test audit_full_node_inst = new();
@@ -2505,4 +2591,6 @@ package audit_pkg;
   audit_intake_update_test audit_intake_update_inst = new();
   audit_route_backpressure_test audit_route_backpressure_inst = new();
   audit_acl_order_backpressure_test audit_acl_order_backpressure_inst = new();
+  audit_cpl_epoch_route_test audit_cpl_epoch_route_inst = new();
+  audit_cpl_epoch_acl_test audit_cpl_epoch_acl_inst = new();
 endpackage
