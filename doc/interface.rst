@@ -218,6 +218,8 @@ status name           when
 4      BAD_LENGTH     IPv4 len > 32, IPv6 len > 64
 5      BAD_VRF        vrf >= VRF_COUNT
 6      BAD_COMMAND    framing error, unknown opcode, ACL field out of range
+                      (ACL_WRITE_RULE: bank >= RULES_PER_BUCKET, so 4..7 in
+                      the 4-rule build, or row >= RULE_ROWS; nothing written)
 7      ECC_ERROR      route command that met an uncorrectable word; nothing
                       changed. ACL_FREE into a superblock whose allocator
                       map word is unreadable (nothing changes). ACL_CLAIM

@@ -1,4 +1,5 @@
-# ilx_commit unit test (Verilator, assertions on, random initial state).
+# ilx_commit unit test (Verilator, assertions on, random initial state), built with 8
+# and with 4 rules per bucket.
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(REPO_ROOT)/build/commit
 VERILATOR ?= verilator
@@ -15,15 +16,17 @@ RTL := $(REPO_ROOT)/rtl/ilx_pkg.sv \
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
           -j $(JOBS) --build-jobs $(JOBS) \
           -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-          --top-module tb_commit --Mdir $(BUILD_DIR) -o Vtb_commit
+          --top-module tb_commit
 
 .PHONY: run clean
-run: $(BUILD_DIR)/Vtb_commit
-	$(BUILD_DIR)/Vtb_commit +verilator+seed+$(SEED) +verilator+rand+reset+2
+run: $(BUILD_DIR)/rpb8/Vtb_commit $(BUILD_DIR)/rpb4/Vtb_commit
+	$(BUILD_DIR)/rpb8/Vtb_commit +verilator+seed+$(SEED) +verilator+rand+reset+2
+	$(BUILD_DIR)/rpb4/Vtb_commit +verilator+seed+$(SEED) +verilator+rand+reset+2
 
-$(BUILD_DIR)/Vtb_commit: $(RTL) tb_commit.sv
-	mkdir -p $(BUILD_DIR)
-	$(VERILATOR) $(VFLAGS) $(RTL) tb_commit.sv
+$(BUILD_DIR)/rpb%/Vtb_commit: $(RTL) tb_commit.sv
+	mkdir -p $(BUILD_DIR)/rpb$*
+	$(VERILATOR) $(VFLAGS) -GRULES_PER_BUCKET=$* --Mdir $(BUILD_DIR)/rpb$* -o Vtb_commit \
+	  $(RTL) tb_commit.sv
 
 clean:
 	rm -rf $(BUILD_DIR)

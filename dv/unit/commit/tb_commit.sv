@@ -1,9 +1,10 @@
 // Unit test of ilx_commit: reserved-slot ratio, visible-write grant and epoch,
 // ACL command ordering against a stub allocator and stub ACL pipe ports.
-module tb_commit;
+module tb_commit
   import ilx_pkg::*;
-
-  localparam int unsigned RULES_PER_BUCKET = 8;
+#(
+    parameter int unsigned RULES_PER_BUCKET = 8  // 4 in the second build of the Makefile
+);
   localparam int unsigned ACL_STAGE_DEPTH = 4;
   localparam int unsigned ACL_TABLES = 16;
   localparam int unsigned CUT_DEPTH = 512;
@@ -490,7 +491,9 @@ module tb_commit;
       case ($urandom_range(
           5, 0
       ))
-        0: acl_cmd.pool = 3'd7;
+        0:
+        acl_cmd.pool = (acl_cmd.opcode == OP_ACL_WRITE_RULE) ?
+            3'($urandom_range(7, (RULES_PER_BUCKET < 8) ? RULES_PER_BUCKET : 7)) : 3'd7;
         1: acl_cmd.order = 3'd7;
         2: acl_cmd.addr = CUT_PTR_W'($urandom_range(4095, CUT_DEPTH));
         3: acl_cmd.table_id = ACL_TABLE_W'($urandom_range(63, ACL_TABLES));
@@ -955,6 +958,55 @@ module tb_commit;
     test_acl_commands("acl_write_node_ranges", 0, 0, 0, 60, 80, 1'b1, 1'b0);
   endtask
 
+  // ACL_WRITE_RULE range cases: every bank of the 3-bit field (banks at or past
+  // RULES_PER_BUCKET complete BAD_COMMAND, nothing staged), rows at RULE_ROWS - 1
+  // and RULE_ROWS; a flip behind them waits only for the good writes.
+  task automatic add_rule(input int bank, input int row, input bit expect_bad);
+    ilx_acl_cmd_t acl_cmd;
+    acl_cmd = '0;
+    acl_cmd.opcode = OP_ACL_WRITE_RULE;
+    acl_cmd.pool = 3'(bank);
+    acl_cmd.addr = CUT_PTR_W'(row);
+    acl_cmd.rule = ilx_rule_t'({12{$urandom}});
+    check(cmd_is_bad(acl_cmd) == expect_bad, $sformatf(
+          "model: rule case bank %0d row %0d bad %0d, spec says %0d",
+          bank,
+          row,
+          cmd_is_bad(
+              acl_cmd
+          ),
+          expect_bad
+          ));
+    directed.push_back(acl_cmd);
+    directed_status.push_back(ST_OK);
+  endtask
+
+  task automatic test_rule_ranges();
+    ilx_acl_cmd_t flip;
+    for (int round = 0; round < 2; round++) begin
+      for (int bank = 0; bank < 8; bank++) begin
+        add_rule(bank, RULE_ROWS - 1 - round, bank >= int'(RULES_PER_BUCKET));
+        add_rule(bank, RULE_ROWS + round, 1);
+        add_rule(bank, 1023, 1);
+      end
+      for (int bank = 7; bank >= 0; bank--) begin
+        add_rule(bank, bank + 8 * round, bank >= int'(RULES_PER_BUCKET));
+      end
+      flip = '0;
+      flip.opcode = OP_ACL_FLIP;
+      flip.table_id = ACL_TABLE_W'(round);
+      flip.root = '{
+          valid: 1'b1,
+          kind: ACL_KIND_LEAF,
+          row: CUT_PTR_W'(3),
+          default_action: 16'h1234
+      };
+      directed.push_back(flip);
+      directed_status.push_back(ST_OK);
+    end
+    test_acl_commands("acl_write_rule_ranges", 0, 0, 0, 60, 80, 1'b1, 1'b0);
+  endtask
+
   // ACL_FREE completions from the allocator's check: OK, BAD_BLOCK, and
   // ECC_ERROR when the superblock's map word was unreadable.
   task automatic test_free_status();
@@ -1077,10 +1129,12 @@ module tb_commit;
     test_acl_commands("acl_overfull_host", 300, 5, 5, 20, 70, 1'b0, 1'b0);
     test_acl_commands("acl_flips_vs_route", 200, 0, 40, 80, 90, 1'b1, 1'b1);
     test_node_ranges();
+    test_rule_ranges();
     test_free_status();
     test_repair_commands();
 
-    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    $display("RULES_PER_BUCKET %0d: %0d passed, %0d failed", RULES_PER_BUCKET, tests_passed,
+             tests_failed);
     $finish;
   end
 
