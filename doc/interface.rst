@@ -223,11 +223,12 @@ status name           when
 7      ECC_ERROR      route command that met an uncorrectable word; nothing
                       changed. ACL_FREE into a superblock whose allocator
                       map word is unreadable (nothing changes). ACL_CLAIM
-                      whose map word is unreadable. A command packet with an
-                      uncorrectable beat (not executed)
+                      whose map word is unreadable, or into a superblock
+                      left out of the rebuild (nothing changes). A command
+                      packet with an uncorrectable beat (not executed)
 8      BAD_BLOCK      ACL_FREE of anything but an exact allocated block;
-                      ACL_CLAIM of a block that is not under rebuild or
-                      overlaps a claimed block
+                      ACL_CLAIM with no rebuild open, into a superblock in
+                      use, or overlapping a claimed block
 ====== ============== =========================================================
 
 Route commands
@@ -299,12 +300,15 @@ only when its root flips.
      out of use. ``data`` = superblocks taken into the rebuild (0 is legal).
   2. ACL_CLAIM marks one block the host still uses as allocated. BAD_BLOCK
      (nothing changes) when the pool has no rebuild open, the block is not
-     aligned or out of range, lies in a superblock that is not under rebuild,
-     or overlaps a block already claimed; ECC_ERROR when its map word reads
-     back uncorrectable (the superblock stays out of use and is left out at
-     the end).
+     aligned or out of range, lies in a superblock in use, or overlaps a
+     block already claimed; ECC_ERROR when its map word reads back
+     uncorrectable (the superblock stays out of use and is left out at the
+     end). Every later claim of an aligned block in that superblock, or in one
+     taken out of use after the start, completes ECC_ERROR without a read
+     (nothing changes, nothing logged).
   3. ACL_REBUILD end puts the rebuilt superblocks back in use; FREE_WORDS
-     counts their free words again. ``data`` = those free words (rows).
+     counts their free words again. ``data`` = those free words (rows); a
+     superblock left out counts 0 and stays out of use until the next start.
 
   ACL_ALLOC during a rebuild allocates only from superblocks in use. A start
   while the pool's rebuild is open, or an end without one, completes

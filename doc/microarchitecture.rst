@@ -210,7 +210,8 @@ RB_OPEN       waits until no deferred free of the pool is queued; scans the flag
               it rebuilt (still out of use); answers the count
 CLAIM         only into a rebuilt superblock of an open repair, else
               ``ALLOC_BAD_BLOCK``; an unreadable word answers ``ALLOC_ECC`` and
-              drops the rebuilt mark; FREE_WORDS unchanged
+              drops the rebuilt mark; into a superblock out of use and not
+              rebuilt, ``ALLOC_ECC`` with no read; FREE_WORDS unchanged
 RB_END        scans the rebuilt superblocks: each that reads back clean is in use
               again with its summary; adds their free words to FREE_WORDS and
               answers that sum

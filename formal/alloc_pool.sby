@@ -6,9 +6,10 @@
 # 18 cycles with claims, map errors and rebuilds too); reachability of the error
 # and rebuild paths (cover, 40 cycles). An ACL pool (no scratch, repairs in
 # place of rebuilds, FREE_WORDS over superblocks in use): allocs only in use,
-# claims only under an open repair, repair counts, conservation (bounded: 20
-# cycles); reachability of a claim, a claim reading an unreadable word and an
-# end returning part of a superblock (cover, 60 cycles).
+# claims only under an open repair, ALLOC_ECC exactly for a superblock left out
+# of it, repair counts, conservation (bounded: 20 cycles); reachability of a
+# claim, a claim reading an unreadable word, a claim into a superblock already
+# left out and an end returning part of a superblock (cover, 60 cycles).
 [tasks]
 scratch
 noscratch

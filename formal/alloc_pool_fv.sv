@@ -486,6 +486,9 @@ module alloc_pool_fv
     if (rst_ni && ACL_EN) begin
       c_acl_claim_ok : cover (rsp_valid && op_claim && rsp.status == ALLOC_OK);
       c_acl_claim_ecc : cover (rsp_valid && op_claim && rsp.status == ALLOC_ECC);
+      // a claim into a superblock already left out of the repair: answered unread
+      c_acl_claim_dropped : cover (rsp_valid && op_claim && rsp.status == ALLOC_ECC &&
+                                   !u_pool.rb_read_q);
       c_acl_end_words : cover (rsp_valid && op_rb_end && rsp.status == ALLOC_OK && rsp.base != 0 &&
                                rsp.base != 64);
     end
@@ -884,6 +887,13 @@ module alloc_pool_fv
             assert (!(valid_block(op_base, op_order) && open_s && rb_s[op_base[SB_OFF_W+:SB_W]] &&
                       shadow_block_free(op_base, op_order)));
           end
+        end
+        // ALLOC_ECC exactly for a superblock out of use and left out of the repair,
+        // whether this claim read it unreadable or an earlier operation did
+        if (op_claim && open_s && valid_block(op_base, op_order)) begin
+          a_acl_claim_ecc :
+          assert ((rsp.status == ALLOC_ECC) == (dead_s[op_base[SB_OFF_W+:SB_W]] &&
+                                                !rb_s[op_base[SB_OFF_W+:SB_W]]));
         end
         if (op_rb_open) begin
           a_acl_open :

@@ -450,8 +450,9 @@ module ilx_alloc_pool
     base_rebuilt = base_rebuilt & base_valid;
   end
 
-  // ACL pools claim only into superblocks under rebuild (BAD_BLOCK otherwise);
-  // route pools claim after a full rebuild, into superblocks in use.
+  // ACL pools claim only into superblocks under rebuild (BAD_BLOCK otherwise,
+  // ALLOC_ECC if out of use); route pools claim after a full rebuild, into
+  // superblocks in use.
   assign acl_claim = ACL_EN & (op_kind_q == KIND_CLAIM);
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -476,6 +477,8 @@ module ilx_alloc_pool
           sb_q <= op_base_q[SB_OFF_W+:SB_W];
           read_q <= acl_open_q & base_rebuilt;
           rb_read_q <= acl_open_q & base_rebuilt;
+          // out of use and left out of the repair: known unreadable, ALLOC_ECC unread
+          dead_q <= acl_open_q & base_dead & ~base_rebuilt;
         end else if (op_kind_q == KIND_RB_OPEN || op_kind_q == KIND_RB_END) begin
           read_q <= 1'b0;  // refused repair step: nothing read, nothing changes
         end else if (op_kind_q != KIND_ALLOC) begin

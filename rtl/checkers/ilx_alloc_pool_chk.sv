@@ -383,6 +383,12 @@ module ilx_alloc_pool_chk
     ) && shadow_free(
         op_base, op_order
     ))));
+    // ALLOC_ECC exactly for a superblock out of use and left out of the repair,
+    // whether this claim read it unreadable or an earlier operation did
+    a_claim_ecc :
+    assert property (claim_rsp && open_s && valid_block(
+        op_base, op_order
+    ) |-> (rsp_o.status == ALLOC_ECC) == (dead_s[op_base/SB_WORDS] && !rb_s[op_base/SB_WORDS]));
     // repair steps: an open takes every superblock out of use, waits for the
     // deferred frees of the pool; an end returns the free words under repair
     a_rb_open_data :

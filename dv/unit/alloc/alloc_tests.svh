@@ -742,8 +742,22 @@ task automatic test_acl_repair();
   pool_op(p, ALLOC_OP_CLAIM, 4, bad_sb * 64, status, base);
   if (status != ALLOC_ECC) error("claim reading an unreadable rebuilt word not ALLOC_ECC");
   expect_ecc(p, seen, bad_sb, 1'b1);
-  pool_op(p, ALLOC_OP_CLAIM, 0, bad_sb * 64 + 32, status, base);  // left out: no longer under rebuild
-  if (status != ALLOC_BAD_BLOCK) error("claim into a superblock left out not refused");
+  // later claims into it (the block again, another, the whole superblock, one
+  // misaligned) read nothing: ALLOC_ECC except the misaligned one, nothing changes
+  quiesce();
+  seen = ecc_seen[p];
+  words = free_words[p];
+  pool_op(p, ALLOC_OP_CLAIM, 4, bad_sb * 64, status, base);
+  if (status != ALLOC_ECC) error("second claim of a block left out not ALLOC_ECC");
+  pool_op(p, ALLOC_OP_CLAIM, 0, bad_sb * 64 + 32, status, base);
+  if (status != ALLOC_ECC) error("claim into a superblock left out not ALLOC_ECC");
+  pool_op(p, ALLOC_OP_CLAIM, 6, bad_sb * 64, status, base);
+  if (status != ALLOC_ECC) error("claim of a whole superblock left out not ALLOC_ECC");
+  pool_op(p, ALLOC_OP_CLAIM, 2, bad_sb * 64 + 2, status, base);
+  if (status != ALLOC_BAD_BLOCK) error("misaligned claim into a superblock left out not refused");
+  quiesce();
+  if (ecc_seen[p] != seen) error("a claim read a superblock left out of the repair");
+  if (free_words[p] != words) error("free words changed by claims into a superblock left out");
   // frees into a superblock under rebuild change nothing
   acl_defer(p, 0, 3, status);
   if (status != ALLOC_ECC) error("deferred free into a superblock under rebuild not ALLOC_ECC");

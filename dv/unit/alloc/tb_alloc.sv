@@ -295,9 +295,12 @@ module tb_alloc;
   function automatic ilx_alloc_status_e expect_status(int unsigned p, ilx_alloc_op_e op,
                                                       int unsigned order, int unsigned base);
     if (!model[p].valid_block(base, order)) return ALLOC_BAD_BLOCK;
-    // ACL pools claim only under an open repair, into a superblock under rebuild
+    // ACL pools claim only under an open repair, into a superblock under rebuild;
+    // one out of use and left out of the repair answers ALLOC_ECC
     if (op == ALLOC_OP_CLAIM && p >= NUM_LPM_POOLS) begin
-      if (!model[p].rb_open || !model[p].rb_sb[base/64]) return ALLOC_BAD_BLOCK;
+      if (!model[p].rb_open) return ALLOC_BAD_BLOCK;
+      if (model[p].dead_sb[base/64] && !model[p].rb_sb[base/64]) return ALLOC_ECC;
+      if (!model[p].rb_sb[base/64]) return ALLOC_BAD_BLOCK;
       return model[p].block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
     end
     if (model[p].dead_sb[base/64]) return ALLOC_ECC;
