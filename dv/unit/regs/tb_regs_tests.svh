@@ -456,6 +456,14 @@ task automatic test_dispatch_all_opcodes();
     end
   end
   for (int n = 0; n < 300; n++) send_good_random();
+  // ACL_WRITE_RULE of every bank of its 3-bit field reaches the ACL class as sent:
+  // the bank range (RULES_PER_BUCKET) is checked there, not by the framer
+  for (int bank = 0; bank < 8; bank++) begin
+    ilx_acl_cmd_t cmd = rand_acl_cmd(OP_ACL_WRITE_RULE, new_tag());
+    cmd.pool = 3'(bank);
+    acl_expected.push_back(cmd);
+    send_packet(encode_acl(cmd));
+  end
   drain("dispatch");
 endtask
 
