@@ -192,8 +192,8 @@ point                          observed                                         
                                pool 7)
 ``cp_acl_claim_ok``            ACL_CLAIM OK                                             ecc_acl_rebuild
 ``cp_acl_claim_bad_block``     ACL_CLAIM BAD_BLOCK                                      ecc_acl_rebuild, cmd_hostile
-``cp_acl_claim_ecc_error``     ACL_CLAIM ECC_ERROR (map word bad again under the        ecc_acl_rebuild
-                               rebuild)
+``cp_acl_claim_ecc_error``     ACL_CLAIM ECC_ERROR (map word bad again under the        ecc_acl_rebuild,
+                               rebuild)                                                 ecc_acl_claim_again
 ``cp_result_fifo_marked``      result with lpm_ecc, acl_ecc and every answer field 0    ecc_result_fifo
 ``cp_cmd_fifo_ue_packet``      ACL_WRITE_RULE ECC_ERROR (a beat uncorrectable in the    ecc_cmd_fifo
                                command FIFO)

@@ -649,7 +649,90 @@ package ecc_rebuild_pkg;
     endtask
   endclass
 
+  // Claims after a claim answered ECC_ERROR (interface specification, ACL_REBUILD and
+  // ACL_CLAIM): every later claim of an aligned block in that superblock completes ECC_ERROR
+  // without a read (no record, ECC_UNCORR_COUNT unchanged) and changes nothing; the end
+  // returns only the other superblock's free words, the first stays out of use, and the next
+  // start takes it in again.
+  class ecc_acl_claim_again_test extends ecc_acl_rebuild_test;
+    function new();
+      super.new("ecc_acl_claim_again");
+    endfunction
+
+    virtual task run();
+      int unsigned s0, s1, first_bad;
+      int pick;
+      int unsigned none[$];
+      acl_held_block_t in_s0[$];
+      logic [31:0] c0, u0, u1;
+      ecc_record_t recs[$];
+      setup();
+      if (tb_errors != 0) return;
+      pick = pick_live_superblock(none);
+      s1   = SUPERBLOCKS - 1;
+      if (pick < 0 || pick == int'(s1) || held_in(s1) != 0) begin
+        tb_error($sformatf("no live superblock apart from an unused last one (pick %0d)", pick));
+        return;
+      end
+      s0 = pick;
+      blocks_in(s0, in_s0);
+      tb_info($sformatf("superblock %0d: %0d blocks, %0d words held", s0, in_s0.size(), held_in(s0)
+              ));
+      clear_filters();
+      break_map(s0, 0);
+      detect_by_free(s0, "live superblock");
+      break_map(s1, 1);
+      detect_by_free(s1, "unused superblock");
+      expect_map_records('{s0, s1}, "two bad map words");
+      check_free("two superblocks out of use");
+      rebuild_expect(0, ST_OK, 2, "start");
+      // One claim into s0 goes through, then s0's rewritten word goes bad under the next.
+      first_bad = 0;
+      if (in_s0.size() > 1) begin
+        claim_expect(pool, in_s0[0].base, in_s0[0].order, ST_OK, "first block in s0");
+        first_bad = 1;
+      end
+      clear_filters();
+      break_map(s0, 2);
+      claim_expect(pool, in_s0[first_bad].base, in_s0[first_bad].order, ST_ECC_ERROR,
+                   "claim reading the bad word");
+      expect_map_records('{s0}, "map word bad under the rebuild");
+      // Every later claim into s0: ECC_ERROR, nothing read, nothing changed.
+      read_counts(c0, u0);
+      foreach (in_s0[i])
+        expect_no_change($sformatf("claim again of block %0d", in_s0[i].base), claim_beat(
+                         pool, in_s0[i].base, in_s0[i].order), ST_ECC_ERROR);
+      expect_no_change("claim of a free word in s0", claim_beat(pool, free_word_in(s0), 0),
+                       ST_ECC_ERROR);
+      expect_no_change("claim of all of s0", claim_beat(pool, s0 * SUPERBLOCK, MAX_ORDER),
+                       ST_ECC_ERROR);
+      expect_no_change("misaligned claim in s0", claim_beat(pool, s0 * SUPERBLOCK + 1, 1),
+                       ST_BAD_BLOCK);
+      read_counts(c0, u1);
+      if (u1 != u0)
+        tb_error($sformatf("ECC_UNCORR_COUNT %0d -> %0d: a claim read s0 again", u0, u1));
+      ecc_drain(1, recs);
+      foreach (recs[i])
+        tb_error($sformatf("record after the repeated claims: %s", record_str(recs[i])));
+      // End: only s1 comes back (all 64 words free); s0 stays out of use.
+      rebuild_expect(1, ST_OK, SUPERBLOCK, "end with s0 left out");
+      out_of_use.delete(s1);
+      check_free("after the end");
+      expect_no_change("claim in s0 after the end", claim_beat(pool, in_s0[0].base, in_s0[0].order),
+                       ST_BAD_BLOCK);
+      // The next start takes s0 in again; the host claims all of its blocks.
+      rebuild_expect(0, ST_OK, 1, "second start");
+      foreach (in_s0[i]) claim_expect(pool, in_s0[i].base, in_s0[i].order, ST_OK, "block in s0");
+      rebuild_expect(1, ST_OK, SUPERBLOCK - held_in(s0), "second end");
+      out_of_use.delete(s0);
+      check_free("after the second rebuild");
+      fill_and_free("fill after the repairs");
+      check_free("end");
+    endtask
+  endclass
+
   ecc_acl_rebuild_test ecc_acl_rebuild_inst = new();
+  ecc_acl_claim_again_test ecc_acl_claim_again_inst = new();
   ecc_acl_rebuild_empty_test ecc_acl_rebuild_empty_inst = new();
   ecc_acl_rebuild_free_test ecc_acl_rebuild_free_inst = new();
 endpackage

@@ -22,6 +22,7 @@ package param_acl_pkg;
   class param_acl_bucket_test extends ilx_acl_test;
     int unsigned wins[int unsigned][int unsigned];  // table, bank -> results won
     int unsigned n_default[int unsigned];
+    int unsigned bucket_row[int unsigned];  // table -> its bucket's rule row
     ilx_key_t key_of[logic [TAG_W-1:0]];
 
     function new(string name);
@@ -66,6 +67,7 @@ package param_acl_pkg;
         tb_error($sformatf("ACL_ALLOC of one rule row: %s", st.name()));
         return;
       end
+      bucket_row[table_id] = row;
       for (int b = 0; b < int'(TB_RULES_PER_BUCKET); b++) begin
         rules.push_back(bucket_rule(table_id, b));
         acl.write_rule(b, row, rules[$]);
@@ -97,6 +99,10 @@ package param_acl_pkg;
       end
     endtask
 
+    // Between the loads and the lookups the run checks; the base test has none.
+    virtual task after_load();
+    endtask
+
     virtual task run();
       int unsigned want[NUM_POOLS];
       env.check_param_regs();
@@ -105,6 +111,7 @@ package param_acl_pkg;
       join_none
       load_bucket(TABLE_PRIO);
       load_bucket(TABLE_TIE);
+      after_load();
       env.wait_cycles(20_000);
       foreach (wins[t]) foreach (wins[t][b])
         tb_info($sformatf("table %0d bank %0d won %0d", t, b, wins[t][b]));
@@ -120,6 +127,75 @@ package param_acl_pkg;
     endtask
   endclass
 
+  // ACL_WRITE_RULE to a bank at or past RULES_PER_BUCKET (4..7 in the 4-rule build) completes
+  // BAD_COMMAND and writes nothing (interface specification, completion status), even on the
+  // row of a live bucket and with a rule that would win every key; FREE_WORDS and the epoch
+  // stay, a later flip is not held, and the buckets keep their winners under lookups.
+  class param_acl_bank_range_test extends param_acl_bucket_test;
+    localparam int unsigned TABLE_AFTER = 11;  // loaded behind the refused writes
+
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    function ilx_rule_t greedy_rule(int unsigned bank);
+      ilx_rule_t r = '0;
+      r.valid = 1;
+      r.sport_hi = '1;
+      r.dport_hi = '1;
+      r.prio = '0;  // lowest value: would beat every rule of the bucket
+      r.action = ACTION_W'(16'hBAD0 | bank);
+      r.rule_num = RULE_NUM_W'(200 + bank);
+      return r;
+    endfunction
+
+    task expect_bad_rule(int unsigned bank, int unsigned row);
+      logic [AXIS_W-1:0] beat0, beat1;
+      ilx_cmd c;
+      rule_beats(bank, row, greedy_rule(bank), beat0, beat1);
+      c = env.host.packet('{beat0, beat1}, '{0, 1}, 1);
+      acl.wait_cmd(c);
+      if (c.status != ST_BAD_COMMAND || c.opcode != OP_ACL_WRITE_RULE || c.data != 0)
+        tb_error($sformatf(
+                 "ACL_WRITE_RULE bank %0d row %0d: %s data %0d, expected BAD_COMMAND",
+                 bank,
+                 row,
+                 c.status.name(),
+                 c.data
+                 ));
+    endtask
+
+    virtual task after_load();
+      int unsigned fw0[NUM_POOLS], fw1[NUM_POOLS];
+      logic [31:0] e0, e1;
+      int unsigned refused;
+      if (TB_RULES_PER_BUCKET >= 8) begin
+        tb_error("this test needs a build with fewer than 8 rules per bucket");
+        return;
+      end
+      env.wait_cycles(2_000);
+      env.read_free_words(fw0);
+      env.apb.rd(REG_EPOCH, e0);
+      refused = 0;
+      for (int unsigned bank = TB_RULES_PER_BUCKET; bank < 8; bank++) begin
+        expect_bad_rule(bank, bucket_row[TABLE_PRIO]);
+        expect_bad_rule(bank, bucket_row[TABLE_TIE]);
+        expect_bad_rule(bank, TB_RULE_ROWS - 1);
+        refused += 3;
+      end
+      env.wait_cycles(200);
+      env.read_free_words(fw1);
+      env.apb.rd(REG_EPOCH, e1);
+      foreach (fw0[p])
+        if (fw1[p] != fw0[p])
+          tb_error($sformatf("refused writes: FREE_WORDS[%0d] %0d -> %0d", p, fw0[p], fw1[p]));
+      if (e1 != e0) tb_error($sformatf("refused writes: epoch %0d -> %0d", e0, e1));
+      load_bucket(TABLE_AFTER);
+      tb_metric("acl_rule_writes_refused", refused, "info");
+    endtask
+  endclass
+
   param_acl_bucket_test param_acl_bucket_inst = new("param_acl_bucket");
   param_acl_bucket_test param_acl_bucket_rpb4_inst = new("param_acl_bucket_rpb4");
+  param_acl_bank_range_test param_acl_bank_range_rpb4_inst = new("param_acl_bank_range_rpb4");
 endpackage

@@ -4,7 +4,7 @@ EXTRA_TEST_SRCS += $(wildcard $(REPO)/dv/tests/param_*.sv)
 EXTRA_TESTS += param_regs param_regs_acl4 param_regs_node2k param_regs_vrf4k param_regs_node16k \
                param_vrf_top param_vrf_top_vrf4k param_levels param_levels_node16k \
                param_levels_vrf4k param_fill_v4 param_fill_v6 param_acl_bucket \
-               param_acl_bucket_rpb4 param_fill_half_node16k
+               param_acl_bucket_rpb4 param_acl_bank_range_rpb4 param_fill_half_node16k
 PERF_TESTS += param_regs_full
 
 # VRF_COUNT at the top of its range (64 is the small build).
@@ -16,6 +16,7 @@ DEFINES_node16k := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=16384 ILX_RESULT_DEPTH=8192 \
                    ILX_CUT_DEPTH=1024 ILX_RULE_ROWS=256 ILX_RULES_PER_BUCKET=8
 BUILD_param_regs_acl4 := acl4
 BUILD_param_acl_bucket_rpb4 := acl4
+BUILD_param_acl_bank_range_rpb4 := acl4
 BUILD_param_regs_node2k := node2k
 BUILD_param_regs_vrf4k := vrf4k
 BUILD_param_vrf_top_vrf4k := vrf4k
