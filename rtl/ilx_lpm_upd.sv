@@ -62,53 +62,55 @@ module ilx_lpm_upd
   // ---------------------------------------------------------------------------
   // Command control (with the planner), copy engines, flush walker
   // ---------------------------------------------------------------------------
-  logic                                  ctrl_node_start    [       LEVELS];
-  node_job_t                             ctrl_node_job      [       LEVELS];
-  logic              [   NODE_PTR_W-1:0] ctrl_node_dst      [       LEVELS];
-  ilx_node_t                             ctrl_node_ins      [       LEVELS];
-  logic                                  copy_node_busy     [       LEVELS];
-  logic                                  copy_node_err      [       LEVELS];
-  ilx_node_upd_req_t                     copy_node_req      [       LEVELS];
-  logic                                  copy_node_ack      [       LEVELS];
-  logic                                  ctrl_res_start;
-  res_job_t                              ctrl_res_job;
-  logic              [ RESULT_PTR_W-1:0] ctrl_res_dst;
-  logic                                  copy_res_busy;
-  logic                                  copy_res_err;
-  ilx_node_upd_req_t                     ctrl_vis_node_req;
-  logic              [      LEVEL_W-1:0] ctrl_vis_node_bank;
-  logic                                  ctrl_vis_node_ack;
-  logic                                  ctrl_alloc_valid   [NUM_LPM_POOLS];
-  logic                                  ctrl_alloc_ready   [NUM_LPM_POOLS];
-  ilx_alloc_req_t                        ctrl_alloc_req     [NUM_LPM_POOLS];
-  logic                                  ctrl_rsp_valid     [NUM_LPM_POOLS];
-  logic                                  ctrl_walk_start;
-  logic              [   NODE_PTR_W-1:0] ctrl_walk_root;
-  logic                                  ctrl_walk_af;
-  logic              [      EPOCH_W-1:0] ctrl_walk_epoch;
-  logic                                  ctrl_walk_reclaim;
-  logic              [        VRF_W-1:0] ctrl_walk_vrf;
-  ilx_route_ctx_t                        ctrl_ctx;
-  ilx_vrf_upd_req_t                      ctrl_vrf_req;
-  logic                                  ctrl_vrf_ack;
-  logic                                  scratch_mark_valid;
-  logic              [   LPM_POOL_W-1:0] scratch_mark_pool;
-  logic              [      EPOCH_W-1:0] scratch_mark_epoch;
-  logic              [NUM_LPM_POOLS-1:0] scratch_busy;
-  logic                                  ctrl_busy;
-  logic                                  walk_busy;
-  ilx_node_upd_req_t                     walk_node_req;
-  logic              [      LEVEL_W-1:0] walk_node_bank;
-  logic                                  walk_node_ack;
-  logic                                  walk_free_valid;
-  logic                                  walk_free_ready;
-  logic              [       POOL_W-1:0] walk_free_pool;
-  ilx_alloc_req_t                        walk_free_req;
-  logic                                  walk_rsp_valid     [NUM_LPM_POOLS];
-  logic              [NUM_LPM_POOLS-1:0] walk_scratch_met;
-  logic              [             31:0] walk_words;
-  ilx_vrf_upd_req_t                      walk_vrf_req;
-  logic                                  walk_vrf_ack;
+  logic                                    ctrl_node_start    [       LEVELS];
+  node_job_t                               ctrl_node_job      [       LEVELS];
+  logic                [   NODE_PTR_W-1:0] ctrl_node_dst      [       LEVELS];
+  ilx_node_t                               ctrl_node_ins      [       LEVELS];
+  logic                                    copy_node_busy     [       LEVELS];
+  logic                                    copy_node_err      [       LEVELS];
+  ilx_node_upd_req_t                       copy_node_req      [       LEVELS];
+  logic                                    copy_node_ack      [       LEVELS];
+  logic                                    ctrl_res_start;
+  res_job_t                                ctrl_res_job;
+  logic                [ RESULT_PTR_W-1:0] ctrl_res_dst;
+  logic                                    copy_res_busy;
+  logic                                    copy_res_err;
+  ilx_result_upd_req_t                     ctrl_nh_rd_req;
+  logic                                    ctrl_nh_rd_ack;
+  ilx_node_upd_req_t                       ctrl_vis_node_req;
+  logic                [      LEVEL_W-1:0] ctrl_vis_node_bank;
+  logic                                    ctrl_vis_node_ack;
+  logic                                    ctrl_alloc_valid   [NUM_LPM_POOLS];
+  logic                                    ctrl_alloc_ready   [NUM_LPM_POOLS];
+  ilx_alloc_req_t                          ctrl_alloc_req     [NUM_LPM_POOLS];
+  logic                                    ctrl_rsp_valid     [NUM_LPM_POOLS];
+  logic                                    ctrl_walk_start;
+  logic                [   NODE_PTR_W-1:0] ctrl_walk_root;
+  logic                                    ctrl_walk_af;
+  logic                [      EPOCH_W-1:0] ctrl_walk_epoch;
+  logic                                    ctrl_walk_reclaim;
+  logic                [        VRF_W-1:0] ctrl_walk_vrf;
+  ilx_route_ctx_t                          ctrl_ctx;
+  ilx_vrf_upd_req_t                        ctrl_vrf_req;
+  logic                                    ctrl_vrf_ack;
+  logic                                    scratch_mark_valid;
+  logic                [   LPM_POOL_W-1:0] scratch_mark_pool;
+  logic                [      EPOCH_W-1:0] scratch_mark_epoch;
+  logic                [NUM_LPM_POOLS-1:0] scratch_busy;
+  logic                                    ctrl_busy;
+  logic                                    walk_busy;
+  ilx_node_upd_req_t                       walk_node_req;
+  logic                [      LEVEL_W-1:0] walk_node_bank;
+  logic                                    walk_node_ack;
+  logic                                    walk_free_valid;
+  logic                                    walk_free_ready;
+  logic                [       POOL_W-1:0] walk_free_pool;
+  ilx_alloc_req_t                          walk_free_req;
+  logic                                    walk_rsp_valid     [NUM_LPM_POOLS];
+  logic                [NUM_LPM_POOLS-1:0] walk_scratch_met;
+  logic                [             31:0] walk_words;
+  ilx_vrf_upd_req_t                        walk_vrf_req;
+  logic                                    walk_vrf_ack;
 
   ilx_lpm_upd_ctrl #(
       .VRF_COUNT   (VRF_COUNT),
@@ -139,6 +141,9 @@ module ilx_lpm_upd
       .res_dst_o           (ctrl_res_dst),
       .res_busy_i          (copy_res_busy),
       .res_err_i           (copy_res_err),
+      .nh_rd_req_o         (ctrl_nh_rd_req),
+      .nh_rd_ack_i         (ctrl_nh_rd_ack),
+      .nh_rd_rsp_i         (lpm_upd_result_rsp_i),
       .vis_vrf_req_o       (ctrl_vrf_req),
       .vis_vrf_ack_i       (ctrl_vrf_ack),
       .vis_node_req_o      (ctrl_vis_node_req),
@@ -208,8 +213,10 @@ module ilx_lpm_upd
   end
 
   ilx_result_upd_req_t copy_res_req;
+  ilx_result_upd_req_t res_next;
   ilx_result_upd_req_t res_port_q;
   logic                res_port_valid_q;
+  logic                res_port_plan_q;  // the held request is the planner's read
   ilx_lpm_upd_result_copy u_result_copy (
       .clk       (clk),
       .rst_ni    (rst_ni),
@@ -219,28 +226,33 @@ module ilx_lpm_upd
       .busy_o    (copy_res_busy),
       .err_o     (copy_res_err),
       .req_o     (copy_res_req),
-      .ack_i     (lpm_upd_result_ack_i && res_port_valid_q),
+      .ack_i     (lpm_upd_result_ack_i && res_port_valid_q && !res_port_plan_q),
       .rsp_i     (lpm_upd_result_rsp_i)
   );
 
   // Bank requests leave from flops, so that the bank's SECDED encoder and the
   // macro fan-out have the whole access cycle. A port register loads when empty
-  // and empties on its ack; the source keeps its request until that ack.
+  // and empties on its ack; the source keeps its request until that ack. The
+  // planner reads only before a build starts, so the two never meet.
+  assign res_next = copy_res_req.valid ? copy_res_req : ctrl_nh_rd_req;
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       res_port_valid_q <= 1'b0;
+      res_port_plan_q  <= 1'b0;
     end else if (!res_port_valid_q) begin
-      res_port_valid_q <= copy_res_req.valid;
+      res_port_valid_q <= res_next.valid;
+      res_port_plan_q  <= !copy_res_req.valid;
     end else if (lpm_upd_result_ack_i) begin
       res_port_valid_q <= 1'b0;
     end
   end
   always_ff @(posedge clk) begin
     if (!res_port_valid_q) begin
-      res_port_q     <= copy_res_req;
+      res_port_q     <= res_next;
       res_port_q.ctx <= ctrl_ctx;  // route-table context, named in ECC log records
     end
   end
+  assign ctrl_nh_rd_ack = lpm_upd_result_ack_i && res_port_valid_q && res_port_plan_q;
   always_comb begin
     upd_lpm_result_req_o       = res_port_q;
     upd_lpm_result_req_o.valid = res_port_valid_q;

@@ -40,6 +40,10 @@ module ilx_lpm_upd_ctrl
     output logic [RESULT_PTR_W-1:0] res_dst_o,
     input logic res_busy_i,
     input logic res_err_i,
+    // planner's read of a replaced entry's result word
+    output ilx_result_upd_req_t nh_rd_req_o,
+    input logic nh_rd_ack_i,
+    input ilx_result_upd_rsp_t nh_rd_rsp_i,
     // visible writes
     output ilx_vrf_upd_req_t vis_vrf_req_o,
     input logic vis_vrf_ack_i,
@@ -407,7 +411,10 @@ module ilx_lpm_upd_ctrl
       .probe_keep_valid_i (probe_keep_valid_q),
       .probe_keep_level_i (probe_keep_level_q),
       .probe_keep_node_i  (probe_keep_node_q),
-      .probe_addr_i       (probe_addr_q)
+      .probe_addr_i       (probe_addr_q),
+      .nh_rd_req_o        (nh_rd_req_o),
+      .nh_rd_ack_i        (nh_rd_ack_i),
+      .nh_rd_rsp_i        (nh_rd_rsp_i)
   );
 
   // The one pool a delete allocates from (lowest set bit of alloc_need).

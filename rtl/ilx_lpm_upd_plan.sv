@@ -1,6 +1,7 @@
 // Route update planner: from the command and its probe path, decide the case
 // (architecture section 8 table), the new and superseded blocks, the copy jobs
-// and the visible word. Four registered steps; inputs are held by the caller.
+// and the visible word. Four registered steps, and for a replace a read of the
+// old entry's result word; inputs are held by the caller.
 module ilx_lpm_upd_plan
   import ilx_pkg::*;
   import ilx_lpm_upd_pkg::*;
@@ -27,7 +28,13 @@ module ilx_lpm_upd_plan
     input logic probe_keep_valid_i,  // an ancestor above L keeps content
     input logic [LEVEL_W-1:0] probe_keep_level_i,
     input ilx_node_t probe_keep_node_i,
-    input logic [NODE_PTR_W-1:0] probe_addr_i[LEVELS]
+    input logic [NODE_PTR_W-1:0] probe_addr_i[LEVELS],
+    // replace: read of the old entry's result word (result update port)
+    output ilx_result_upd_req_t nh_rd_req_o,
+    input logic nh_rd_ack_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ilx_result_upd_rsp_t nh_rd_rsp_i  // a corrected word needs nothing more
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef enum logic [2:0] {
@@ -35,6 +42,9 @@ module ilx_lpm_upd_plan
     P_MASK,
     P_COUNT,
     P_SUM,
+    P_NH_REQ,
+    P_NH_WAIT,
+    P_NH_CMP,
     P_DECIDE
   } plan_state_e;
 
@@ -64,6 +74,12 @@ module ilx_lpm_upd_plan
   // Step 3: totals
   logic        [   CNT_W-1:0] m_q;  // entries of node L
   logic        [   CNT_W-1:0] i_q;  // index of the prefix's entry
+  // Old next hop of the entry an insert replaces
+  logic                       same_default_q;  // len 0: default set to this next hop
+  logic                       nh_read;
+  logic                       nh_uncorr_q;
+  logic        [    NH_W-1:0] old_nh_q;
+  logic                       same_nh_q;
 
   plan_t                      plan_q;
   plan_t                      plan_d;
@@ -82,12 +98,15 @@ module ilx_lpm_upd_plan
   always_comb begin
     state_d = state_q;
     case (state_q)
-      P_IDLE:   if (start_i) state_d = P_MASK;
-      P_MASK:   state_d = P_COUNT;
-      P_COUNT:  state_d = P_SUM;
-      P_SUM:    state_d = P_DECIDE;
-      P_DECIDE: state_d = P_IDLE;
-      default:  state_d = P_IDLE;
+      P_IDLE:    if (start_i) state_d = P_MASK;
+      P_MASK:    state_d = P_COUNT;
+      P_COUNT:   state_d = P_SUM;
+      P_SUM:     state_d = nh_read ? P_NH_REQ : P_DECIDE;
+      P_NH_REQ:  if (nh_rd_ack_i) state_d = P_NH_WAIT;
+      P_NH_WAIT: if (nh_rd_rsp_i.valid) state_d = P_NH_CMP;
+      P_NH_CMP:  state_d = P_DECIDE;
+      P_DECIDE:  state_d = P_IDLE;
+      default:   state_d = P_IDLE;
     endcase
   end
 
@@ -116,6 +135,7 @@ module ilx_lpm_upd_plan
       ext_keep_below_q <= probe_keep_node_i.ext_bitmap & ((EXT_BM_W'(1) << chunk_keep) - 1'b1);
       chunk_last_q     <= chunk_last;
       chunk_keep_q     <= chunk_keep;
+      same_default_q   <= probe_vrf_i.default_valid && (probe_vrf_i.default_nh == cmd_nh_i);
     end
   end
 
@@ -139,6 +159,35 @@ module ilx_lpm_upd_plan
       m_q <= int_all_lo_q + int_all_hi_q;
       i_q <= int_below_lo_q + int_below_hi_q;
     end
+  end
+
+  // Replace (node L holds the prefix, path readable): read the entry's result
+  // word, so that the same next hop changes nothing. The copy would read the
+  // word anyway; the decision waits on a flop of the corrected lane.
+  assign nh_read = (cmd_op_i == OP_ROUTE_INSERT) && hit_q && (cmd_len_i != '0) &&
+      !probe_vrf_uncorr_i && probe_vrf_i.root_valid && !probe_node_uncorr_i &&
+      !(probe_last_level_i < cmd_level_i);
+
+  always_comb begin
+    nh_rd_req_o       = '0;
+    nh_rd_req_o.valid = (state_q == P_NH_REQ);
+    nh_rd_req_o.addr  = probe_last_node_i.result_base | RESULT_PTR_W'(i_q[CNT_W-1:2]);
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nh_uncorr_q <= 1'b0;
+      same_nh_q   <= 1'b0;
+    end else if (step_sum) begin
+      nh_uncorr_q <= 1'b0;
+      same_nh_q   <= 1'b0;
+    end else begin
+      if ((state_q == P_NH_WAIT) && nh_rd_rsp_i.valid) nh_uncorr_q <= nh_rd_rsp_i.ecc_uncorr;
+      if (state_q == P_NH_CMP) same_nh_q <= !nh_uncorr_q && (old_nh_q == cmd_nh_i);
+    end
+  end
+  always_ff @(posedge clk) begin
+    if ((state_q == P_NH_WAIT) && nh_rd_rsp_i.valid) old_nh_q <= nh_rd_rsp_i.data.nh[i_q[1:0]];
   end
 
   // Step 4: the case table
@@ -188,7 +237,9 @@ module ilx_lpm_upd_plan
     end else if (cmd_len_i == '0) begin
       plan_d.vis_is_vrf = 1'b1;
       plan_d.vis_vrf    = probe_vrf_i;
-      if (is_insert) begin
+      if (is_insert && same_default_q) begin
+        plan_d.status = ST_REPLACED;  // same default: nothing to write
+      end else if (is_insert) begin
         plan_d.kind                  = KIND_VRF;
         plan_d.status                = probe_vrf_i.default_valid ? ST_REPLACED : ST_OK;
         plan_d.vis_vrf.default_valid = 1'b1;
@@ -252,6 +303,11 @@ module ilx_lpm_upd_plan
         plan_d.res_job.new_count        = 7'd1;
         plan_d.res_job.nh               = cmd_nh_i;
       end
+    end else if (nh_uncorr_q) begin
+      // Set only by this command's replace read, as is same_nh_q.
+      plan_d.status = ST_ECC_ERROR;  // the replaced entry's word is unreadable
+    end else if (same_nh_q) begin
+      plan_d.status = ST_REPLACED;  // same next hop: nothing to build or write
     end else if (is_insert || hit_q) begin
       // Node L exists. Cases 3 and 5: rebuild its result array.
       if (is_insert && hit_q) begin

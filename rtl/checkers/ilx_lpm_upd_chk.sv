@@ -1,7 +1,8 @@
 // Assertions for ilx_lpm_upd: port hold rules, one command at a time, visible
 // writes only under the grant (V1, V2), push after the epoch moved (R1), every
-// block a command allocates either freed or made reachable, scratch never
-// rewritten while a key older than its move-out is in flight, reclaim sequence.
+// block a command allocates either freed or made reachable, a same-next-hop
+// replace that writes and takes nothing, scratch never rewritten while a key
+// older than its move-out is in flight, reclaim sequence.
 `ifndef SYNTHESIS
 module ilx_lpm_upd_chk
   import ilx_pkg::*;
@@ -259,7 +260,47 @@ module ilx_lpm_upd_chk
   a_cpl_visible :
   assert property (upd_regs_cpl_valid_o &&
                    upd_regs_cpl_o.opcode inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH} &&
-                   upd_regs_cpl_o.status inside {ST_OK, ST_REPLACED} |-> vis_seen_q && !vis_acked_q);
+                   upd_regs_cpl_o.status == ST_OK |-> vis_seen_q && !vis_acked_q);
+  a_cpl_replaced :
+  assert property (upd_regs_cpl_valid_o && upd_regs_cpl_o.status == ST_REPLACED |-> !vis_acked_q);
+
+  // REPLACED without a visible write (same next hop): no block taken, no bank
+  // write, nothing queued for deferred free. The walk only frees and claims.
+  logic cmd_alloc_q;
+  logic cmd_write_q;
+  logic cmd_push_q;
+  logic any_alloc;
+  logic any_write;
+  always_comb begin
+    any_alloc = 1'b0;
+    for (int p = 0; p < NUM_LPM_POOLS; p++) begin
+      any_alloc = any_alloc || (upd_alloc_req_valid_o[p] && alloc_upd_req_ready_i[p] &&
+                                upd_alloc_req_o[p].op == ALLOC_OP_ALLOC);
+    end
+    any_write = upd_lpm_result_req_o.valid && upd_lpm_result_req_o.write && lpm_upd_result_ack_i;
+    for (int k = 0; k < LEVELS; k++) begin
+      any_write = any_write || (upd_lpm_node_req_o[k].valid && upd_lpm_node_req_o[k].write &&
+                                lpm_upd_node_ack_i[k]);
+    end
+  end
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_alloc_q <= 1'b0;
+      cmd_write_q <= 1'b0;
+      cmd_push_q  <= 1'b0;
+    end else if (regs_upd_cmd_valid_i && upd_regs_cmd_ready_o) begin
+      cmd_alloc_q <= 1'b0;
+      cmd_write_q <= 1'b0;
+      cmd_push_q  <= 1'b0;
+    end else begin
+      cmd_alloc_q <= cmd_alloc_q || any_alloc;
+      cmd_write_q <= cmd_write_q || any_write;
+      cmd_push_q  <= cmd_push_q || (upd_alloc_dfl_valid_o && alloc_upd_dfl_ready_i);
+    end
+  end
+  a_replace_same_nh :
+  assert property (upd_regs_cpl_valid_o && upd_regs_cpl_o.status == ST_REPLACED && !vis_seen_q |->
+                   !cmd_alloc_q && !cmd_write_q && !cmd_push_q && !upd_commit_vis_req_o);
   a_cpl_invisible :
   assert property (upd_regs_cpl_valid_o &&
                    upd_regs_cpl_o.status inside {ST_NOT_FOUND, ST_OUT_OF_MEMORY, ST_BAD_LENGTH,
