@@ -223,6 +223,10 @@ module tb_lpm_upd;
   bit cmd_vis_seen;
   int unsigned dfl_room_at_vis;  // free list entries when the command's first write was made
   int unsigned cmd_pushes;
+  int unsigned cmd_allocs;  // allocations asked for by the command
+  int unsigned cmd_bank_writes;  // node and result words written (visible writes aside)
+  logic [EPOCH_W-1:0] cmd_epoch_start;  // epoch when the command was taken
+  logic [EPOCH_W-1:0] cmd_epoch_cpl;  // epoch at its completion handshake
   int unsigned dfl_max = 0;  // fullest the deferred list got
   int unsigned dfl_room_waits;  // cycles the engine waited for room
 
@@ -731,6 +735,7 @@ module tb_lpm_upd;
             vis = 1'b1;
           end else begin
             check_write(k, node_req[k].addr);
+            cmd_bank_writes++;
           end
           node_mem[k][node_req[k].addr] = node_req[k].data;
           node_bad[k][node_req[k].addr] = 0;
@@ -759,6 +764,7 @@ module tb_lpm_upd;
           fail("result access out of range");
         end else if (res_req.write) begin
           check_write(POOL_RESULT, res_req.addr);
+          cmd_bank_writes++;
           if (corrupt_scratch_pool == POOL_RESULT && in_scratch(POOL_RESULT, res_req.addr)) begin
             corrupt_scratch_pool  = -1;
             res_mem[res_req.addr] = res_req.data;
@@ -873,6 +879,7 @@ module tb_lpm_upd;
         alloc_busy[p]  = 1'b1;
         alloc_timer[p] = $urandom_range(1, 4);
         alloc_req_q[p] = alloc_req[p];
+        if (alloc_req[p].op == ALLOC_OP_ALLOC) cmd_allocs++;
       end else if (alloc_busy[p]) begin
         if (alloc_timer[p] > 1) begin
           alloc_timer[p]--;
@@ -1158,8 +1165,11 @@ module tb_lpm_upd;
     if (op == OP_ROUTE_FLUSH) flush_walk_ctx = cmd_ctx_cur;
     reclaim_open = (op == OP_ROUTE_RECLAIM);
     cmd_pushes   = 0;
+    cmd_allocs   = 0;
+    cmd_bank_writes = 0;
     while (!cmd_ready) @(negedge clk);
     t0 = cyc;
+    cmd_epoch_start = epoch_q;
     @(negedge clk);
     cmd_valid = 1'b0;
     forever begin
@@ -1173,6 +1183,7 @@ module tb_lpm_upd;
       end
     end
     result = cpl;
+    cmd_epoch_cpl = epoch_q;
     if (cpl.tag != cmd.tag || cpl.opcode != op) fail("completion tag or opcode mismatch");
     if (cmd_pushes > dfl_room_at_vis) begin
       fail($sformatf(

@@ -2,6 +2,7 @@
 // route update engine for IPv4 and IPv6, checked against the reference set.
 
 int unsigned errors_at_start;
+int unsigned same_nh_cmds = 0;  // inserts that repeated a next hop
 
 task automatic start_test(string name);
   test_name = name;
@@ -36,6 +37,9 @@ task automatic route_op_body(input ilx_opcode_e op, input int unsigned vrf, inpu
   rkey_t       key = mk_key(vrf, af, len, prefix);
   int unsigned idx = {vrf[VRF_W-1:0], af};
   bit          present = (len == 0) ? ref_def_valid[idx] : ref_nh.exists(key);
+  // An insert that repeats the next hop is REPLACED and changes nothing.
+  bit          same_nh = (op == OP_ROUTE_INSERT) && present &&
+      (((len == 0) ? ref_def_nh[idx] : ref_nh[key]) == nh);
   if (expect_status >= 0) exp = ilx_status_e'(expect_status);
   else if (op == OP_ROUTE_INSERT) exp = present ? ST_REPLACED : ST_OK;
   else exp = present ? ST_OK : ST_NOT_FOUND;
@@ -52,7 +56,22 @@ task automatic route_op_body(input ilx_opcode_e op, input int unsigned vrf, inpu
          exp.name()
          ));
   end
-  if (status_visible(c.status) && (op == OP_ROUTE_INSERT || op == OP_ROUTE_DELETE)) begin
+  if (same_nh && c.status == ST_REPLACED) begin
+    same_nh_cmds++;
+    if (cmd_vis_seen) fail("same next hop: a visible write was made");
+    if (cmd_allocs != 0) fail($sformatf("same next hop: %0d allocations asked for", cmd_allocs));
+    if (cmd_bank_writes != 0) fail($sformatf("same next hop: %0d bank writes", cmd_bank_writes));
+    if (cmd_pushes != 0) fail($sformatf("same next hop: %0d blocks queued for free", cmd_pushes));
+    // the epoch when the command completed (others' writes may move it meanwhile)
+    if (c.epoch < cmd_epoch_start || c.epoch > cmd_epoch_cpl)
+      fail($sformatf(
+           "same next hop: completion epoch %0d outside %0d..%0d",
+           c.epoch,
+           cmd_epoch_start,
+           cmd_epoch_cpl
+           ));
+    if (flip_pct == 0 && cmd_epoch_cpl != cmd_epoch_start) fail("same next hop: the epoch moved");
+  end else if (status_visible(c.status) && (op == OP_ROUTE_INSERT || op == OP_ROUTE_DELETE)) begin
     if (op == OP_ROUTE_INSERT) begin
       if (len == 0) begin
         ref_def_valid[idx] = 1'b1;
@@ -500,6 +519,111 @@ task automatic test_oom();
   ins(8, 0, 32, v4(10, 0, 0, 77), 6);
   ins(8, 1, 64, 64'h2001_0db8_0001_0000, 7);
   quiet_and_account();
+  end_test();
+endtask
+
+// An insert that repeats a route's next hop (or the default's) is REPLACED and
+// changes nothing: no allocation, no bank or visible write, nothing queued, the
+// epoch stays; also with the result bank full. A real change after it works.
+task automatic test_same_nh(bit af);
+  logic [63:0] base = af ? 64'h2001_0000_0000_0000 : v4(10, 2, 0, 0);
+  logic [63:0] p0 = base;
+  logic [63:0] p1 = base | 64'(1) << 40;  // entry 2 (after the /20 and p0): word 0, lane 2
+  logic [63:0] p2 = base | 64'(2) << 40;
+  int unsigned idx = {12'd40, af};
+  int unsigned vis0;
+  int unsigned rb;
+  int a;
+  start_test($sformatf("insert of the same next hop changes nothing, af %0d", af));
+  ins(40, af, 24, p0, 5);
+  ins(40, af, 24, p1, 6);
+  ins(40, af, 20, base, 7);
+  ins(40, af, 0, '0, 9);
+  if (af) ins(40, af, 64, 64'h2001_0000_0000_00ff, 3);
+  vis0 = vis_writes;
+  ins(40, af, 24, p1, 6);
+  ins(40, af, 20, base, 7);
+  ins(40, af, 0, '0, 9);
+  if (af) ins(40, af, 64, 64'h2001_0000_0000_00ff, 3);
+  if (vis_writes != vis0) fail("a same next hop insert made a visible write");
+  // result bank full: still REPLACED, a new next hop is OUT_OF_MEMORY
+  wait_quiet();
+  fill_pool(POOL_RESULT);
+  ins(40, af, 24, p0, 5);
+  ins(40, af, 0, '0, 9);
+  route_op(OP_ROUTE_INSERT, 40, af, 24, p0, 55, ST_OUT_OF_MEMORY);
+  unfill_pool(POOL_RESULT);
+  // correctable result word: decided on the corrected lane, left as it was
+  a  = path_addr(40, af, p1, 3);
+  rb = node_mem[3][a].result_base;
+  res_bad[rb] = 1;
+  ins(40, af, 24, p1, 6);
+  if (res_bad[rb] != 1) fail("same next hop rewrote the result word");
+  // uncorrectable: ECC_ERROR before any allocation, also where the bad word's lane
+  // reads as the same next hop (the model garbles lanes 0 and 3 only)
+  res_bad[rb] = 2;
+  route_op(OP_ROUTE_INSERT, 40, af, 24, p1, 6, ST_ECC_ERROR);
+  if (cmd_allocs != 0) fail("unreadable replaced word: allocation asked for");
+  route_op(OP_ROUTE_INSERT, 40, af, 24, p0, 77, ST_ECC_ERROR);
+  if (cmd_allocs != 0) fail("unreadable replaced word: allocation asked for");
+  res_bad[rb] = 0;
+  // correctable VRF entry: same default changes nothing
+  vrf_bad[idx] = 1;
+  ins(40, af, 0, '0, 9);
+  if (vrf_bad[idx] != 1) fail("same default rewrote the VRF entry");
+  vrf_bad[idx] = 0;
+  // real changes after it
+  ins(40, af, 24, p1, 66);
+  ins(40, af, 0, '0, 10);
+  ins(40, af, 24, p2, 8);
+  del(40, af, 24, p0);
+  ins(40, af, 24, p0, 5);
+  // the default's next hop of an absent default is no match
+  del(40, af, 0, '0);
+  ins(40, af, 0, '0, 0);
+  del(40, af, 0, '0);
+  ins(40, af, 0, '0, 0);
+  quiet_and_account();
+  end_test();
+endtask
+
+// Random inserts that repeat next hops, between real changes, with slot gaps
+// and the epoch moved by others.
+task automatic test_same_nh_churn();
+  int unsigned same_at_start = same_nh_cmds;
+  start_test("random churn with repeated next hops");
+  slot_mode = 2;
+  free_pct = 30;
+  flip_pct = 5;
+  cpl_ready_pct = 60;
+  for (int i = 0; i < 300; i++) begin
+    int unsigned vrf = $urandom_range(41, 42);
+    bit af = $urandom_range(0, 1);
+    int unsigned r = $urandom_range(0, 99);
+    int unsigned didx = {vrf[VRF_W-1:0], af};
+    rkey_t cand[$];
+    foreach (ref_nh[k]) if (k.vrf == 12'(vrf) && k.af == af) cand.push_back(k);
+    if (r < 40 && cand.size() != 0) begin
+      rkey_t k = cand[$urandom_range(0, cand.size()-1)];
+      ins(vrf, af, k.len, k.prefix, ref_nh[k]);
+    end else if (r < 45) begin
+      ins(vrf, af, 0, '0, ref_def_valid[didx] ? ref_def_nh[didx] : $urandom_range(1, 3));
+    end else if (r < 60 && cand.size() != 0) begin
+      rkey_t k = cand[$urandom_range(0, cand.size()-1)];
+      ins(vrf, af, k.len, k.prefix, $urandom_range(1, 1000));
+    end else if (r < 75 && cand.size() != 0) begin
+      rkey_t k = cand[$urandom_range(0, cand.size()-1)];
+      del(vrf, af, k.len, k.prefix);
+    end else begin
+      ins(vrf, af, rand_len(af), rand_prefix(af), $urandom_range(1, 1000));
+    end
+  end
+  slot_mode = 0;
+  flip_pct = 0;
+  cpl_ready_pct = 80;
+  quiet_and_account();
+  $display("same next hop inserts: %0d", same_nh_cmds - same_at_start);
+  if (same_nh_cmds - same_at_start < 50) fail("too few same next hop inserts: case not set up");
   end_test();
 endtask
 
@@ -1070,6 +1194,9 @@ initial begin
   test_churn();
   test_timing();
   test_oom();
+  test_same_nh(0);
+  test_same_nh(1);
+  test_same_nh_churn();
   test_scratch();
   test_ecc();
   test_flush();
