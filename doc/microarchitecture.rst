@@ -226,6 +226,45 @@ block is marked allocated: node bank k at ``depth(k)-64`` (order 6), result
 bank ``RESULT_DEPTH-32`` (order 5). Free-word counters exclude scratch. The
 route engine owns scratch and tracks its own release.
 
+Route engine plan
+-----------------
+
+``ilx_lpm_upd_plan`` decides a command's case from the probe path in four
+registered steps (masked bitmaps, popcounts, totals, case table). Node L holds
+the prefix (L = ceil(len/6) - 1); its entry index is i.
+
+=================================== ============ ================= ==================
+case                                status       new blocks        visible write
+=================================== ============ ================= ==================
+insert, entry new in node L         OK           result array m+1  node L
+insert, entry there, new next hop   REPLACED     result array m    node L
+insert, entry there, same next hop  REPLACED     none              none, epoch stays
+insert, path ends at level l < L    OK           child array of l, node l (VRF entry
+                                                 chain, result 1   when no root)
+delete, node L keeps content        OK           result array m-1  node L
+delete, node L empties              OK           child array of A  node A (VRF entry)
+delete, absent                      NOT_FOUND    none              none
+len 0 insert, other next hop        OK/REPLACED  none              VRF entry
+len 0 insert, same default          REPLACED     none              none, epoch stays
+len 0 delete                        OK           none              VRF entry
+flush                               OK           none              VRF entry
+unreadable VRF entry or path node   ECC_ERROR    none              none
+unreadable word of the replaced     ECC_ERROR    none              none
+entry
+=================================== ============ ================= ==================
+
+For an insert whose prefix is in node L, the planner reads the entry's result
+word (``result_base | i/4``) through the result update port after the totals
+step, registers the corrected lane ``i mod 4``, then its compare with the
+command's next hop, and decides in the cycle after. The same next hop completes
+at once: nothing is allocated (REPLACED also with the result bank full),
+nothing is built, ``ilx_commit`` sees no visible-write request, nothing is
+queued for deferred free, and the completion carries the epoch at completion.
+A correctable word it read is left as it is; with a new next hop the copy
+reads it again (counted twice in ECC_CORR_COUNT) and writes the new array
+clean. The len 0 default is compared in the first step, from the corrected
+VRF entry of the probe.
+
 Scratch blocks and ROUTE_RECLAIM
 --------------------------------
 
