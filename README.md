@@ -209,6 +209,10 @@ store in ilx_regs came later and was not run at gate level.
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
+- **Epoch advanced by an insert that changes nothing** (`audit_replace_same_nh` fails): an
+  insert of an existing route with its current next hop completes REPLACED but copies the
+  result array, makes a visible write and advances EPOCH, where the interface specification
+  (status REPLACED) says it changes nothing and keeps the epoch.
 - **Setup missed at WC by 239 ps** (`make synth`, commit f2b72e7; each of the two measured
   fixes of a failing path moved the worst path elsewhere): the worst path runs from a flush/reclaim walk state flop (an 800 ps chain of gain
   buffers on its fanout) through the allocator port's take logic into the walk's claim-word
