@@ -209,10 +209,6 @@ store in ilx_regs came later and was not run at gate level.
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **Epoch advanced by an insert that changes nothing** (`audit_replace_same_nh` fails): an
-  insert of an existing route with its current next hop completes REPLACED but copies the
-  result array, makes a visible write and advances EPOCH, where the interface specification
-  (status REPLACED) says it changes nothing and keeps the epoch.
 - **Setup missed at WC by 239 ps** (`make synth`, commit f2b72e7; each of the two measured
   fixes of a failing path moved the worst path elsewhere): the worst path runs from a flush/reclaim walk state flop (an 800 ps chain of gain
   buffers on its fanout) through the allocator port's take logic into the walk's claim-word
@@ -255,15 +251,21 @@ reports without failing `make test`.
   pool's map words (up to the pool's superblock count + 7 cycles, 1,543 in the full result bank);
   for those cycles the register still shows the old count, though the answer of the operation
   that found the error waits for the scan.
-- **Unspecified corners, untested**: ACL_WRITE_RULE to a bank at or past RULES_PER_BUCKET in the
-  4-rule build; a second ACL_CLAIM into a superblock that already answered ECC_ERROR.
 - **route_scratch_reuse** also passes on the RTL from before the scratch review (the design already
   held scratch busy); the rule is shown by the route engine unit test and the `upd_scratch` proof.
 - **Bounded proofs**: free-word conservation is proved to 24 cycles from reset, and to 18 with
   claims, map errors and rebuilds; the ACL pool repair (claims only under an open repair, repair
   counts, conservation) to 20 cycles, which is short of a whole error-open-claim-end sequence
   (the cover task reaches one); deferred-free release progress to 28. The other proofs are
-  unbounded (k-induction). The allocator proofs use two superblocks.
+  unbounded (k-induction). The allocator proofs use two superblocks. A claim into a superblock
+  left out of the repair (`a_acl_claim_ecc`) lies past the 20-cycle bound; the cover task
+  reaches it at step 34, and the allocator unit test and `ecc_acl_claim_again` show it.
+- **Rule rows past RULE_ROWS** complete BAD_COMMAND only in the commit unit test: every
+  top-level build has 1,024 rows, which the 10-bit row field cannot pass.
+- **Scratch move-out cover points can under-count**: the cover collector takes every REPLACED
+  completion as a visible change, so one that repeats a next hop (no visible write) can claim
+  the epoch of a delete's move-out and hide it. Such a point can read unhit when it was hit,
+  never the reverse.
 - **Mutants m05 and m30 waived** by argument, not proved with eqy or mcy (`dv/mutants/mutants.tsv`
   gives each reason): m05 (a scratch-busy reset value) is equivalent only in the whole block,
   where the in-flight counts are zero out of reset, so a proof on the unit's own ports cannot
