@@ -138,11 +138,14 @@ synth:
 	  { tail -20 $(SYNTH_DIR)/timing.log; exit 1; }
 	@{ echo "design: $(SYNTH_TOP) $(SYNTH_PARAMS)"; \
 	   echo "clock: clk 2500 ps, port delays 500 ps"; \
-	   awk '/=== design hierarchy ===/ {h = 1} h && $$NF == "cells" {print "cells: " $$1; exit}' \
+	   awk '/=== design hierarchy ===/ {h = 1} h && $$NF == "cells" {print "cells: " $$1; exit} \
+	     $$NF == "cells" && c == "" {c = $$1} END {if (!h && c != "") print "cells: " c}' \
 	     $(SYNTH_DIR)/stat.txt; \
-	   awk '/=== design hierarchy ===/ {h = 1} h && $$NF ~ /^fake/ {n += $$1} \
-	     END {if (h) print "macros: " n + 0}' $(SYNTH_DIR)/stat.txt; \
-	   awk '/Chip area for top module/ {print "area: " $$NF " um^2"; exit}' $(SYNTH_DIR)/stat.txt; \
+	   awk '/=== design hierarchy ===/ {h = 1} $$NF ~ /^fake/ {if (h) n += $$1; else f += $$1} \
+	     END {print "macros: " (h ? n : f) + 0}' $(SYNTH_DIR)/stat.txt; \
+	   awk '/Chip area for top module/ {print "area: " $$NF " um^2"; t = 1; exit} \
+	     /Chip area for module/ {a = $$NF} END {if (!t && a != "") print "area: " a " um^2"}' \
+	     $(SYNTH_DIR)/stat.txt; \
 	   cat $(SYNTH_DIR)/timing.txt; } > $(SYNTH_DIR)/report.txt
 	@cat $(SYNTH_DIR)/report.txt
 	@for section in "cells:" "macros:" "area:" "setup WC after hold repair:" \
