@@ -154,22 +154,29 @@ accepted to its completion accepted. Per-bank fit of the synthetic table (layout
 
 Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept
 and each unit mapped by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC
-and BC corners with 500 ps port delays, ideal clock, no wires), run on commit f2b72e7 (per-level
-node bank depths, registered allocator ports, FIFO marking; before ACL_REBUILD/ACL_CLAIM and the
-later fixes listed under known issues), about 90 minutes of synthesis and 30 of timing on a
-shared machine.
+and BC corners with 500 ps port delays, ideal clock, no wires), run on commit 7acc492: 69 minutes
+of Yosys (3.1 GB peak) and 19 of OpenROAD timing (7.2 GB peak) on a shared machine. The later
+commits (the route engine's same-next-hop read, the ACL pools' claim decision) were not
+synthesized at full size.
 
 | figure (full-size default build) | measured | target | run |
 |---|---|---|---|
-| cells / SRAM macros | 1,056,213 / 1,032 | reported | `make synth` |
-| worst setup slack WC / BC, after gain buffering and hold repair | **−239** / +1,199 ps | ≥ 0 | `make synth` (known issue) |
+| cells / SRAM macros | 1,094,940 / 1,032 | reported | `make synth` |
+| area, cells and macros (before buffering) | 2,829,340 µm² | reported | `make synth` |
+| worst setup slack WC / BC, after gain buffering and hold repair | +725 / +1,446 ps | ≥ 0 | `make synth` |
 | worst hold slack WC / BC, after hold repair | +54 / +0.5 ps | ≥ 0 | `make synth` |
 | worst setup slack WC, as mapped (high-fanout nets unbuffered) | −4,681 ps | reported | `make synth` |
 
-These are pre-placement figures. Earlier runs and their worst paths: commit 4d72b8e met setup at
-+717 ps (flush walk state into a node bank's SECDED encoder; the route engine's bank requests
-now leave from flops); commit 4e1df5b missed it by 545 ps (walk request through the allocator
-port into a pool's ready and back; the allocator ports now take requests into a register).
+Gain buffering put 227,761 buffers on 158,232 nets; hold repair found nothing to fix. The worst
+setup path at WC runs from the ACL command queue in ilx_regs through ilx_commit's command decode
+and an ACL pool's request arbitration back into ilx_commit's next state; the worst hold path is
+the result stage's flop straight into the result FIFO's register-file write data. Earlier runs
+and their worst paths: commit f2b72e7 missed setup by 239 ps (flush/reclaim walk state through
+the allocator port into the walk's claim-word sum, which now starts from registered claim
+responses); 4d72b8e met it at +717 ps; 4e1df5b missed it by 545 ps (walk request through the
+allocator port into a pool's ready and back; the allocator ports now take requests into a
+register). Units alone (`make synth SYNTH_TOP=<unit>`, commit 7acc492, default sizes) all meet
+setup at WC, from +933 ps (a level-3 node stage, 32K words) to +1,357 ps (`ilx_lpm_vrf_stage`).
 
 Layout (`make pnr`: the stock OpenROAD flow on ASAP7, `syn/config.mk` with the unit chosen by
 `ILX_UNIT`, the reduced parameters of `syn/reduced.mk` where a unit has them, one SDC
@@ -209,11 +216,10 @@ store in ilx_regs came later and was not run at gate level.
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **Setup missed at WC by 239 ps** (`make synth`, commit f2b72e7; each of the two measured
-  fixes of a failing path moved the worst path elsewhere): the worst path runs from a flush/reclaim walk state flop (an 800 ps chain of gain
-  buffers on its fanout) through the allocator port's take logic into the walk's claim-word
-  sum. The sum now starts from registered claim responses, which takes the walk state and the
-  port out of that path; that RTL was tested but not synthesized again.
+- **Hold at BC has 0.5 ps of margin before placement** (`make synth`, commit 7acc492): the result
+  stage's flop drives the result FIFO's register-file write data directly, against the macro's
+  50 ps hold time; clock skew after layout can take the margin away, and the full-size design is
+  not taken through layout.
 - **make pnr run on two units only**: `ilx_key` and `ilx_acl_cut_stage` passed; the other eleven
   units of `PNR_UNITS` (`ilx_commit`, `ilx_regs`, the bucket, the lookup-pipe stages, the route
   engine parts, an allocator pool and the deferred-free list) were not taken through layout, and
