@@ -40,6 +40,8 @@ TESTS ?= $(ROUTE_TESTS)
 ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
 PERF_TESTS ?= route_perf
 BUILD_route_perf := full
+# The full table load and churn is some 16M cycles, at about 3K cycles a second.
+TIMEOUT_route_perf ?= 14400
 
 # Other areas' suites (test lists, sources, builds).
 include $(wildcard $(REPO)/dv/tests/*_suite.mk)
@@ -62,12 +64,18 @@ BUILD_route_map_ecc := node2k
 include $(REPO)/syn/reduced.mk
 DEFINES_gls := $(addprefix ILX_,$(REDUCED_PARAMS)) ILX_GLS
 
-# Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1.
+# Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1, and
+# at -O2 in the full build (VOPT_<build> replaces VOPT_default).
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
-          --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+          --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
           -Wno-MULTITOP -Wno-SYMRSVDWORD \
-          --build-jobs $(JOBS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 \
-          -MAKEFLAGS OPT_GLOBAL=-O0 -I$(TB_DIR) -I$(RTL_ROOT)/rtl $(EXTRA_VFLAGS)
+          --build-jobs $(JOBS) -MAKEFLAGS OPT_SLOW=-O0 -I$(TB_DIR) -I$(RTL_ROOT)/rtl $(EXTRA_VFLAGS)
+VOPT_default := --x-assign unique -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O0
+# The full-size run is bound by simulator time per cycle: optimised per-cycle code and
+# runtime library (assertion control is called on every assertion), X assignments left to
+# the optimiser (the reduced builds keep them random).
+VOPT_full := --x-assign fast -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
+vopt = $(or $(VOPT_$1),$(VOPT_default))
 
 run_name = $(firstword $(subst @, ,$1))
 run_seed = $(or $(word 2,$(subst @, ,$1)),1)
@@ -86,14 +94,14 @@ bin_of = $(BUILD_DIR)/$1/Vilx_tb
 # Each build's defines and flags are kept in a file that changes only when they do, so a
 # changed build definition rebuilds its binary.
 USED_BUILDS = $(sort small $(foreach r,$(RUNS) $(call runs_of,$(PERF_TESTS)),$(call run_build,$r)))
-build_flags = $(DEFINES_$1) $(VFLAGS)
+build_flags = $(DEFINES_$1) $(VFLAGS) $(call vopt,$1)
 $(foreach b,$(USED_BUILDS),$(shell mkdir -p $(BUILD_DIR)/$b && \
   (echo '$(call build_flags,$b)' | cmp -s - $(BUILD_DIR)/$b/flags || \
    echo '$(call build_flags,$b)' > $(BUILD_DIR)/$b/flags)))
 
 $(BUILD_DIR)/%/Vilx_tb: $(BUILD_DIR)/%/flags $(RTL_DEPS) $(TB_DEPS) $(TEST_SRCS) $(EXTRA_TB_SRCS) $(MODELS)
 	@mkdir -p $(BUILD_DIR)/$*
-	$(VERILATOR) $(VFLAGS) $(addprefix +define+,$(DEFINES_$*)) --Mdir $(BUILD_DIR)/$*/obj \
+	$(VERILATOR) $(VFLAGS) $(call vopt,$*) $(addprefix +define+,$(DEFINES_$*)) --Mdir $(BUILD_DIR)/$*/obj \
 	  $(RTL_SRCS) $(CHECKERS) $(MODELS) $(TB_SRCS) $(EXTRA_TB_SRCS) $(ROUTE_TB_SRCS) \
 	  $(TEST_SRCS) $(TB_TOP) \
 	  -o ../Vilx_tb > $(BUILD_DIR)/$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
@@ -106,7 +114,7 @@ CELL_DIR ?= /opt/orfs/flow/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 $(BUILD_DIR)/gls/Vilx_tb: $(BUILD_DIR)/gls/flags $(NETLIST) $(TB_DEPS) $(TEST_SRCS) $(EXTRA_TB_SRCS) $(MODELS)
 	@test -f "$(NETLIST)" || { echo "gls build: NETLIST '$(NETLIST)' not found"; exit 1; }
-	$(VERILATOR) $(VFLAGS) $(addprefix +define+,$(DEFINES_gls)) --Mdir $(BUILD_DIR)/gls/obj \
+	$(VERILATOR) $(VFLAGS) $(call vopt,gls) $(addprefix +define+,$(DEFINES_gls)) --Mdir $(BUILD_DIR)/gls/obj \
 	  $(filter %_pkg.sv,$(RTL_SRCS)) $(NETLIST) $(CELL_MODELS) $(MODELS) $(TB_SRCS) \
 	  $(EXTRA_TB_SRCS) $(ROUTE_TB_SRCS) $(TEST_SRCS) $(TB_TOP) \
 	  -o ../Vilx_tb > $(BUILD_DIR)/gls/build.log 2>&1 || (tail -40 $(BUILD_DIR)/gls/build.log; exit 1)
@@ -118,7 +126,7 @@ build: $(foreach r,$(RUNS),$(call bin_of,$(call run_build,$r)))
 $(LOG_DIR)/%.res: $$(call bin_of,$$(call run_build,$$*)) FORCE
 	@mkdir -p $(LOG_DIR)
 	@t=$(call run_name,$*); s=$(call run_seed,$*); \
-	timeout $(TEST_TIMEOUT) $< +TEST=$$t +verilator+seed+$$s +verilator+rand+reset+2 \
+	timeout $(or $(TIMEOUT_$(call run_name,$*)),$(TEST_TIMEOUT)) $< +TEST=$$t +verilator+seed+$$s +verilator+rand+reset+2 \
 	  $(ARGS_$(call run_name,$*)) > $(LOG_DIR)/$*.log 2>&1; \
 	if grep -q "^TEST $$t PASSED" $(LOG_DIR)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi; \
 	echo "$* $$(cat $@)"; grep -h "^METRIC" $(LOG_DIR)/$*.log || true

@@ -387,6 +387,8 @@ typedef struct {
   logic [511:0] code;  // writes: codeword {check, data}
 } ilx_ram_access_t;
 
+bit ram_log_any;  // some RAM is watched: the taps test it first, a plain bit, every edge
+
 class ilx_ram_log;
   ilx_macro_t macros[$];
   bit watched[$];  // per macro
@@ -431,6 +433,7 @@ class ilx_ram_log;
       watched[i] = 1;
       n++;
     end
+    if (n != 0) ram_log_any = 1;
     return n;
   endfunction
 
@@ -441,6 +444,7 @@ class ilx_ram_log;
 
   function void unwatch_all();
     foreach (watched[i]) watched[i] = 0;
+    ram_log_any = 0;
     clear();
   endfunction
 

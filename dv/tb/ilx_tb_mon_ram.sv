@@ -17,7 +17,7 @@ module ilx_tb_mon_ram #(
   initial macro_id = ilx_tb_pkg::ram_log.register_macro($sformatf("%m"), DEPTH, WIDTH);
 
   always @(posedge clk)
-    if (ilx_tb_pkg::ram_log.watched[macro_id]) begin
+    if (ilx_tb_pkg::ram_log_any && ilx_tb_pkg::ram_log.watched[macro_id]) begin
       if (wen === 1'b1) ilx_tb_pkg::ram_log.record(macro_id, 1'b1, waddr, 256'(wdata));
       if (ren === 1'b1) ilx_tb_pkg::ram_log.record(macro_id, 1'b0, raddr, '0);
     end
