@@ -32,7 +32,7 @@ module ilx_tb_mon_flop_ram #(
     end
 
     always @(posedge clk)
-      if (ilx_tb_pkg::ram_log.watched[log_id]) begin
+      if (ilx_tb_pkg::ram_log_any && ilx_tb_pkg::ram_log.watched[log_id]) begin
         if (we === 1'b1) ilx_tb_pkg::ram_log.record(log_id, 1'b1, waddr, 256'(wdata));
         if (re === 1'b1) ilx_tb_pkg::ram_log.record(log_id, 1'b0, raddr, '0);
       end
