@@ -18,3 +18,5 @@ DEFINES_acl4 := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
 BUILD_acl_replace_rpb4 := acl4
 BUILD_acl_deep_cut_rpb4 := acl4
 BUILD_fit_full := full
+# The full table load takes hours, as in route_perf.
+TIMEOUT_fit_full ?= 14400
