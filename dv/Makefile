@@ -40,7 +40,8 @@ TESTS ?= $(ROUTE_TESTS)
 ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
 PERF_TESTS ?= route_perf
 BUILD_route_perf := full
-# The full table load and churn is some 16M cycles, at about 3K cycles a second.
+# The full table load and churn is some 15M cycles (about 100 a route), at about 3K cycles a
+# second on one core: some 85 minutes.
 TIMEOUT_route_perf ?= 14400
 
 # Other areas' suites (test lists, sources, builds).
