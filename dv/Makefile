@@ -40,8 +40,8 @@ TESTS ?= $(ROUTE_TESTS)
 ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
 PERF_TESTS ?= route_perf
 BUILD_route_perf := full
-# The full table load and churn is some 15M cycles (about 100 a route), at about 3K cycles a
-# second on one core: some 85 minutes.
+# The full table load and churn is 14.6M cycles (about 97 a route): 79 minutes on one core
+# at about 3.1K cycles a second.
 TIMEOUT_route_perf ?= 14400
 
 # Other areas' suites (test lists, sources, builds).
