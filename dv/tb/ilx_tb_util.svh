@@ -107,10 +107,18 @@ function automatic void tb_info(string msg);
   $fflush();  // long runs are followed through their log
 endfunction
 
-// One measured figure per line: "METRIC name value target".
+// One measured figure per line: "METRIC name value target". A target ">=N", "<=N" or "N"
+// is checked, and a miss fails the run; "info" and other words are printed only.
 function automatic void tb_metric(string name, real value, string target);
+  string op = target.len() > 2 ? target.substr(0, 1) : "";
+  bit is_bound = op == ">=" || op == "<=";
+  bit is_exact = target.len() > 0 && target[0] >= 8'h30 && target[0] <= 8'h39;  // a digit
+  real bound = is_bound ? target.substr(2, target.len() - 1).atoreal() : target.atoreal();
   if (value == $floor(value)) $display("METRIC %s %0d %s", name, longint'(value), target);
   else $display("METRIC %s %0.2f %s", name, value, target);
+  if ((op == ">=" && value < bound) || (op == "<=" && value > bound) ||
+      (!is_bound && is_exact && value != bound))
+    tb_error($sformatf("target missed: %s is %0g, target %s", name, value, target));
 endfunction
 
 // Uniform integer in [lo, hi] from the simulator's seeded generator.

@@ -112,7 +112,7 @@ target is named. Targets are the requirements'.
 |---|---|---|---|
 | keys accepted per 64 cycles, route churn, SLOT_RATIO 64 (min over windows) | 63 | ≥ 63 | `make test`: `route_churn` |
 | same, churn with deep keys | 63 | ≥ 63 | `make test`: `route_churn` |
-| same, during ACL commits | 63 | ≥ 63 | `make test`: `acl_replace` |
+| same, during ACL commits, 8 / 4 rules per bucket | **62 / 56** | ≥ 63 | `make test`: `acl_replace`, `acl_replace_rpb4` (known issue) |
 | same, ACL commit with route churn | 63 | ≥ 63 | `make test`: `acl_commit_churn` |
 | same, during ROUTE_RECLAIM | 63 | ≥ 63 | `make test`: `route_reclaim_root` |
 | keys per 64 cycles at SLOT_RATIO 16 / 256 | 60 / 63 | reported | `make test`: `route_churn_r16`, `_r256` |
@@ -129,6 +129,11 @@ target is named. Targets are the requirements'.
 | same, mixed system run (route and ACL churn, ROUTE_RECLAIM, bit flips, SLOT_RATIO changes, stalls, reset and reload), three seeds | 63 | ≥ 63 | `make test`: `sys_mix` |
 | latency with the output ready, mixed system run: min / max | 42 / 45 | ≤ 48 | `make test`: `sys_mix` |
 | ROUTE_RECLAIM over 8,192 VRF entries (VRF_COUNT 4096 build) under saturating lookups | 60,914 cycles | reported | `make test`: `param_vrf_top_vrf4k` |
+| full-size default build (4,096 VRFs): synthetic table loaded through the command port, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf`: `route_perf` |
+| same, keys accepted per 64 cycles during route churn (min over windows) | 63 | ≥ 63 | `make -C dv perf`: `route_perf` |
+| same, latency accept → result, IPv4 / IPv6, output ready | 40 / 40 | ≤ 48 | `make -C dv perf`: `route_perf` |
+| same, route command time, churn mix on the loaded table: mean / worst | 259 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf`: `route_perf` |
+| same, bank fill after the load (FREE_WORDS), fullest node bank (bank 5) / result bank | 76.4% / 76.9% | ≤ 85% every bank | `make -C dv perf`: `route_perf` |
 | RTL line / branch coverage (branches merged over instances) | 99.3% / 99.1% | ≥ 90% | `make coverage` |
 | test-plan cover points hit | 106 of 107 (`cp_cpl_fifo_ecc` a known miss) | all | `make coverage` |
 | deliberate one-line RTL faults killed | 28 of 30 (m05, m30 waived) | 30, at most 2 waived | `make mutants` |
@@ -234,10 +239,15 @@ reports without failing `make test`.
   optimization across unit boundaries), ideal clock, no wires, gain buffering and hold repair by
   OpenROAD without placement. The as-mapped netlist misses setup by 4.7 ns on unbuffered
   high-fanout nets; the figures after buffering are in the table above.
-- **Targets measured on the reduced table only**: intake, latency and route command time come
-  from the reduced build, where many keys end their walk early and leave banks free for updates;
-  the full-size load and churn (`make -C dv perf`) was started once and stopped after 70,000 of
-  the 150,000 routes (no OUT_OF_MEMORY by then), so it has no figures.
+- **Full-size run is long** (`make -C dv perf`, commit fe769a1): its -O2 build took 42 minutes
+  on a loaded machine and `route_perf` 79 minutes on one core (14.6 M cycles, about 3,100 cycles
+  a second, 90% of it the simulated design); `fit_full`, a second full-size load, was stopped
+  after 30 seconds for time and has no result. `route_perf` checked all 1,547,721 keys against
+  the reference model; its bank fills equal the layout model's figures below.
+- **Intake during ACL commits misses its target** (`acl_replace` 62, `acl_replace_rpb4` 56 keys
+  in the worst 64-cycle window, target 63; both fail and are listed in `dv/known_failures.txt`):
+  the figures were printed without being checked against their targets until the metric check
+  of the testbench came in, and the table here said 63.
 - **Parameter range at the top level**: the corners run on reduced builds
   (`dv/tests/param_suite.mk`): VRF_COUNT 64 with 1K-word node banks (`small`), VRF_COUNT 4096
   (`vrf4k`, 1K-word node banks) and 16K-word node banks (`node16k`, 64 VRFs), the last two with
