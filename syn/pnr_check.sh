@@ -1,6 +1,7 @@
 #!/bin/sh
 # make pnr check of one unit from the flow's reports: every net routed, no router DRC
-# violation, setup and hold WNS >= 0 at WC and BC. Prints one line; exits 1 on any failure.
+# violation, setup and hold WNS >= 0 at WC and BC (TNS printed). Prints one line; exits 1 on any
+# failure.
 # Arguments: flow work folder, unit, exit status of the flow, run time in seconds.
 work=$1
 unit=$2
@@ -30,6 +31,10 @@ setup_wc=$(value setup_wns_WC) || fail "no WC setup slack in $signoff"
 hold_wc=$(value hold_wns_WC) || fail "no WC hold slack in $signoff"
 setup_bc=$(value setup_wns_BC) || fail "no BC setup slack in $signoff"
 hold_bc=$(value hold_wns_BC) || fail "no BC hold slack in $signoff"
+setup_tns_wc=$(value setup_tns_WC) || fail "no WC setup TNS in $signoff"
+hold_tns_wc=$(value hold_tns_WC) || fail "no WC hold TNS in $signoff"
+setup_tns_bc=$(value setup_tns_BC) || fail "no BC setup TNS in $signoff"
+hold_tns_bc=$(value hold_tns_BC) || fail "no BC hold TNS in $signoff"
 
 # The router's count after its last iteration.
 drc=$(sed -n 's/.*Number of violations = \([0-9]*\)\..*/\1/p' "$route_log" | tail -n 1)
@@ -44,5 +49,6 @@ done
 
 echo "$verdict $unit: cells $cells, macros $macros, area $area um^2," \
   "setup WNS WC $setup_wc BC $setup_bc ps, hold WNS WC $hold_wc BC $hold_bc ps," \
+  "setup TNS WC $setup_tns_wc BC $setup_tns_bc ps, hold TNS WC $hold_tns_wc BC $hold_tns_bc ps," \
   "DRC $drc, unrouted nets $unrouted, ${seconds} s"
 [ "$verdict" = PASS ]

@@ -1,5 +1,6 @@
 # make pnr sign-off figures, run by the flow after its final report (routed design, final
-# parasitics): worst setup and hold slack per corner, nets left without wires, cells and area.
+# parasitics): worst and total negative setup and hold slack per corner, unrouted nets, cells
+# and area.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set rpt [open $::env(REPORTS_DIR)/6_ilx_signoff.rpt w]
@@ -41,7 +42,9 @@ foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check min_max} {setup max hold min} {
     set slack [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]
+    set tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $min_max]]
     puts $rpt "${check}_wns_$corner [format %.1f $slack]"
+    puts $rpt "${check}_tns_$corner [format %.1f $tns]"
     report_checks -scenes $corner -path_delay $min_max -format full -digits 1 \
       > $::env(REPORTS_DIR)/6_ilx_worst_${check}_$corner.rpt
   }
