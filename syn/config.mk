@@ -46,6 +46,8 @@ ILX_CORE_UTILIZATION_ilx_lpm_upd_ctrl = 30
 ILX_CORE_UTILIZATION_ilx_lpm_upd_node_copy = 15
 ILX_CORE_UTILIZATION_ilx_lpm_upd_result_copy = 15
 ILX_CORE_UTILIZATION_ilx_alloc_dfl = 15
+# The result bank's 2048-word macros are 166.6 um tall, past the side of a 40% core.
+ILX_CORE_UTILIZATION_ilx_lpm_result_stage = 30
 export CORE_UTILIZATION = $(or $(ILX_CORE_UTILIZATION_$(ILX_UNIT)),40)
 
 # Per-corner slack, unrouted nets and cell figures for make pnr, after the final report.
