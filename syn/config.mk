@@ -15,7 +15,14 @@ export VERILOG_FILES = $(addprefix $(ILX_REPO)/,$(filter-out rtl/checkers/%,\
 # The unit takes those reduced sizes that it declares as parameters.
 ILX_UNIT_PARAMS := $(shell sed -n 's/^ *parameter  *int  *unsigned  *\([A-Z_]*\) .*/\1/p' \
   $(ILX_REPO)/rtl/$(ILX_UNIT).sv)
-export VERILOG_TOP_PARAMS = $(subst =, ,$(filter $(addsuffix =%,$(ILX_UNIT_PARAMS)),$(REDUCED_PARAMS)))
+# Sub-units stand for level 0 and pool 0, whose bank is four quarters of NODE_DEPTH (ilx_pkg),
+# with the node scratch block of ilx_alloc (64 words at the top of the bank).
+ILX_LEVEL0_DEPTH := $(patsubst NODE_DEPTH=%,%,$(filter NODE_DEPTH=%,$(REDUCED_PARAMS)))
+ILX_SUB_PARAMS_ilx_lpm_node_stage = BANK_DEPTH=$(ILX_LEVEL0_DEPTH)
+ILX_SUB_PARAMS_ilx_alloc_pool = DEPTH=$(ILX_LEVEL0_DEPTH) SCRATCH_EN=1 \
+  SCRATCH_BASE=$(shell echo $$(($(ILX_LEVEL0_DEPTH) - 64))) SCRATCH_ORDER=6
+export VERILOG_TOP_PARAMS = $(strip $(subst =, ,$(filter $(addsuffix =%,$(ILX_UNIT_PARAMS)),$(REDUCED_PARAMS)) \
+  $(ILX_SUB_PARAMS_$(ILX_UNIT))))
 export SDC_FILE = $(ILX_SYN_DIR)constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
