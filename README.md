@@ -188,13 +188,18 @@ Layout (`make pnr`: the stock OpenROAD flow on ASAP7, `syn/config.mk` with the u
 `syn/constraints.sdc`: 400 MHz, 500 ps delays on every port, WC and BC corners). The whole
 reduced block is far past 40,000 cells (648,657 after synthesis), so it goes unit by unit;
 `ilx_acl_pipe`, `ilx_lpm_pipe`, `ilx_lpm_upd` and `ilx_alloc` go by their sub-units (the list is
-`PNR_UNITS` in the Makefile). Only the units below were run, each alone; their own sources are
-unchanged since, the shared package is not.
+`PNR_UNITS` in the Makefile). Only the units below were run, each alone; the first two on an
+earlier commit (their own sources are unchanged since, the shared package is not), the other
+three on commit acebb04. The result stage runs at 30% core utilization so that its 166.6 µm
+result-bank macros fit the core.
 
 | unit (`make pnr PNR_UNITS=...`) | cells | setup WNS WC / BC | hold WNS WC / BC | router DRC | unrouted nets |
 |---|---|---|---|---|---|
 | `ilx_key` | 2,115 | +1,221 / +1,373 ps | +85 / +38 ps | 0 | 0 |
 | `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | 7,098 | +1,189 / +1,379 ps | +71 / +33 ps | 0 | 0 |
+| `ilx_lpm_result_stage` (RESULT_DEPTH 2048, 3 macros) | 2,592 | +1,170 / +1,368 ps | +59 / +25 ps | 0 | 0 |
+| `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8,526 | +1,097 / +1,326 ps | +81 / +36 ps | 0 | 0 |
+| `ilx_lpm_node_stage` (level 0, BANK_DEPTH 1024, 4 macros) | 10,644 | +550 / +1,285 ps | +45 / +13 ps | 0 | 0 |
 
 Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak while Icarus
 compiles the netlist): the reduced netlist (648,451 cells) in Icarus with zero-delay cell models
@@ -225,11 +230,14 @@ reports without failing `make test`.
   stage's flop drives the result FIFO's register-file write data directly, against the macro's
   50 ps hold time; clock skew after layout can take the margin away, and the full-size design is
   not taken through layout.
-- **make pnr run on two units only**: `ilx_key` and `ilx_acl_cut_stage` passed; the other eleven
-  units of `PNR_UNITS` (`ilx_commit`, `ilx_regs`, the bucket, the lookup-pipe stages, the route
-  engine parts, an allocator pool and the deferred-free list) were not taken through layout, and
-  a whole `make pnr` was never run. Going by sub-units leaves each parent's own glue logic out of
-  layout, and one instance (level 0, pool 0) stands for its copies.
+- **make pnr run on five units only**: `ilx_key`, `ilx_acl_cut_stage`, `ilx_lpm_result_stage`,
+  `ilx_lpm_node_stage` and `ilx_alloc_pool` passed. `ilx_acl_bucket` (21,805 cells after
+  synthesis) and `ilx_lpm_upd_ctrl` (22,355) were not run for time; `ilx_commit` (43,270) and
+  `ilx_regs` (53,219) were not run and are past 40,000 cells, so they would have to go by
+  sub-units; the VRF stage, the two copy units and the deferred-free list passed on an earlier
+  commit whose build was lost, and were not rerun. A whole `make pnr` was never run. Going by
+  sub-units leaves each parent's own glue logic out of layout, and one instance (level 0, pool 0)
+  stands for its copies. The detailed router needs up to 8 GB for one unit (node stage).
 - **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
   (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
   Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
