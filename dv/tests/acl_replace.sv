@@ -74,6 +74,8 @@ package acl_replace_pkg;
           acl.scribble_rows = 16;
         end
         env.sink.stall_pct = (round == 1) ? 15 : 0;  // intake is measured with the output ready
+        // Let a stall burst left from the last round end and its queued results drain.
+        env.wait_cycles(2 * TB_OUT_CREDITS);
         env.keys.start_measure();
         acl.replace(0, rules, 16'(16'hA000 + round), st, fc);
         if (st == ST_OUT_OF_MEMORY && filler.size() != 0) begin

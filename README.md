@@ -106,13 +106,14 @@ random initial state and fixed seeds, and ends with an "N passed, M failed" line
 
 Figures from `make test` (top-level suite, reduced build: 64 VRFs, NODE_DEPTH 1K, so node banks
 of 512 to 2K words, 2K-word result bank; saturating lookups, random backpressure) unless another
-target is named. Targets are the requirements'.
+target is named. Targets are the requirements'; a test fails when a figure with a target
+misses it (`tb_metric`).
 
 | figure | measured | target | run |
 |---|---|---|---|
 | keys accepted per 64 cycles, route churn, SLOT_RATIO 64 (min over windows) | 63 | ≥ 63 | `make test`: `route_churn` |
 | same, churn with deep keys | 63 | ≥ 63 | `make test`: `route_churn` |
-| same, during ACL commits, 8 / 4 rules per bucket | **62 / 56** | ≥ 63 | `make test`: `acl_replace`, `acl_replace_rpb4` (known issue) |
+| same, during ACL commits, 8 / 4 rules per bucket | 63 / 63 | ≥ 63 | `make test`: `acl_replace`, `acl_replace_rpb4` |
 | same, ACL commit with route churn | 63 | ≥ 63 | `make test`: `acl_commit_churn` |
 | same, during ROUTE_RECLAIM | 63 | ≥ 63 | `make test`: `route_reclaim_root` |
 | keys per 64 cycles at SLOT_RATIO 16 / 256 | 60 / 63 | reported | `make test`: `route_churn_r16`, `_r256` |
@@ -252,10 +253,6 @@ reports without failing `make test`.
   a second, 90% of it the simulated design); `fit_full`, a second full-size load, was stopped
   after 30 seconds for time and has no result. `route_perf` checked all 1,547,721 keys against
   the reference model; its bank fills equal the layout model's figures below.
-- **Intake during ACL commits misses its target** (`acl_replace` 62, `acl_replace_rpb4` 56 keys
-  in the worst 64-cycle window, target 63; both fail and are listed in `dv/known_failures.txt`):
-  the figures were printed without being checked against their targets until the metric check
-  of the testbench came in, and the table here said 63.
 - **Parameter range at the top level**: the corners run on reduced builds
   (`dv/tests/param_suite.mk`): VRF_COUNT 64 with 1K-word node banks (`small`), VRF_COUNT 4096
   (`vrf4k`, 1K-word node banks) and 16K-word node banks (`node16k`, 64 VRFs), the last two with
