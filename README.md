@@ -233,7 +233,11 @@ reports without failing `make test`.
   not taken through layout.
 - **make pnr run on five units only**: `ilx_key`, `ilx_acl_cut_stage`, `ilx_lpm_result_stage`,
   `ilx_lpm_node_stage` and `ilx_alloc_pool` passed. `ilx_acl_bucket` (21,805 cells after
-  synthesis) and `ilx_lpm_upd_ctrl` (22,355) were not run for time; `ilx_commit` (43,270) and
+  synthesis, 8 macros) fails: at 40% core utilization the macro placer sets a rule-bank macro's
+  pin edge 2 µm from the die edge and global routing overflows there (GRT-0116); a trial at 25%
+  stopped in CTS hold repair at its buffer limit (RSZ-0060) on the port-to-macro write-data
+  paths (−220 ps), which pass only the ECC encoder between the ports and the macros.
+  `ilx_lpm_upd_ctrl` (22,355) was not run for time; `ilx_commit` (43,270) and
   `ilx_regs` (53,219) were not run and are past 40,000 cells, so they would have to go by
   sub-units; the VRF stage, the two copy units and the deferred-free list passed on an earlier
   commit whose build was lost, and were not rerun. A whole `make pnr` was never run. Going by
