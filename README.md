@@ -119,16 +119,16 @@ misses it (`tb_metric`).
 | keys per 64 cycles at SLOT_RATIO 16 / 256 | 60 / 63 | reported | `make test`: `route_churn_r16`, `_r256` |
 | latency accept → result, IPv4 / IPv6, output ready | 40 / 40 | ≤ 48 | `make test`: `route_latency` |
 | latency after a long output stall, output ready again | 45 | ≤ 48 | `make test`: `route_latency` |
-| route command time, churn mix, SLOT_RATIO 64: mean / worst | 117 / 328 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
-| same, churn with deep keys: mean / worst | 141 / 250 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
-| same during an ACL commit: mean / worst | 169 / 308 cycles | reported | `make test`: `acl_commit_churn` |
-| largest copy (63 → 64 children), one slot in 64 | 8,255 cycles | ≤ 40,000 | `make test`: `dv/unit/lpm_upd` |
-| ACL replacement of a 2,048-rule table, worst | 14,832 cycles | reported | `make test`: `acl_replace` |
-| ROUTE_RECLAIM of a reduced table (430 to 1,040 live words) under saturating lookups | 9,735–13,062 cycles | reported | `make test`: `route_reclaim_*` |
-| same, unit test at one slot in 64 (1,024 words, 128 VRF entries) | 50,127 cycles | reported | `make test`: `dv/unit/lpm_upd` |
+| route command time, churn mix, SLOT_RATIO 64: mean / worst | 126 / 331 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
+| same, churn with deep keys: mean / worst | 152 / 465 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
+| same during an ACL commit: mean / worst | 162 / 291 cycles | reported | `make test`: `acl_commit_churn` |
+| largest copy (63 → 64 children), one slot in 64 | 8,231 cycles | ≤ 40,000 | `make test`: `dv/unit/lpm_upd` |
+| ACL replacement of a 2,048-rule table, worst | 14,850 cycles | reported | `make test`: `acl_replace` |
+| ROUTE_RECLAIM of a reduced table (2,030 to 2,642 live words) under saturating lookups | 16,335–20,709 cycles | reported | `make test`: `route_reclaim_*` |
+| same, unit test at one slot in 64 (1,197 words, 128 VRF entries) | 59,306 cycles | reported | `make test`: `dv/unit/lpm_upd` |
 | synthetic table fit, fullest node bank (bank 5) | 76.4% | ≤ 85% every bank | `make test`: `fit_layout` |
 | same, mixed system run (route and ACL churn, ROUTE_RECLAIM, bit flips, SLOT_RATIO changes, stalls, reset and reload), three seeds | 63 | ≥ 63 | `make test`: `sys_mix` |
-| latency with the output ready, mixed system run: min / max | 42 / 45 | ≤ 48 | `make test`: `sys_mix` |
+| latency with the output ready, mixed system run: min / max | 42 / 43 | ≤ 48 | `make test`: `sys_mix` |
 | ROUTE_RECLAIM over 8,192 VRF entries (VRF_COUNT 4096 build) under saturating lookups | 60,914 cycles | reported | `make test`: `param_vrf_top_vrf4k` |
 | full-size default build (4,096 VRFs): synthetic table loaded through the command port, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf`: `route_perf` |
 | same, keys accepted per 64 cycles during route churn (min over windows) | 63 | ≥ 63 | `make -C dv perf`: `route_perf` |
@@ -136,7 +136,7 @@ misses it (`tb_metric`).
 | same, route command time, churn mix on the loaded table: mean / worst | 259 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf`: `route_perf` |
 | same, bank fill after the load (FREE_WORDS), fullest node bank (bank 5) / result bank | 76.4% / 76.9% | ≤ 85% every bank | `make -C dv perf`: `route_perf` |
 | RTL line / branch coverage (branches merged over instances) | 99.3% / 99.1% | ≥ 90% | `make coverage` |
-| test-plan cover points hit | 106 of 107 (`cp_cpl_fifo_ecc` a known miss) | all | `make coverage` |
+| test-plan cover points hit | 107 of 107 | all | `make coverage` |
 | deliberate one-line RTL faults killed | 28 of 30 (m05, m30 waived) | 30, at most 2 waived | `make mutants` |
 | allocator, reclamation and scratch proofs | 11 of 11 pass (5 unbounded, 4 bounded, 2 cover) | all | `make formal` |
 
@@ -149,9 +149,8 @@ against its unit's own test, except the one in ilx_top, which has no unit test a
 the counts per unit and fails on a mutant that is neither killed nor waived, or on more than two
 waived.
 
-Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 3f0622a;
-the later commits change the reclaim walk's claim-word sum (route engine unit test and the
-route_reclaim and sys_reclaim_race tests rerun on it) and documents. The churn mix is that of
+Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 0535f59.
+The churn mix is that of
 `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
 flushes on a loaded reduced table). The route command time is from the command's first beat
 accepted to its completion accepted. Per-bank fit of the synthetic table (layout model,
@@ -295,10 +294,10 @@ reports without failing `make test`.
   gives each reason): m05 (a scratch-busy reset value) is equivalent only in the whole block,
   where the in-flight counts are zero out of reset, so a proof on the unit's own ports cannot
   hold; m30 (a probe slot's epoch) writes a field that nothing reads.
-- **Branch coverage per instance** (printed, not gated) is 81.9%, below 90%: allocator pools of the ACL
+- **Branch coverage per instance** (printed, not gated) is 81.6%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time**: `.ci/run` on a clean clone of commit 3f0622a took 76 minutes on this machine's
-  eight cores while a synthesis and a layout run shared them (lint, elab and test about 27,
-  formal 13, coverage 22, mutants 15), against the half-hour aim; on two cores it would take
+- **CI time**: `.ci/run` on a clean clone of commit 0535f59 took 57 minutes on this machine's
+  eight cores, an OpenROAD layout run sharing them for its first half (lint, elab and test about
+  16, formal 8, coverage 29, mutants 11), against the half-hour aim; on two cores it would take
   several times as long.
