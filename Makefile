@@ -224,6 +224,7 @@ pnr: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u).rc)
 $(PNR_DIR)/%.rc: FORCE
 	@mkdir -p $(@D)
 	@echo "pnr $* (log $(PNR_DIR)/$*.log)"
+	@rm -rf $(foreach d,logs objects reports results,$(PNR_DIR)/$(d)/asap7/ilx/$*)  # no stale stage
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  ILX_UNIT=$* FLOW_VARIANT=$* WORK_HOME=$(abspath $(PNR_DIR)) NUM_CORES=$(NUM_CORES) \
