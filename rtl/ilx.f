@@ -16,6 +16,7 @@ rtl/ilx_alloc_dfl.sv
 rtl/ilx_alloc_pool.sv
 rtl/ilx_commit.sv
 rtl/ilx_commit_stage.sv
+rtl/ilx_ecc_evt_reg.sv
 rtl/ilx_fifo.sv
 rtl/ilx_key.sv
 rtl/ilx_lpm_node_stage.sv

@@ -248,25 +248,20 @@ module ilx_lpm_node_stage
     upd_rsp_o.ecc_uncorr = upd_rd_q2 & uncorr_c2;
   end
 
-  // ECC event, registered off the correction path.
-  logic ecc_found_c2;
-  assign ecc_found_c2 = (lookup_q2 | upd_rd_q2) & (corr_c2 | uncorr_c2);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_evt_o <= '0;
-    end else begin
-      ecc_evt_o.valid <= ecc_found_c2;
-      if (ecc_found_c2) begin  // record fields load only with an event
-        ecc_evt_o.uncorr <= uncorr_c2;
-        ecc_evt_o.ram_id <= 6'(RAM_ID_NODE0 + LEVEL);
-        ecc_evt_o.addr <= ECC_ADDR_W'(addr_q2);
-        ecc_evt_o.syndrome <= SYNDROME_W'(syndrome_q2);
-        ecc_evt_o.ctx_valid <= 1'b1;
-        ecc_evt_o.ctx <= lookup_q2 ? ctx_q2 : upd_ctx_q2;
-      end
-    end
-  end
+  // ECC event: a lookup reports the key's table, an update read its command's.
+  ilx_ecc_evt_reg #(
+      .RAM_ID(RAM_ID_NODE0 + LEVEL)
+  ) u_ecc_evt (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .read_i    (lookup_q2 | upd_rd_q2),
+      .corr_i    (corr_c2),
+      .uncorr_i  (uncorr_c2),
+      .addr_i    (ECC_ADDR_W'(addr_q2)),
+      .syndrome_i(SYNDROME_W'(syndrome_q2)),
+      .ctx_i     (lookup_q2 ? ctx_q2 : upd_ctx_q2),
+      .evt_o     (ecc_evt_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Cycle 2 -> 3 registers

@@ -201,26 +201,22 @@ module ilx_lpm_vrf_stage
   end
 
   // The entry's address is its table: {vrf, af}, for lookups and update reads.
-  logic ecc_found_c2;
   ilx_route_ctx_t ecc_ctx_c2;
-  assign ecc_found_c2   = (lookup_q2 | upd_rd_q2) & (corr_c2 | uncorr_c2);
   assign ecc_ctx_c2.vrf = VRF_W'(addr_q2[AW-1:1]);
   assign ecc_ctx_c2.af  = addr_q2[0];
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_evt_o <= '0;
-    end else begin
-      ecc_evt_o.valid <= ecc_found_c2;
-      if (ecc_found_c2) begin  // record fields load only with an event
-        ecc_evt_o.uncorr <= uncorr_c2;
-        ecc_evt_o.ram_id <= 6'(RAM_ID_VRF);
-        ecc_evt_o.addr <= ECC_ADDR_W'(addr_q2);
-        ecc_evt_o.syndrome <= SYNDROME_W'(syndrome_q2);
-        ecc_evt_o.ctx_valid <= 1'b1;
-        ecc_evt_o.ctx <= ecc_ctx_c2;
-      end
-    end
-  end
+  ilx_ecc_evt_reg #(
+      .RAM_ID(RAM_ID_VRF)
+  ) u_ecc_evt (
+      .clk       (clk),
+      .rst_ni    (rst_ni),
+      .read_i    (lookup_q2 | upd_rd_q2),
+      .corr_i    (corr_c2),
+      .uncorr_i  (uncorr_c2),
+      .addr_i    (ECC_ADDR_W'(addr_q2)),
+      .syndrome_i(SYNDROME_W'(syndrome_q2)),
+      .ctx_i     (ecc_ctx_c2),
+      .evt_o     (ecc_evt_o)
+  );
 
 endmodule

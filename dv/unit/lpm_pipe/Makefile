@@ -18,6 +18,7 @@ SOURCES := $(RTL)/ilx_pkg.sv \
            $(RTL)/ilx_secded_syn.sv \
            $(RTL)/ilx_secded_cor.sv \
            $(RTL)/ilx_ram_sp_ecc.sv \
+           $(RTL)/ilx_ecc_evt_reg.sv \
            $(RTL)/ilx_lpm_vrf_stage.sv \
            $(RTL)/ilx_lpm_node_stage.sv \
            $(RTL)/ilx_lpm_result_stage.sv \
