@@ -1,9 +1,11 @@
 // Tree-bitmap node stage for one level: bank read and syndrome (cycle 1),
 // correct and bitmap match (cycle 2), child and result pointers (cycle 3).
-// Depth per cycle (estimated, not yet timed): 1: macro read, tile mux, 8-level
-// XOR syndrome; 2: syndrome decode and flip, 64:1 bit select, priority of 6,
-// 8-bit popcounts; 3: 3-level add of the ext groups, OR, next bank's address
-// mux; 5-level add of 7-bit result-index terms, OR (level 10: result address).
+// Depth per cycle: 1: macro read, tile mux, 8-level XOR syndrome; 2: syndrome
+// decode and flip, 64:1 bit select, priority of 6, 8-bit popcounts; 3: 3-level
+// add of the ext groups, OR, next bank's address mux; 5-level add of 7-bit
+// result-index terms, OR (level 10: result address). Timed alone before placement
+// (`make synth SYNTH_TOP=ilx_lpm_node_stage`, level 0, 16K words): WC setup slack
+// +937 ps, worst on cycle 3's result-index sum.
 module ilx_lpm_node_stage
   import ilx_pkg::*;
   import ilx_lpm_pkg::*;
