@@ -42,7 +42,8 @@ TEST_DIRS ?= dv/unit/secded dv/unit/fifo dv/unit/ram dv/unit/commit dv/unit/comm
 all: lint elab test
 
 # --- lint ---------------------------------------------------------------
-LINT_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang)
+LINT_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang) \
+               $(BUILD)/lint/harness.verilator $(BUILD)/lint/harness.slang
 lint: $(LINT_STAMPS)
 	@echo "lint: $(words $(LINT_STAMPS)) runs clean"
 
@@ -58,6 +59,23 @@ $(BUILD)/lint/%.slang: FORCE
 	@echo "lint slang $*"
 	@$(SLANG) -Werror --top $(TOP) $(call gparams,$*) -f $(RTL_F) $(MODELS) > $@.log 2>&1 || \
 	  { cat $@.log; exit 1; }
+	@touch $@
+
+# The layout harness of make pnr (syn/), at its reduced size.
+HARNESS := syn/ilx_result_stage_fifo.sv
+HARNESS_PARAMS := $(addprefix -G,$(filter RESULT_DEPTH=%,$(REDUCED_PARAMS)))
+$(BUILD)/lint/harness.verilator: FORCE
+	@mkdir -p $(@D)
+	@echo "lint verilator harness"
+	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $(basename $(notdir $(HARNESS))) \
+	  $(HARNESS_PARAMS) -f $(RTL_F) $(MODELS) $(HARNESS) > $@.log 2>&1 || { cat $@.log; exit 1; }
+	@touch $@
+
+$(BUILD)/lint/harness.slang: FORCE
+	@mkdir -p $(@D)
+	@echo "lint slang harness"
+	@$(SLANG) -Werror --top $(basename $(notdir $(HARNESS))) $(HARNESS_PARAMS) -f $(RTL_F) $(MODELS) \
+	  $(HARNESS) > $@.log 2>&1 || { cat $@.log; exit 1; }
 	@touch $@
 
 # --- elab: latches, combinational loops, undriven and multiply driven nets --
@@ -209,10 +227,12 @@ $(GLS_NETLIST):
 FLOW_HOME ?= /opt/orfs/flow
 # Units past about 40,000 cells at the reduced sizes go by their sub-units: ilx_acl_pipe
 # (cut stage, bucket), ilx_lpm_pipe (VRF, node and result stages), ilx_lpm_upd (control,
-# node and result copy) and ilx_alloc (one node pool, deferred-free list).
+# node and result copy) and ilx_alloc (one node pool, deferred-free list). The harness
+# syn/ilx_result_stage_fifo.sv joins the result stage to ilx_top's result FIFO, whose write
+# data its flops drive directly (the block's least hold margin before placement).
 PNR_UNITS ?= ilx_key ilx_commit ilx_regs ilx_acl_cut_stage ilx_acl_bucket ilx_lpm_vrf_stage \
-             ilx_lpm_node_stage ilx_lpm_result_stage ilx_lpm_upd_ctrl ilx_lpm_upd_node_copy \
-             ilx_lpm_upd_result_copy ilx_alloc_pool ilx_alloc_dfl
+             ilx_lpm_node_stage ilx_lpm_result_stage ilx_result_stage_fifo ilx_lpm_upd_ctrl \
+             ilx_lpm_upd_node_copy ilx_lpm_upd_result_copy ilx_alloc_pool ilx_alloc_dfl
 PNR_DIR ?= $(BUILD)/pnr
 NUM_CORES ?= $(shell nproc)
 .PHONY: pnr

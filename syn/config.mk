@@ -9,12 +9,16 @@ export DESIGN_NAME = $(ILX_UNIT)
 export DESIGN_NICKNAME = ilx
 export PLATFORM = asap7
 
-# Design files from rtl/ilx.f; bound checkers are simulation only.
+# A unit is an RTL module, or a layout harness in syn/ that joins two of them across a path
+# that only the whole block holds.
+ILX_UNIT_SV := $(or $(wildcard $(ILX_SYN_DIR)$(ILX_UNIT).sv),$(ILX_REPO)/rtl/$(ILX_UNIT).sv)
+# Design files from rtl/ilx.f (bound checkers are simulation only), and the harness.
 export VERILOG_FILES = $(addprefix $(ILX_REPO)/,$(filter-out rtl/checkers/%,\
-  $(filter %.sv,$(shell sed 's|//.*||' $(ILX_REPO)/rtl/ilx.f))))
+  $(filter %.sv,$(shell sed 's|//.*||' $(ILX_REPO)/rtl/ilx.f)))) \
+  $(filter $(ILX_SYN_DIR)%,$(ILX_UNIT_SV))
 # The unit takes those reduced sizes that it declares as parameters.
 ILX_UNIT_PARAMS := $(shell sed -n 's/^ *parameter  *int  *unsigned  *\([A-Z_]*\) .*/\1/p' \
-  $(ILX_REPO)/rtl/$(ILX_UNIT).sv)
+  $(ILX_UNIT_SV))
 # Sub-units stand for level 0 and pool 0, whose bank is four quarters of NODE_DEPTH (ilx_pkg),
 # with the node scratch block of ilx_alloc (64 words at the top of the bank).
 ILX_LEVEL0_DEPTH := $(patsubst NODE_DEPTH=%,%,$(filter NODE_DEPTH=%,$(REDUCED_PARAMS)))
@@ -55,6 +59,7 @@ ILX_CORE_UTILIZATION_ilx_lpm_upd_result_copy = 15
 ILX_CORE_UTILIZATION_ilx_alloc_dfl = 15
 # The result bank's 2048-word macros are 166.6 um tall, past the side of a 40% core.
 ILX_CORE_UTILIZATION_ilx_lpm_result_stage = 30
+ILX_CORE_UTILIZATION_ilx_result_stage_fifo = 30
 export CORE_UTILIZATION = $(or $(ILX_CORE_UTILIZATION_$(ILX_UNIT)),40)
 
 # Per-corner slack, unrouted nets and cell figures for make pnr, after the final report.
