@@ -179,6 +179,13 @@ free block of that order whose buddy is used where possible, write map,
 update summary. Free: read map and accept only an exact allocated block, else
 ``ALLOC_BAD_BLOCK`` with nothing changed. Fixed cycles per operation.
 
+A pool is two modules. ``ilx_alloc_pool`` serves the request sources,
+sequences the stages of an operation and owns the map word path: read,
+correction, block choice, new word, write-back and responses.
+``ilx_alloc_pool_sb`` holds what is kept per superblock (summary, out-of-use
+and rebuilt flags), picks the superblock of an operation, runs the recount and
+repair scans and keeps FREE_WORDS; the scans share the correction stages.
+
 Each pool runs one operation at a time: the response comes 9 cycles after
 accept and the next accept one cycle later; its request port, deferred
 releases and ACL checks are served round robin. The best-fit pick runs in two

@@ -39,13 +39,13 @@ acl_cover: depth 60
 smtbmc yices
 
 [script]
-scratch: read_slang -D FORMAL --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
-noscratch: read_slang -D FORMAL --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
-count: read_slang -D FORMAL -D COUNT -D BASIC_OPS --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
-count_errors: read_slang -D FORMAL -D COUNT --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
-cover: read_slang -D FORMAL -D COVER --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
-acl: read_slang -D FORMAL -D COUNT --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0 -G ACL_EN=1 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
-acl_cover: read_slang -D FORMAL -D COUNT -D COVER --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0 -G ACL_EN=1 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+scratch: read_slang -D FORMAL --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool_sb.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+noscratch: read_slang -D FORMAL --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool_sb.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+count: read_slang -D FORMAL -D COUNT -D BASIC_OPS --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool_sb.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+count_errors: read_slang -D FORMAL -D COUNT --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool_sb.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+cover: read_slang -D FORMAL -D COVER --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool_sb.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+acl: read_slang -D FORMAL -D COUNT --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0 -G ACL_EN=1 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool_sb.sv ilx_alloc_pool.sv alloc_pool_fv.sv
+acl_cover: read_slang -D FORMAL -D COUNT -D COVER --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=0 -G ACL_EN=1 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool_sb.sv ilx_alloc_pool.sv alloc_pool_fv.sv
 prep -top alloc_pool_fv
 
 [files]
@@ -53,5 +53,6 @@ prep -top alloc_pool_fv
 ../rtl/ilx_secded_pkg.sv
 ../rtl/ilx_alloc_pkg.sv
 ../rtl/ilx_secded_cor.sv
+../rtl/ilx_alloc_pool_sb.sv
 ../rtl/ilx_alloc_pool.sv
 alloc_pool_fv.sv

@@ -223,7 +223,7 @@ module alloc_pool_fv
   assign scanning = u_pool.stage_q >= 4'd11;
   logic scan_wait;  // a recount cycle, or the idle cycle that starts it
   assign scan_wait = scanning || (u_pool.stage_q == 4'd1 && u_pool.recount_q);
-  assign late_rsp = u_pool.stage_q == 4'd13 && u_pool.defer_q;
+  assign late_rsp = u_pool.stage_q == 4'd13 && u_pool.u_sb.defer_q;
 
   logic port_fire;
   logic retry_fire;
@@ -566,7 +566,7 @@ module alloc_pool_fv
       end
       // superblocks out of use: exactly those read unreadable since the last
       // sweep; written by nothing but a sweep
-      a_out_of_use : assert (u_pool.out_of_use_q == dead_now);
+      a_out_of_use : assert (u_pool.u_sb.out_of_use_q == dead_now);
       if (map_ce && map_we && u_pool.stage_q != 4'd0) begin
         a_no_write_out_of_use : assert (!dead_now[map_addr]);
       end
@@ -576,11 +576,11 @@ module alloc_pool_fv
         // a_rebuild_map: every map word and summary as after reset
         for (int sb = 0; sb < NUM_SB; sb++) begin
           assert (mem[sb] == init_word(sb, SCRATCH_EN, SCRATCH_BASE, ORDER_W'(SCRATCH_ORDER)) &&
-                  u_pool.summary_q[sb] == largest_free_order(
+                  u_pool.u_sb.summary_q[sb] == largest_free_order(
                       init_word(sb, SCRATCH_EN, SCRATCH_BASE, ORDER_W'(SCRATCH_ORDER)).occ));
         end
         a_rebuild_state :
-        assert (u_pool.out_of_use_q == '0 &&
+        assert (u_pool.u_sb.out_of_use_q == '0 &&
                 32'(free_words) == DEPTH - (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0) && init_done);
       end
       // responses come from the operation in flight, at fixed latency
@@ -611,7 +611,8 @@ module alloc_pool_fv
       if (u_pool.stage_q == 4'd11) assert (scan_elapsed == 32'(u_pool.sweep_sb_q) + 1);
       if (u_pool.stage_q == 4'd12) begin
         assert (scan_elapsed <= NUM_SB + 1 + (u_pool.scan_rd1_q ? 0 : u_pool.scan_rd2_q ? 1 :
-                                              u_pool.scan_rd3_q ? 2 : u_pool.scan_add_q ? 3 : 4));
+                                              u_pool.u_sb.scan_rd3_q ? 2 :
+                                              u_pool.u_sb.scan_add_q ? 3 : 4));
       end
       if (u_pool.stage_q == 4'd13) assert (scan_elapsed <= NUM_SB + 6);
       // (64-bit sums: no wrap)
@@ -652,43 +653,50 @@ module alloc_pool_fv
       if (!init_done) assert (u_pool.stage_q == 4'd0 && !u_pool.rebuild_pend_q && !u_pool.retry_q);
       assert (op_live == (u_pool.stage_q >= 4'd2 && u_pool.stage_q <= 4'd10));
       // recount: out of the way of every operation, one per superblock lost
-      if (scanning) assert (u_pool.recount_q && u_pool.scan_mode_q == 2'd1 && init_done);
+      if (scanning) assert (u_pool.recount_q && u_pool.u_sb.scan_mode_q == 2'd1 && init_done);
       if (u_pool.recount_q) begin
         assert ((u_pool.stage_q == 4'd1 || scanning) && !u_pool.rebuild_pend_q);
       end
-      if (u_pool.defer_q) begin
+      if (u_pool.u_sb.defer_q) begin
         assert (u_pool.recount_q && !op_alloc && op_src != 2'd1 && !u_pool.ok_q &&
                 u_pool.ecc_fail_q && block_dead(op_base, op_order) && !u_pool.park_q);
       end
       if (!(u_pool.stage_q == 4'd11 || u_pool.stage_q == 4'd12)) begin
-        assert (!u_pool.scan_rd1_q && !u_pool.scan_rd2_q && !u_pool.scan_rd3_q &&
-                !u_pool.scan_add_q);
+        assert (!u_pool.scan_rd1_q && !u_pool.scan_rd2_q && !u_pool.u_sb.scan_rd3_q &&
+                !u_pool.u_sb.scan_add_q);
       end
       // scan reads in the pipeline: in sweep order, behind the pointer
-      if (u_pool.scan_rd1_q && u_pool.scan_rd2_q) assert (u_pool.scan_sb2_q < u_pool.scan_sb1_q);
-      if (u_pool.scan_rd2_q && u_pool.scan_rd3_q) assert (u_pool.scan_sb3_q < u_pool.scan_sb2_q);
-      if (u_pool.scan_rd1_q && u_pool.scan_rd3_q) assert (u_pool.scan_sb3_q < u_pool.scan_sb1_q);
+      if (u_pool.scan_rd1_q && u_pool.scan_rd2_q) begin
+        assert (u_pool.u_sb.scan_sb2_q < u_pool.u_sb.scan_sb1_q);
+      end
+      if (u_pool.scan_rd2_q && u_pool.u_sb.scan_rd3_q) begin
+        assert (u_pool.u_sb.scan_sb3_q < u_pool.u_sb.scan_sb2_q);
+      end
+      if (u_pool.scan_rd1_q && u_pool.u_sb.scan_rd3_q) begin
+        assert (u_pool.u_sb.scan_sb3_q < u_pool.u_sb.scan_sb1_q);
+      end
       if (u_pool.stage_q == 4'd11) begin
-        if (u_pool.scan_rd1_q) assert (u_pool.scan_sb1_q < u_pool.sweep_sb_q);
-        if (u_pool.scan_rd2_q) assert (u_pool.scan_sb2_q < u_pool.sweep_sb_q);
-        if (u_pool.scan_rd3_q) assert (u_pool.scan_sb3_q < u_pool.sweep_sb_q);
-        if (u_pool.sweep_sb_q == '0) assert (!u_pool.scan_add_q);
+        if (u_pool.scan_rd1_q) assert (u_pool.u_sb.scan_sb1_q < u_pool.sweep_sb_q);
+        if (u_pool.scan_rd2_q) assert (u_pool.u_sb.scan_sb2_q < u_pool.sweep_sb_q);
+        if (u_pool.u_sb.scan_rd3_q) assert (u_pool.u_sb.scan_sb3_q < u_pool.sweep_sb_q);
+        if (u_pool.sweep_sb_q == '0) assert (!u_pool.u_sb.scan_add_q);
       end
       if (u_pool.scan_rd1_q) begin
-        assert (!u_pool.out_of_use_q[u_pool.scan_sb1_q] &&
+        assert (!u_pool.u_sb.out_of_use_q[u_pool.u_sb.scan_sb1_q] &&
                 (map_rsyndrome_q == '0 || map_rsyndrome_q == UNCORR_SYNDROME));
       end
       if (u_pool.scan_rd2_q) begin
-        assert (!u_pool.out_of_use_q[u_pool.scan_sb2_q] &&
+        assert (!u_pool.u_sb.out_of_use_q[u_pool.u_sb.scan_sb2_q] &&
                 (u_pool.syndrome_q == '0 || u_pool.syndrome_q == UNCORR_SYNDROME));
       end
-      if (u_pool.scan_rd3_q) begin
-        assert (!u_pool.corr_q && u_pool.out_of_use_q[u_pool.scan_sb3_q] == u_pool.uncorr_q);
+      if (u_pool.u_sb.scan_rd3_q) begin
+        assert (!u_pool.corr_q &&
+                u_pool.u_sb.out_of_use_q[u_pool.u_sb.scan_sb3_q] == u_pool.uncorr_q);
       end
       if (op_live) begin
         assert (32'(u_pool.stage_q) == 32'(op_age) + 1);
       end
-      if (op_live || u_pool.retry_q || u_pool.defer_q) begin
+      if (op_live || u_pool.retry_q || u_pool.u_sb.defer_q) begin
         assert (u_pool.op_src_q == op_src && u_pool.op_base_q == op_base &&
                 u_pool.op_order_q == op_order && (u_pool.op_kind_q == 2'd0) == op_alloc &&
                 (u_pool.op_kind_q == 2'd3) == op_claim);
@@ -696,10 +704,10 @@ module alloc_pool_fv
       assert (!(op_alloc && op_claim));
       if (!ACL_EN) begin
         assert (!op_rb_open && !op_rb_end && rb_s == '0 && !open_s && !u_pool.rb_read_q &&
-                u_pool.rebuilt_q == '0 && !u_pool.acl_open_q);
+                u_pool.u_sb.rebuilt_q == '0 && !u_pool.acl_open_q);
       end
       assert (!u_pool.parked_q || u_pool.port_req_q.op == ALLOC_OP_ALLOC);
-      if ((op_live || u_pool.retry_q || u_pool.defer_q) && op_src == 2'd0) begin
+      if ((op_live || u_pool.retry_q || u_pool.u_sb.defer_q) && op_src == 2'd0) begin
         assert ((u_pool.port_req_q.op == ALLOC_OP_ALLOC) == op_alloc &&
                 (u_pool.port_req_q.op == ALLOC_OP_CLAIM) == op_claim &&
                 u_pool.port_req_q.op != 2'd3 &&
@@ -710,7 +718,7 @@ module alloc_pool_fv
       if (u_pool.retry_q) begin
         assert ((u_pool.stage_q == 4'd1 || scanning) && u_pool.recount_q | (u_pool.stage_q == 4'd1)
                 && init_done && !u_pool.parked_q && op_src == 2'd0 && op_alloc &&
-                !u_pool.rebuild_pend_q && !u_pool.defer_q);
+                !u_pool.rebuild_pend_q && !u_pool.u_sb.defer_q);
       end
       // a rebuild waits one cycle in idle, then sweeps
       if (u_pool.rebuild_pend_q) begin
@@ -718,10 +726,10 @@ module alloc_pool_fv
       end
       // one event per unreadable read, in the stage after the correction
       assert (ecc.valid == ((u_pool.stage_q == 4'd7 && u_pool.read_q && u_pool.uncorr_q) ||
-                            (u_pool.scan_rd3_q && u_pool.uncorr_q)));
+                            (u_pool.u_sb.scan_rd3_q && u_pool.uncorr_q)));
       if (ecc.valid) begin
-        assert (ecc.uncorr && ecc.addr == ECC_ADDR_W'(u_pool.scan_rd3_q ? u_pool.scan_sb3_q :
-                                                                          u_pool.sb_q));
+        assert (ecc.uncorr && ecc.addr == ECC_ADDR_W'(u_pool.u_sb.scan_rd3_q ?
+                                                      u_pool.u_sb.scan_sb3_q : u_pool.sb_q));
       end
       // releases free, checks check, the port allocates, frees or claims
       if (op_live) begin
@@ -734,41 +742,42 @@ module alloc_pool_fv
     if (rst_ni && op_live) begin
       if (u_pool.stage_q >= 4'd2 && u_pool.stage_q != 4'd7) begin
         for (int o = 0; o < NUM_ORDERS; o++) begin
-          assert (u_pool.group_hit_q[o][0] == (u_pool.summary_pad[0] == ORDER_W'(o) ||
-                                               u_pool.summary_pad[1] == ORDER_W'(o)));
+          assert (u_pool.u_sb.group_hit_q[o][0] == (u_pool.u_sb.summary_pad[0] == ORDER_W'(o) ||
+                                               u_pool.u_sb.summary_pad[1] == ORDER_W'(o)));
         end
       end
       for (int o = 0; o < NUM_ORDERS; o++) begin
-        assert (u_pool.order_any_q[o] == u_pool.group_hit_q[o][0]);
+        assert (u_pool.u_sb.order_any_q[o] == u_pool.u_sb.group_hit_q[o][0]);
       end
       if (u_pool.stage_q >= 4'd3 && !op_alloc) begin
         assert (u_pool.sb_q == op_base[SB_OFF_W+:SB_W] &&
-                u_pool.read_q == (u_pool.base_valid && !u_pool.dead_q) &&
+                u_pool.read_q == (u_pool.u_sb.base_valid && !u_pool.dead_q) &&
                 u_pool.win_mask_q == block_mask(op_base[SB_OFF_W-1:0], op_order));
-        assert (u_pool.dead_q == (u_pool.base_valid && u_pool.out_of_use_q[u_pool.sb_q] &&
+        assert (u_pool.dead_q == (u_pool.u_sb.base_valid && u_pool.u_sb.out_of_use_q[u_pool.sb_q] &&
                                   !(u_pool.stage_q >= 4'd7 && u_pool.read_q && u_pool.uncorr_q)));
       end
       // a superblock read is in use until this read finds it unreadable
       if (u_pool.stage_q >= 4'd4 && u_pool.read_q) begin
-        if (u_pool.stage_q <= 4'd6) assert (!u_pool.out_of_use_q[u_pool.sb_q]);
-        else assert (u_pool.out_of_use_q[u_pool.sb_q] == u_pool.uncorr_q);
+        if (u_pool.stage_q <= 4'd6) assert (!u_pool.u_sb.out_of_use_q[u_pool.sb_q]);
+        else assert (u_pool.u_sb.out_of_use_q[u_pool.sb_q] == u_pool.uncorr_q);
       end
       if (u_pool.stage_q >= 4'd3 && op_alloc) begin
         assert (!u_pool.dead_q);
         // within an operation free blocks only go out of use, never come back
-        if (u_pool.stage_q <= 4'd7) assert (u_pool.found_q == |u_pool.order_cand);
-        else if (!u_pool.found_q) assert (!(|u_pool.order_cand));
-        if (u_pool.found_q) begin
-          assert (u_pool.pick_order_q <= ORDER_W'(MAX_ORDER) && u_pool.pick_order_q >= op_order);
-          if (u_pool.stage_q <= 4'd7) assert (u_pool.order_first[u_pool.pick_order_q]);
+        if (u_pool.stage_q <= 4'd7) assert (u_pool.u_sb.found_q == |u_pool.u_sb.order_cand);
+        else if (!u_pool.u_sb.found_q) assert (!(|u_pool.u_sb.order_cand));
+        if (u_pool.u_sb.found_q) begin
+          assert (u_pool.u_sb.pick_order_q <= ORDER_W'(MAX_ORDER) &&
+                  u_pool.u_sb.pick_order_q >= op_order);
+          if (u_pool.stage_q <= 4'd7) assert (u_pool.u_sb.order_first[u_pool.u_sb.pick_order_q]);
         end
       end
       if (u_pool.stage_q >= 4'd4 && op_alloc) begin
-        assert (u_pool.read_q == u_pool.found_q);
+        assert (u_pool.read_q == u_pool.u_sb.found_q);
         if (u_pool.read_q) begin
-          assert (u_pool.summary_q[u_pool.sb_q] == u_pool.pick_order_q);
-          if (u_pool.stage_q <= 4'd6) assert (!u_pool.out_of_use_q[u_pool.sb_q]);
-          else assert (u_pool.out_of_use_q[u_pool.sb_q] == u_pool.uncorr_q);
+          assert (u_pool.u_sb.summary_q[u_pool.sb_q] == u_pool.u_sb.pick_order_q);
+          if (u_pool.stage_q <= 4'd6) assert (!u_pool.u_sb.out_of_use_q[u_pool.sb_q]);
+          else assert (u_pool.u_sb.out_of_use_q[u_pool.sb_q] == u_pool.uncorr_q);
         end
       end
       if (u_pool.stage_q == 4'd5 && u_pool.read_q) begin
@@ -834,7 +843,7 @@ module alloc_pool_fv
       for (int sb = 0; sb < NUM_SB; sb++) begin
         if (sb < 32'(u_pool.sweep_sb_q)) begin
           assert (mem[sb] == init_word(sb, SCRATCH_EN, SCRATCH_BASE, ORDER_W'(SCRATCH_ORDER)));
-          assert (u_pool.summary_q[sb] == largest_free_order(
+          assert (u_pool.u_sb.summary_q[sb] == largest_free_order(
                   init_word(sb, SCRATCH_EN, SCRATCH_BASE, ORDER_W'(SCRATCH_ORDER)).occ));
         end
       end
@@ -848,7 +857,7 @@ module alloc_pool_fv
       assert (32'(free_words) == DEPTH - (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0));
       assert (used_words == (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0));
       assert (!u_pool.parked_q && !u_pool.retry_q && !u_pool.rebuild_pend_q);
-      assert (u_pool.out_of_use_q == '0 && dead_s == '0);
+      assert (u_pool.u_sb.out_of_use_q == '0 && dead_s == '0);
     end
 `endif
     if (rst_ni && init_done) begin
@@ -869,8 +878,9 @@ module alloc_pool_fv
         // returns the free words under repair
         if (op_alloc && rsp.status == ALLOC_OK) begin
           a_acl_alloc_in_use :
-          assert (!dead_s[rsp.base[SB_OFF_W+:SB_W]] && !u_pool.rebuilt_q[rsp.base[SB_OFF_W+:SB_W]]
-                  && shadow_block_free(rsp.base, op_order));
+          assert (!dead_s[rsp.base[SB_OFF_W+:SB_W]] &&
+                  !u_pool.u_sb.rebuilt_q[rsp.base[SB_OFF_W+:SB_W]] &&
+                  shadow_block_free(rsp.base, op_order));
         end
         if (op_claim && rsp.status == ALLOC_OK) begin
           a_acl_claim_rebuilt :
@@ -916,7 +926,7 @@ module alloc_pool_fv
           assert (mem[w/SB_WORDS][SB_WORDS+w%SB_WORDS] == start_s[w]);
         end
         for (int s = 0; s < NUM_SB; s++) begin
-          assert (u_pool.summary_q[s] == largest_free_order(mem[s][SB_WORDS-1:0]));
+          assert (u_pool.u_sb.summary_q[s] == largest_free_order(mem[s][SB_WORDS-1:0]));
         end
       end
       for (int w = 0; w < DEPTH; w++) begin

@@ -14,6 +14,7 @@ rtl/ilx_acl_rule_match.sv
 rtl/ilx_alloc.sv
 rtl/ilx_alloc_dfl.sv
 rtl/ilx_alloc_pool.sv
+rtl/ilx_alloc_pool_sb.sv
 rtl/ilx_commit.sv
 rtl/ilx_commit_stage.sv
 rtl/ilx_fifo.sv

@@ -1,5 +1,6 @@
-// Allocator map word format and buddy helpers, shared by the pool engine, its
-// checker and the formal harnesses. All vectors are one 64-word superblock.
+// Allocator map word format, pool stage encodings and buddy helpers, shared by
+// the pool's two modules, its checker and the formal harnesses. All vectors are
+// one 64-word superblock.
 package ilx_alloc_pkg;
   import ilx_pkg::*;
 
@@ -17,6 +18,40 @@ package ilx_alloc_pkg;
   // free[o][i]: aligned block i of order o is entirely free (bits past
   // SB_WORDS >> o are zero).
   typedef logic [NUM_ORDERS-1:0][SB_WORDS-1:0] ilx_order_vec_t;
+
+  // Pool sequencer (ilx_alloc_pool) stages, request sources and operation
+  // kinds, which its superblock side (ilx_alloc_pool_sb) also decodes.
+  typedef enum logic [3:0] {
+    ST_SWEEP,       // init and rebuild: clear map words, set summaries
+    ST_IDLE,
+    ST_PICK_GROUP,  // alloc: best order and group; others: superblock from base
+    ST_PICK_SB,     // alloc: superblock inside the group
+    ST_READ,        // map address to the RAM
+    ST_CAPTURE,     // RAM code word and syndrome
+    ST_CORRECT,     // SECDED correction
+    ST_EVAL,        // alloc: free block vectors; free: exact-block check; claim: all free
+    ST_SELECT,      // alloc: first preferred block
+    ST_PLACE,       // new map word
+    ST_WRITE,       // map write-back, summary, counter, response
+    ST_SCAN,        // repair and recount: one superblock per cycle
+    ST_SCAN_DRAIN,  // scan reads still in the pipeline
+    ST_SCAN_END     // counter, flags, response
+  } ilx_pool_stage_e;
+
+  typedef enum logic [1:0] {
+    SRC_PORT = 2'd0,
+    SRC_REL  = 2'd1,
+    SRC_CHK  = 2'd2
+  } ilx_pool_src_e;
+
+  typedef enum logic [2:0] {
+    KIND_ALLOC   = 3'd0,
+    KIND_FREE    = 3'd1,
+    KIND_CHECK   = 3'd2,
+    KIND_CLAIM   = 3'd3,
+    KIND_RB_OPEN = 3'd4,
+    KIND_RB_END  = 3'd5
+  } ilx_pool_kind_e;
 
   function automatic ilx_order_vec_t free_blocks(input logic [SB_WORDS-1:0] occ);
     ilx_order_vec_t free_vec;

@@ -1,6 +1,6 @@
 // Buddy allocator of one pool: a map word per 64-word superblock in an external
-// SECDED RAM, a flop summary (largest free aligned order) and an out-of-use flag
-// per superblock; best-fit alloc, exact-block free, claim, map rebuild, scans.
+// SECDED RAM; best-fit alloc, exact-block free, claim, map rebuild. Superblock
+// summaries, flags, pick, scans and FREE_WORDS are in ilx_alloc_pool_sb.
 module ilx_alloc_pool
   import ilx_pkg::*;
   import ilx_alloc_pkg::*;
@@ -55,137 +55,74 @@ module ilx_alloc_pool
     output logic busy_o,
     output ilx_ecc_evt_t ecc_o
 );
-  // Best-fit pick in two registered steps: per-order hit bits of 32-superblock
-  // groups, then the group and the superblock inside it (1536 summaries at the
-  // largest result bank).
-  localparam int unsigned GROUP_W = (SB_W < 5) ? SB_W : 5;
-  localparam int unsigned GROUP = 1 << GROUP_W;
-  localparam int unsigned NUM_GROUPS = (NUM_SB + GROUP - 1) / GROUP;
-  localparam int unsigned GROUP_IDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
-  localparam int unsigned SB_PAD = NUM_GROUPS * GROUP;
-
   localparam int unsigned SCRATCH_SB = SCRATCH_BASE / SB_WORDS;
   localparam ilx_map_word_t SCRATCH_WORD = init_word(
       SCRATCH_SB, SCRATCH_EN, SCRATCH_BASE, ORDER_W'(SCRATCH_ORDER)
   );
-  localparam logic [ORDER_W-1:0] SCRATCH_SUMMARY = largest_free_order(SCRATCH_WORD.occ);
-  localparam logic [FREE_WORDS_W-1:0] FREE_WORDS_INIT =
-      FREE_WORDS_W'(DEPTH - (SCRATCH_EN ? (1 << SCRATCH_ORDER) : 0));
 
-  typedef enum logic [3:0] {
-    ST_SWEEP,       // init and rebuild: clear map words, set summaries
-    ST_IDLE,
-    ST_PICK_GROUP,  // alloc: best order and group; others: superblock from base
-    ST_PICK_SB,     // alloc: superblock inside the group
-    ST_READ,        // map address to the RAM
-    ST_CAPTURE,     // RAM code word and syndrome
-    ST_CORRECT,     // SECDED correction
-    ST_EVAL,        // alloc: free block vectors; free: exact-block check; claim: all free
-    ST_SELECT,      // alloc: first preferred block
-    ST_PLACE,       // new map word
-    ST_WRITE,       // map write-back, summary, counter, response
-    ST_SCAN,        // repair and recount: one superblock per cycle
-    ST_SCAN_DRAIN,  // scan reads still in the pipeline
-    ST_SCAN_END     // counter, flags, response
-  } stage_e;
-
-  typedef enum logic [1:0] {
-    SRC_PORT = 2'd0,
-    SRC_REL  = 2'd1,
-    SRC_CHK  = 2'd2
-  } src_e;
-
-  typedef enum logic [2:0] {
-    KIND_ALLOC   = 3'd0,
-    KIND_FREE    = 3'd1,
-    KIND_CHECK   = 3'd2,
-    KIND_CLAIM   = 3'd3,
-    KIND_RB_OPEN = 3'd4,
-    KIND_RB_END  = 3'd5
-  } kind_e;
-
-  // Scans step over every superblock and act on the flagged ones.
-  typedef enum logic [1:0] {
-    SCAN_TAKE   = 2'd0,  // out of use: write an empty map word, put under rebuild
-    SCAN_COUNT  = 2'd1,  // in use: read and sum the free words (FREE_WORDS again)
-    SCAN_RETURN = 2'd2   // under rebuild: read, back in use unless unreadable
-  } scan_e;
-
-  stage_e stage_q;
+  ilx_pool_stage_e stage_q;
   logic [SB_W-1:0] sweep_sb_q;
   logic init_done_q;
-  logic [ORDER_W-1:0] summary_q[NUM_SB];
-  logic [ORDER_W-1:0] summary_pad[SB_PAD];
-  logic [NUM_SB-1:0] out_of_use_q;  // map word found unreadable: no alloc, free or claim
-  logic [NUM_SB-1:0] rebuilt_q;  // out of use, map rewritten: ACL claims go here
-  logic acl_open_q;  // ACL repair between RB_OPEN and RB_END
-  logic recount_q;  // a superblock went out of use: FREE_WORDS is recounted next
-  logic defer_q;  // the response of the operation that found it waits for the recount
-  scan_e scan_mode_q;
-  logic scan_rd1_q;  // scan read pipeline: RAM output, code word, corrected word
-  logic scan_rd2_q;
-  logic scan_rd3_q;
-  logic [SB_W-1:0] scan_sb1_q;
-  logic [SB_W-1:0] scan_sb2_q;
-  logic [SB_W-1:0] scan_sb3_q;
-  logic scan_add_q;
-  logic [SB_OFF_W:0] scan_free_q;
-  logic [FREE_WORDS_W-1:0] scan_sum_q;  // free words read, or superblocks taken
   logic rebuild_pend_q;
   logic retry_q;  // alloc met an unreadable map word: pick again
-  logic [NUM_ORDERS-1:0][NUM_GROUPS-1:0] group_hit_d, group_hit_q;
-  logic           [  NUM_ORDERS-1:0] order_any_d;
-  logic           [  NUM_ORDERS-1:0] order_any_q;
+  // from the superblock side (registered there)
+  logic [SB_W-1:0] sb_q;
+  logic read_q;  // the map word is read
+  logic dead_q;  // the base's superblock is out of use
+  logic rb_read_q;  // ACL claim reading a superblock under rebuild
+  logic acl_open_q;  // ACL repair between RB_OPEN and RB_END
+  logic recount_q;  // a superblock went out of use: FREE_WORDS is recounted next
+  logic scan_rd1_q;  // scan read: RAM output, code word
+  logic scan_rd2_q;
+  logic [SB_W-1:0] read_sb;  // superblock of the word under correction
+  logic [BLOCK_PTR_W-1:0] scan_sum;  // repair step: superblocks taken, or free words returned
+  logic scan_drained;
+  logic scan_take;
+  logic scan_read;
+  logic rsp_scan;
+  logic rsp_late;
 
   // operation registers
-  src_e                              op_src_q;
-  kind_e                             op_kind_q;
-  logic           [     ORDER_W-1:0] op_order_q;
-  logic           [ BLOCK_PTR_W-1:0] op_base_q;
-  ilx_alloc_req_t                    port_req_q;  // held for a retry
-  logic                              parked_q;
-  logic                              wake_q;
-  logic           [             1:0] rr_last_q;
-  logic                              found_q;  // alloc: a superblock has a fit
-  logic           [     ORDER_W-1:0] pick_order_q;
-  logic           [ GROUP_IDX_W-1:0] group_q;
-  logic           [        SB_W-1:0] sb_q;
-  logic                              read_q;  // the map word is read
-  logic                              dead_q;  // the base's superblock is out of use
-  logic                              rb_read_q;  // ACL claim reading a superblock under rebuild
-  logic                              ecc_fail_q;  // free, claim, check: answer ALLOC_ECC
-  logic           [  MAP_CODE_W-1:0] code_q;
-  logic           [ MAP_CHECK_W-1:0] syndrome_q;
-  ilx_map_word_t                     map_q;
-  logic                              corr_q;
-  logic                              uncorr_q;
-  logic           [    SB_WORDS-1:0] win_mask_q;  // free: words of the block
-  logic           [    SB_WORDS-1:0] avail_q;
-  logic           [    SB_WORDS-1:0] pref_q;
-  logic           [    SB_WORDS-1:0] onehot_q;
-  logic                              sel_any_q;
-  logic                              ok_q;
-  ilx_map_word_t                     new_map_q;
-  logic                              write_q;
-  logic                              park_q;
-  logic           [ BLOCK_PTR_W-1:0] rsp_base_q;
-  logic           [FREE_WORDS_W-1:0] free_words_q;
-  ilx_ecc_evt_t                      ecc_q;
+  ilx_pool_src_e op_src_q;
+  ilx_pool_kind_e op_kind_q;
+  logic [ORDER_W-1:0] op_order_q;
+  logic [BLOCK_PTR_W-1:0] op_base_q;
+  ilx_alloc_req_t port_req_q;  // held for a retry
+  logic parked_q;
+  logic wake_q;
+  logic [1:0] rr_last_q;
+  logic ecc_fail_q;  // free, claim, check: answer ALLOC_ECC
+  logic [MAP_CODE_W-1:0] code_q;
+  logic [MAP_CHECK_W-1:0] syndrome_q;
+  ilx_map_word_t map_q;
+  logic corr_q;
+  logic uncorr_q;
+  logic [SB_WORDS-1:0] win_mask_q;  // free: words of the block
+  logic [SB_WORDS-1:0] avail_q;
+  logic [SB_WORDS-1:0] pref_q;
+  logic [SB_WORDS-1:0] onehot_q;
+  logic sel_any_q;
+  logic ok_q;
+  ilx_map_word_t new_map_q;
+  logic write_q;
+  logic park_q;
+  logic [BLOCK_PTR_W-1:0] rsp_base_q;
+  ilx_ecc_evt_t ecc_q;
 
   // ---------------------------------------------------------------------------
   // Arbitration: request port (or its parked retry), release, check; round
   // robin, one operation in flight.
   // ---------------------------------------------------------------------------
-  logic           [             2:0] want;
-  logic           [             2:0] grant;
-  logic                              accept;
-  logic                              retry_go;
-  logic                              idle;
-  logic                              hold_new;
-  logic                              sweep_start;
+  logic [2:0] want;
+  logic [2:0] grant;
+  logic accept;
+  logic retry_go;
+  logic idle;
+  logic hold_new;
+  logic sweep_start;
 
-  logic                              port_wait;
-  logic                              scan_go;
+  logic port_wait;
+  logic scan_go;
 
   assign idle = (stage_q == ST_IDLE) & init_done_q;
   // A recount, a retry and a rebuild go before new work; a parked alloc may
@@ -221,10 +158,10 @@ module ilx_alloc_pool
   assign chk_ready_o = grant[SRC_CHK];
 
   ilx_alloc_req_t                   port_req;
-  kind_e                            acc_kind;
+  ilx_pool_kind_e                   acc_kind;
   logic           [    ORDER_W-1:0] acc_order;
   logic           [BLOCK_PTR_W-1:0] acc_base;
-  src_e                             acc_src;
+  ilx_pool_src_e                    acc_src;
 
   assign port_req = parked_q ? port_req_q : req_i;
 
@@ -265,9 +202,7 @@ module ilx_alloc_pool
   // Stage sequence
   // ---------------------------------------------------------------------------
   logic sweep_last;
-  logic scan_drained;
-  assign sweep_last   = sweep_sb_q == SB_W'(NUM_SB - 1);
-  assign scan_drained = ~scan_rd1_q & ~scan_rd2_q & ~scan_rd3_q & ~scan_add_q;
+  assign sweep_last = sweep_sb_q == SB_W'(NUM_SB - 1);
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -369,128 +304,12 @@ module ilx_alloc_pool
   end
   assign rebuild_busy_o = rebuild_pend_q | ((stage_q == ST_SWEEP) & init_done_q);
 
-  // ---------------------------------------------------------------------------
-  // Best-fit pick; a superblock out of use reads as having no free block
-  // ---------------------------------------------------------------------------
-  for (genvar s = 0; s < SB_PAD; s++) begin : g_summary_pad
-    if (s < NUM_SB) begin : g_real
-      assign summary_pad[s] = out_of_use_q[s] ? ORDER_NONE : summary_q[s];
-    end else begin : g_pad
-      assign summary_pad[s] = ORDER_NONE;
-    end
-  end
-
-  always_comb begin
-    for (int o = 0; o < NUM_ORDERS; o++) begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        logic [GROUP-1:0] hit;
-        for (int j = 0; j < GROUP; j++) hit[j] = summary_pad[g*GROUP+j] == ORDER_W'(o);
-        group_hit_d[o][g] = |hit;
-      end
-      order_any_d[o] = |group_hit_d[o];
-    end
-  end
-
-  // Recomputed every cycle; an operation reads them at least one cycle after
-  // the previous one wrote its summary.
+  // free, claim or check: the words of the named block
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_hit_q <= '0;
-      order_any_q <= '0;
-    end else begin
-      group_hit_q <= group_hit_d;
-      order_any_q <= order_any_d;
-    end
-  end
-
-  logic [NUM_ORDERS-1:0] order_cand;
-  logic [NUM_ORDERS-1:0] order_first;
-  logic [NUM_GROUPS-1:0] group_vec;
-  logic [          63:0] group_first;
-  logic [     GROUP-1:0] sb_hit;
-  logic [          63:0] sb_first;
-  logic [   GROUP_W-1:0] sb_in_group;
-  logic                  base_valid;
-  logic                  base_dead;
-
-  always_comb begin
-    for (int o = 0; o < NUM_ORDERS; o++) begin
-      order_cand[o] = order_any_q[o] & (ORDER_W'(o) >= op_order_q);
-    end
-    order_first = NUM_ORDERS'(first_onehot64(64'(order_cand)));
-    group_vec   = '0;
-    for (int o = 0; o < NUM_ORDERS; o++) begin
-      if (order_first[o]) group_vec = group_vec | group_hit_q[o];
-    end
-    group_first = first_onehot64(64'(group_vec));
-    for (int j = 0; j < GROUP; j++) begin
-      sb_hit[j] = summary_pad[int'(group_q)*GROUP+j] == pick_order_q;
-    end
-    sb_first = first_onehot64(64'(sb_hit));
-    sb_in_group = GROUP_W'(encode64(sb_first));
-  end
-
-  // free, claim or check: base inside the pool and aligned to its order
-  assign base_valid = (op_base_q < BLOCK_PTR_W'(DEPTH)) & (op_order_q <= ORDER_W'(MAX_ORDER)) &
-      ((op_base_q[SB_OFF_W-1:0] & SB_OFF_W'((7'd1 << op_order_q) - 7'd1)) == '0);
-
-  logic base_rebuilt;
-  logic acl_claim;
-
-  always_comb begin
-    base_dead = 1'b0;
-    base_rebuilt = 1'b0;
-    for (int s = 0; s < NUM_SB; s++) begin
-      if (op_base_q[SB_OFF_W+:SB_W] == SB_W'(s)) begin
-        base_dead = out_of_use_q[s];
-        base_rebuilt = rebuilt_q[s];
-      end
-    end
-    base_dead = base_dead & base_valid;
-    base_rebuilt = base_rebuilt & base_valid;
-  end
-
-  // ACL pools claim only into superblocks under rebuild (BAD_BLOCK otherwise,
-  // ALLOC_ECC if out of use); route pools claim after a full rebuild, into
-  // superblocks in use.
-  assign acl_claim = ACL_EN & (op_kind_q == KIND_CLAIM);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      found_q <= 1'b0;
-      pick_order_q <= '0;
-      group_q <= '0;
-      sb_q <= '0;
-      read_q <= 1'b0;
-      dead_q <= 1'b0;
-      rb_read_q <= 1'b0;
       win_mask_q <= '0;
-    end else begin
-      if (stage_q == ST_PICK_GROUP) begin
-        found_q <= |order_cand;
-        pick_order_q <= ORDER_W'(encode64(64'(order_first)));
-        group_q <= GROUP_IDX_W'(encode64(group_first));
-        win_mask_q <= block_mask(op_base_q[SB_OFF_W-1:0], op_order_q);
-        dead_q <= 1'b0;
-        rb_read_q <= 1'b0;
-        if (acl_claim) begin
-          sb_q <= op_base_q[SB_OFF_W+:SB_W];
-          read_q <= acl_open_q & base_rebuilt;
-          rb_read_q <= acl_open_q & base_rebuilt;
-          // out of use and left out of the repair: known unreadable, ALLOC_ECC unread
-          dead_q <= acl_open_q & base_dead & ~base_rebuilt;
-        end else if (op_kind_q == KIND_RB_OPEN || op_kind_q == KIND_RB_END) begin
-          read_q <= 1'b0;  // refused repair step: nothing read, nothing changes
-        end else if (op_kind_q != KIND_ALLOC) begin
-          sb_q   <= op_base_q[SB_OFF_W+:SB_W];
-          read_q <= base_valid & ~base_dead;  // out of use: no read, nothing changes
-          dead_q <= base_dead;
-        end
-      end
-      if (stage_q == ST_PICK_SB && op_kind_q == KIND_ALLOC) begin
-        sb_q   <= SB_W'({group_q, sb_in_group});  // group size is a power of two
-        read_q <= found_q;
-      end
+    end else if (stage_q == ST_PICK_GROUP) begin
+      win_mask_q <= block_mask(op_base_q[SB_OFF_W-1:0], op_order_q);
     end
   end
 
@@ -536,14 +355,6 @@ module ilx_alloc_pool
   // One event per map read that found an error. An uncorrectable map word
   // takes the superblock out of use until the next sweep (reset or rebuild) or
   // ACL repair: an alloc picks again, a free, claim or check answers ALLOC_ECC.
-  logic            op_read_fail;
-  logic            scan_read_fail;
-  logic [SB_W-1:0] read_sb;
-
-  assign op_read_fail = (stage_q == ST_CORRECT) & read_q & cor_uncorr;
-  assign scan_read_fail = scan_rd2_q & cor_uncorr;
-  assign read_sb = scan_rd2_q ? scan_sb2_q : sb_q;
-
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_q <= '0;
@@ -558,110 +369,6 @@ module ilx_alloc_pool
     end
   end
   assign ecc_o = ecc_q;
-
-  // Out of use: set by an unreadable read (a recount follows, see below);
-  // cleared by a sweep, or by the end of a repair for a rebuilt superblock
-  // that reads back clean.
-  logic scan_back;
-  assign scan_back = scan_rd3_q & (scan_mode_q == SCAN_RETURN) & ~uncorr_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_of_use_q <= '0;
-    end else if (sweep_start) begin
-      out_of_use_q <= '0;
-    end else begin
-      for (int s = 0; s < NUM_SB; s++) begin
-        if ((op_read_fail || scan_read_fail) && read_sb == SB_W'(s)) out_of_use_q[s] <= 1'b1;
-        if (scan_back && scan_sb3_q == SB_W'(s)) out_of_use_q[s] <= 1'b0;
-      end
-    end
-  end
-
-  // Under rebuild: out of use superblocks whose maps an ACL repair rewrote. A
-  // claim that reads one back unreadable leaves it out of the repair.
-  logic scan_take;
-  assign scan_take = (stage_q == ST_SCAN) & (scan_mode_q == SCAN_TAKE) & out_of_use_q[sweep_sb_q];
-
-  if (ACL_EN) begin : g_repair
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rebuilt_q  <= '0;
-        acl_open_q <= 1'b0;
-      end else begin
-        for (int s = 0; s < NUM_SB; s++) begin
-          if (scan_take && sweep_sb_q == SB_W'(s)) rebuilt_q[s] <= 1'b1;
-          if (op_read_fail && rb_read_q && sb_q == SB_W'(s)) rebuilt_q[s] <= 1'b0;
-        end
-        if (stage_q == ST_SCAN_END && scan_mode_q == SCAN_TAKE) acl_open_q <= 1'b1;
-        if (stage_q == ST_SCAN_END && scan_mode_q == SCAN_RETURN) begin
-          acl_open_q <= 1'b0;
-          rebuilt_q  <= '0;
-        end
-      end
-    end
-  end else begin : g_no_repair
-    assign rebuilt_q  = '0;
-    assign acl_open_q = 1'b0;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Scans: TAKE writes, COUNT and RETURN read one superblock per cycle through
-  // the correction stages the operations use (no operation runs meanwhile).
-  // ---------------------------------------------------------------------------
-  logic scan_read;
-  logic scan_sel;
-
-  always_comb begin
-    unique case (scan_mode_q)
-      SCAN_COUNT:  scan_sel = ~out_of_use_q[sweep_sb_q];
-      SCAN_RETURN: scan_sel = rebuilt_q[sweep_sb_q];
-      default:     scan_sel = 1'b0;
-    endcase
-  end
-  assign scan_read = (stage_q == ST_SCAN) & scan_sel;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_mode_q <= SCAN_COUNT;
-    end else if (scan_go) begin
-      scan_mode_q <= recount_q ? SCAN_COUNT : scan_open ? SCAN_TAKE : SCAN_RETURN;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_rd1_q  <= 1'b0;
-      scan_rd2_q  <= 1'b0;
-      scan_rd3_q  <= 1'b0;
-      scan_add_q  <= 1'b0;
-      scan_sb1_q  <= '0;
-      scan_sb2_q  <= '0;
-      scan_sb3_q  <= '0;
-      scan_free_q <= '0;
-    end else begin
-      scan_rd1_q <= scan_read;
-      scan_rd2_q <= scan_rd1_q;
-      scan_rd3_q <= scan_rd2_q;
-      scan_add_q <= scan_rd3_q & ~uncorr_q;
-      if (scan_read) scan_sb1_q <= sweep_sb_q;
-      if (scan_rd1_q) scan_sb2_q <= scan_sb1_q;
-      if (scan_rd2_q) scan_sb3_q <= scan_sb2_q;
-      if (scan_rd3_q) scan_free_q <= (SB_OFF_W + 1)'(SB_WORDS - $countones(map_q.occ));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_sum_q <= '0;
-    end else if (scan_go) begin
-      scan_sum_q <= '0;
-    end else if (scan_take) begin
-      scan_sum_q <= scan_sum_q + 1'b1;
-    end else if (scan_add_q) begin
-      scan_sum_q <= scan_sum_q + FREE_WORDS_W'(scan_free_q);
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Block choice and new map word
@@ -763,25 +470,18 @@ module ilx_alloc_pool
   end
 
   // ---------------------------------------------------------------------------
-  // Write-back, summaries, free-word counter, responses
+  // Write-back, retry, responses
   // ---------------------------------------------------------------------------
-  logic                    write_stage;
-  logic                    retry_set;
-  logic                    recount_set;
-  logic                    scan_done;
-  logic                    summary_we;
-  logic [        SB_W-1:0] summary_waddr;
-  logic [     ORDER_W-1:0] summary_wdata;
-  logic [FREE_WORDS_W-1:0] block_words;
+  logic write_stage;
+  logic retry_set;
+  logic recount_set;
 
   assign write_stage = stage_q == ST_WRITE;
-  assign block_words = FREE_WORDS_W'(1) << op_order_q;
   // bounded: each retry takes one more superblock out of use
   assign retry_set   = write_stage & (op_kind_q == KIND_ALLOC) & read_q & uncorr_q;
   // a superblock in use went out of use: its free words leave FREE_WORDS by a
   // recount, and the answer waits for it (a rebuilt one was out of use already)
   assign recount_set = write_stage & read_q & uncorr_q & ~rb_read_q;
-  assign scan_done   = stage_q == ST_SCAN_END;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -793,64 +493,50 @@ module ilx_alloc_pool
     end
   end
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recount_q <= 1'b0;
-      defer_q   <= 1'b0;
-    end else if (recount_set) begin
-      recount_q <= 1'b1;
-      defer_q   <= (op_kind_q != KIND_ALLOC) & (op_src_q != SRC_REL);
-    end else if (scan_done && scan_mode_q == SCAN_COUNT) begin
-      recount_q <= 1'b0;
-      defer_q   <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    summary_we = 1'b0;
-    summary_waddr = sb_q;
-    summary_wdata = largest_free_order(new_map_q.occ);
-    if (stage_q == ST_SWEEP) begin
-      summary_we = 1'b1;
-      summary_waddr = sweep_sb_q;
-      summary_wdata = (SCRATCH_EN && sweep_sb_q == SB_W'(SCRATCH_SB)) ? SCRATCH_SUMMARY :
-          ORDER_W'(MAX_ORDER);
-    end else if (scan_back) begin
-      summary_we = 1'b1;
-      summary_waddr = scan_sb3_q;
-      summary_wdata = largest_free_order(map_q.occ);
-    end else if (write_stage && read_q && !uncorr_q) begin
-      summary_we = 1'b1;  // an unreadable word's summary is masked by its flag
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int s = 0; s < NUM_SB; s++) summary_q[s] <= ORDER_NONE;
-    end else begin
-      for (int s = 0; s < NUM_SB; s++) begin
-        if (summary_we && summary_waddr == SB_W'(s)) summary_q[s] <= summary_wdata;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_words_q <= FREE_WORDS_INIT;
-    end else if (sweep_start) begin
-      free_words_q <= FREE_WORDS_INIT;
-    end else if (scan_done && scan_mode_q == SCAN_COUNT) begin
-      free_words_q <= scan_sum_q;
-    end else if (scan_done && scan_mode_q == SCAN_RETURN) begin
-      free_words_q <= free_words_q + scan_sum_q;
-    end else if (write_stage && ok_q && (op_kind_q == KIND_ALLOC ||
-                                         (op_kind_q == KIND_CLAIM && !ACL_EN))) begin
-      // an ACL claim lands in a superblock out of use, not counted until RB_END
-      free_words_q <= free_words_q - block_words;
-    end else if (write_stage && ok_q && op_kind_q == KIND_FREE) begin
-      free_words_q <= free_words_q + block_words;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Superblock side: summaries, flags, best-fit pick, scans, FREE_WORDS
+  // ---------------------------------------------------------------------------
+  ilx_alloc_pool_sb #(
+      .DEPTH        (DEPTH),
+      .SCRATCH_EN   (SCRATCH_EN),
+      .SCRATCH_BASE (SCRATCH_BASE),
+      .SCRATCH_ORDER(SCRATCH_ORDER),
+      .ACL_EN       (ACL_EN)
+  ) u_sb (
+      .clk           (clk),
+      .rst_ni        (rst_ni),
+      .stage_i       (stage_q),
+      .sweep_sb_i    (sweep_sb_q),
+      .sweep_start_i (sweep_start),
+      .scan_go_i     (scan_go),
+      .scan_open_i   (scan_open),
+      .op_src_i      (op_src_q),
+      .op_kind_i     (op_kind_q),
+      .op_order_i    (op_order_q),
+      .op_base_i     (op_base_q),
+      .ok_i          (ok_q),
+      .recount_set_i (recount_set),
+      .cor_uncorr_i  (cor_uncorr),
+      .uncorr_i      (uncorr_q),
+      .occ_i         (map_q.occ),
+      .new_occ_i     (new_map_q.occ),
+      .sb_o          (sb_q),
+      .read_o        (read_q),
+      .dead_o        (dead_q),
+      .rb_read_o     (rb_read_q),
+      .acl_open_o    (acl_open_q),
+      .recount_o     (recount_q),
+      .scan_drained_o(scan_drained),
+      .scan_take_o   (scan_take),
+      .scan_read_o   (scan_read),
+      .scan_rd1_o    (scan_rd1_q),
+      .scan_rd2_o    (scan_rd2_q),
+      .read_sb_o     (read_sb),
+      .rsp_scan_o    (rsp_scan),
+      .rsp_late_o    (rsp_late),
+      .scan_sum_o    (scan_sum),
+      .free_words_o  (free_words_o)
+  );
 
   always_comb begin
     map_ce_o = 1'b0;
@@ -878,22 +564,17 @@ module ilx_alloc_pool
   // Responses at the write stage; a repair step at the end of its scan; one
   // whose read took a superblock out of use at the end of the recount.
   logic rsp_now;
-  logic rsp_scan;
-  logic rsp_late;
 
   assign rsp_now = write_stage & ~recount_set;
-  assign rsp_scan = scan_done & (scan_mode_q != SCAN_COUNT);
-  assign rsp_late = scan_done & (scan_mode_q == SCAN_COUNT) & defer_q;
   assign rsp_valid_o = (op_src_q == SRC_PORT) & ((rsp_now & ~park_q) | rsp_scan | rsp_late);
   assign rsp_o.status = (rsp_scan | ok_q) ? ALLOC_OK : ecc_fail_q ? ALLOC_ECC :
       (op_kind_q == KIND_ALLOC) ? ALLOC_OOM : ALLOC_BAD_BLOCK;
-  assign rsp_o.base = rsp_scan ? BLOCK_PTR_W'(scan_sum_q) : rsp_base_q;
+  assign rsp_o.base = rsp_scan ? scan_sum : rsp_base_q;
   assign rel_done_o = write_stage & (op_src_q == SRC_REL);
   assign chk_rsp_valid_o = (op_src_q == SRC_CHK) & (rsp_now | rsp_late);
   assign chk_rsp_ok_o = ok_q;
   assign chk_rsp_ecc_o = ecc_fail_q;
 
-  assign free_words_o = free_words_q;
   assign init_done_o = init_done_q;
   assign busy_o = (stage_q != ST_IDLE && stage_q != ST_SWEEP) | parked_q | retry_q | recount_q |
       rebuild_busy_o;

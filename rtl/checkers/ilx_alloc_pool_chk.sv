@@ -1,7 +1,8 @@
-// Assertions for ilx_alloc_pool against a shadow of the allocated blocks: no
-// block handed out twice, none lost, exact frees only, claims of free blocks
-// only, superblocks out of use left alone, a rebuild leaves the reset map, ACL
-// repair claims only under rebuild, FREE_WORDS counts superblocks in use.
+// Assertions for ilx_alloc_pool and its superblock side against a shadow of the
+// allocated blocks: no block handed out twice, none lost, exact frees only,
+// claims of free blocks only, superblocks out of use left alone, a rebuild
+// leaves the reset map, ACL repair claims only under rebuild, FREE_WORDS counts
+// superblocks in use.
 `ifndef SYNTHESIS
 // The shadow works in integer word addresses; narrower port fields widen into
 // them and index the per-word arrays.
@@ -640,15 +641,15 @@ bind ilx_alloc_pool ilx_alloc_pool_chk #(
     .sweep_start    (sweep_start),
     .retry_set      (retry_set),
     .alloc_op       (op_kind_q == KIND_ALLOC),
-    .out_of_use_q   (out_of_use_q),
-    .rebuilt_q      (rebuilt_q),
+    .out_of_use_q   (u_sb.out_of_use_q),
+    .rebuilt_q      (u_sb.rebuilt_q),
     .acl_open_q     (acl_open_q),
     .recount_q      (recount_q),
     .recount_set    (recount_set),
     .scan_go        (scan_go),
     .scanning       (stage_q == ST_SCAN || stage_q == ST_SCAN_DRAIN || stage_q == ST_SCAN_END),
-    .scan_done      (scan_done),
-    .scan_mode_q    (scan_mode_q),
+    .scan_done      (stage_q == ST_SCAN_END),
+    .scan_mode_q    (u_sb.scan_mode_q),
     .rb_write       (stage_q == ST_WRITE && rb_read_q)
 );
 `endif

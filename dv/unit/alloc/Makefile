@@ -20,6 +20,7 @@ SOURCES := $(REPO_ROOT)/rtl/ilx_pkg.sv \
            $(REPO_ROOT)/rtl/ilx_secded_cor.sv \
            $(REPO_ROOT)/rtl/ilx_alloc_dfl.sv \
            $(REPO_ROOT)/rtl/ilx_alloc_pool.sv \
+           $(REPO_ROOT)/rtl/ilx_alloc_pool_sb.sv \
            $(REPO_ROOT)/rtl/ilx_alloc.sv \
            $(wildcard $(REPO_ROOT)/rtl/checkers/ilx_alloc*_chk.sv) \
            tb_alloc.sv
