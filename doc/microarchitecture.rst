@@ -51,9 +51,11 @@ t+40       ``result_valid_o`` (FIFO bypass when empty)
 The ACL pipe runs in parallel, three cycles per cut level (its path has
 slack against the route pipe): root flops in t+2; cut level l read in
 t+3+3l, corrected in t+4+3l, child row formed in t+5+3l (at level 5 a cut
-forms the bucket, ``child_base | {bits_a, bits_b}``); bucket read t+21,
-corrected t+22, compared t+23, priority select t+24, registered t+25, then a
-delay line to t+39.
+forms the bucket, ``child_base | {bits_a, bits_b}``); bucket access picked
+and registered t+21 (b0), rule banks read t+22 (b1), corrected t+23, compared
+t+24, priority select t+25, registered t+26, then a delay line to t+39. The
+registered access keeps the block's ports off the rule macros' pins; it is
+the bank's one access of that slot, read or write.
 
 A macro captures its address at the end of the cycle that drives it and
 returns data in the next cycle. The cycle in which a bank's address is
@@ -126,8 +128,13 @@ the access cycle in which the bank performs the access (macro captures it).
 A read's response is valid ``UPD_RD_LAT`` = 2 cycles after its ack, corrected,
 with ``ecc_corr`` and ``ecc_uncorr``. One access is outstanding per port; a
 new request may be presented in the cycle after ack. ACL bank ports are write
-only. The ACL root write (``commit_acl_root_wr``) is performed in the cycle it
-is valid.
+only: a cut bank writes in its ack cycle, a rule bank in the cycle after (the
+bucket's access register), which no key read takes. The staging queue holds
+the write's completion from the cycle after ack, so the flip, which waits for
+every queue to be empty, is requested two cycles after the last ack at the
+earliest, and the completion reaches the host after the write is in memory.
+The ACL root write (``commit_acl_root_wr``) is performed in the cycle it is
+valid.
 
 A write with ``visible`` set (VRF entry or node word) is the granted visible
 write; ``lpm_commit_vis_done`` pulses in the cycle it is performed.

@@ -44,6 +44,7 @@ rtl/ilx_secded_cor.sv
 rtl/ilx_secded_enc.sv
 rtl/ilx_secded_syn.sv
 rtl/ilx_top.sv
+rtl/checkers/ilx_acl_bucket_chk.sv
 rtl/checkers/ilx_acl_pipe_chk.sv
 rtl/checkers/ilx_alloc_chk.sv
 rtl/checkers/ilx_alloc_dfl_chk.sv

@@ -1,4 +1,5 @@
-// ACL bucket: one row of every rule bank read together (b1), corrected (b2),
+// ACL bucket: read or write picked per slot (b0) into the bank access
+// registers, one row of every rule bank read together (b1), corrected (b2),
 // compared against the key (b3), priority select into the result (b4).
 module ilx_acl_bucket
   import ilx_pkg::*;
@@ -11,22 +12,30 @@ module ilx_acl_bucket
 ) (
     input  logic              clk,
     input  logic              rst_ni,
-    // walk after the last cut level (b1 cycle)
-    input  ilx_acl_walk_t     walk_b1_i,
-    input  ilx_acl_key_t      key_b1_i,
+    // walk after the last cut level (b0 cycle)
+    input  ilx_acl_walk_t     walk_b0_i,
+    input  ilx_acl_key_t      key_b0_i,
     // registered result
     output ilx_acl_res_t      res_o,
-    // write ports
+    // write ports: acked in b0, written into the macro in b1
     input  ilx_rule_upd_req_t commit_acl_rule_req_i[RULES_PER_BUCKET],
     output logic              acl_commit_rule_ack_o[RULES_PER_BUCKET],
     output ilx_ecc_evt_t      ecc_evt_o            [RULES_PER_BUCKET]
 );
   typedef logic [RULE_DATA_W+CHECK_W-1:0] rule_code_t;
 
-  // b1: bank access
-  logic                                                 read_b1;
-  logic          [RULES_PER_BUCKET-1:0]                 write_b1;
-  logic          [         RULE_AW-1:0]                 addr_b1             [RULES_PER_BUCKET];
+  // b0: slot decides the banks' access
+  logic                                                 read_b0;
+  logic          [RULES_PER_BUCKET-1:0]                 write_b0;
+
+  // b1: bank access from registers, so no port reaches a macro pin
+  ilx_acl_walk_e                                        kind_b1_q;
+  logic          [        ACTION_W-1:0]                 default_action_b1_q;
+  ilx_acl_key_t                                         key_b1_q;
+  logic                                                 read_b1_q;
+  logic          [RULES_PER_BUCKET-1:0]                 write_b1_q;
+  logic          [         RULE_AW-1:0]                 addr_b1_q           [RULES_PER_BUCKET];
+  ilx_rule_t                                            wdata_b1_q          [RULES_PER_BUCKET];
   rule_code_t                                           rcode_b2            [RULES_PER_BUCKET];
   logic          [         CHECK_W-1:0]                 rsyndrome_b2        [RULES_PER_BUCKET];
 
@@ -65,24 +74,55 @@ module ilx_acl_bucket
   ilx_ecc_evt_t                                         ecc_evt_q           [RULES_PER_BUCKET];
 
   // Only a key that reached a leaf reads the bucket; any other slot lets the
-  // banks' pending writes in.
-  assign read_b1 = (walk_b1_i.kind == WALK_LEAF);
+  // banks' pending writes in. The slot's access is registered and performed
+  // in b1, reads and writes alike, so the bank still does one access per
+  // slot: a write acked in b0 lands in b1, in a cycle no key reads the bank.
+  assign read_b0 = (walk_b0_i.kind == WALK_LEAF);
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_b1_q  <= WALK_IDLE;
+      read_b1_q  <= 1'b0;
+      write_b1_q <= '0;
+    end else begin
+      kind_b1_q  <= walk_b0_i.kind;
+      read_b1_q  <= read_b0;
+      write_b1_q <= write_b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_b0_i.kind != WALK_IDLE) begin
+      default_action_b1_q <= walk_b0_i.default_action;
+    end
+    if (read_b0) begin
+      key_b1_q <= key_b0_i;
+    end
+  end
 
   for (genvar b = 0; b < RULES_PER_BUCKET; b++) begin : g_bank
-    assign write_b1[b] = !read_b1 && commit_acl_rule_req_i[b].valid;
-    assign addr_b1[b] = read_b1 ? walk_b1_i.row[RULE_AW-1:0] :
+    assign write_b0[b] = !read_b0 && commit_acl_rule_req_i[b].valid;
+    assign acl_commit_rule_ack_o[b] = write_b0[b];
+
+    always_ff @(posedge clk) begin
+      if (read_b0 || write_b0[b]) begin
+        addr_b1_q[b] <= read_b0 ? walk_b0_i.row[RULE_AW-1:0] :
                                   commit_acl_rule_req_i[b].addr[RULE_AW-1:0];
-    assign acl_commit_rule_ack_o[b] = write_b1[b];
+      end
+      if (write_b0[b]) begin
+        wdata_b1_q[b] <= commit_acl_rule_req_i[b].data;
+      end
+    end
 
     ilx_ram_sp_ecc #(
         .DEPTH (RULE_ROWS),
         .DATA_W(RULE_DATA_W)
     ) u_bank (
         .clk        (clk),
-        .ce_i       (read_b1 | write_b1[b]),
-        .we_i       (write_b1[b]),
-        .addr_i     (addr_b1[b]),
-        .wdata_i    (commit_acl_rule_req_i[b].data),
+        .ce_i       (read_b1_q | write_b1_q[b]),
+        .we_i       (write_b1_q[b]),
+        .addr_i     (addr_b1_q[b]),
+        .wdata_i    (wdata_b1_q[b]),
         .rcode_o    (rcode_b2[b]),
         .rsyndrome_o(rsyndrome_b2[b])
     );
@@ -145,8 +185,8 @@ module ilx_acl_bucket
       uncorr_b4_q <= 1'b0;
       match_b4_q  <= '0;
     end else begin
-      kind_b2_q   <= walk_b1_i.kind;
-      read_b2_q   <= read_b1;
+      kind_b2_q   <= kind_b1_q;
+      read_b2_q   <= read_b1_q;
       kind_b3_q   <= kind_b2_q;
       uncorr_b3_q <= read_b2_q && (|uncorr_b2);
       kind_b4_q   <= kind_b3_q;
@@ -156,12 +196,12 @@ module ilx_acl_bucket
   end
 
   always_ff @(posedge clk) begin
-    if (walk_b1_i.kind != WALK_IDLE) begin
-      default_action_b2_q <= walk_b1_i.default_action;
+    if (kind_b1_q != WALK_IDLE) begin
+      default_action_b2_q <= default_action_b1_q;
     end
-    if (read_b1) begin
-      key_b2_q  <= key_b1_i;
-      addr_b2_q <= addr_b1[0];
+    if (read_b1_q) begin
+      key_b2_q  <= key_b1_q;
+      addr_b2_q <= addr_b1_q[0];
     end
     if (kind_b2_q != WALK_IDLE) begin
       default_action_b3_q <= default_action_b2_q;

@@ -1,7 +1,7 @@
 // ACL lookup pipe: table roots, six cut-node stages, bucket read across the
 // rule banks, parallel comparators, priority select, delay line to the merge.
 // Cut levels take 3 cycles each (read, correct, extract); the result is ready
-// 24 cycles after the slot and waits in the delay line for PIPE_LAT.
+// 25 cycles after the slot and waits in the delay line for PIPE_LAT.
 module ilx_acl_pipe
   import ilx_pkg::*;
   import ilx_acl_pipe_pkg::*;
@@ -18,7 +18,8 @@ module ilx_acl_pipe
     // verilator lint_on UNUSEDSIGNAL
     // result, PIPE_LAT cycles after the slot
     output ilx_acl_res_t acl_top_res_o,
-    // write ports (ilx_commit): performed in an update slot, acked then
+    // write ports (ilx_commit): acked in an update slot; a cut write is
+    // performed then, a rule write in the next cycle
     input ilx_cut_upd_req_t commit_acl_cut_req_i[CUT_LEVELS],
     output logic acl_commit_cut_ack_o[CUT_LEVELS],
     input ilx_rule_upd_req_t commit_acl_rule_req_i[RULES_PER_BUCKET],
@@ -163,8 +164,8 @@ module ilx_acl_pipe
   ) u_bucket (
       .clk                  (clk),
       .rst_ni               (rst_ni),
-      .walk_b1_i            (walk_level[CUT_LEVELS]),
-      .key_b1_i             (key_level[CUT_LEVELS]),
+      .walk_b0_i            (walk_level[CUT_LEVELS]),
+      .key_b0_i             (key_level[CUT_LEVELS]),
       .res_o                (bucket_res),
       .commit_acl_rule_req_i(commit_acl_rule_req_i),
       .acl_commit_rule_ack_o(acl_commit_rule_ack_o),

@@ -31,10 +31,10 @@ package ilx_acl_pipe_pkg;
   } ilx_acl_key_t;
 
   // Cycles from the slot register to the registered bucket result: key
-  // register, root read, 3 per cut level, bucket read, correct, compare,
-  // priority select.
+  // register, root read, 3 per cut level, bucket access register, bucket
+  // read, correct, compare, priority select.
   localparam int unsigned ACL_CUT_STAGE_CYCLES = 3;
-  localparam int unsigned ACL_RESULT_CYCLE = 2 + ACL_CUT_STAGE_CYCLES * CUT_LEVELS + 4;
+  localparam int unsigned ACL_RESULT_CYCLE = 2 + ACL_CUT_STAGE_CYCLES * CUT_LEVELS + 5;
 
   // verilator lint_off UNUSEDSIGNAL
   // tag, vrf, acl_table and reserved are not ACL match fields.

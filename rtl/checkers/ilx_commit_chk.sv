@@ -90,6 +90,11 @@ module ilx_commit_chk
   // in memory, and nothing behind a flip is taken until its epoch increments.
   a_flip_after_writes :
   assert property (commit_acl_root_wr_o.valid |-> all_stages_empty && flip_gnt);
+  // A rule write lands in its macro the cycle after its ack (the bucket's
+  // bank access register); its stage holds the completion through that
+  // cycle, so no flip is requested, let alone granted, before it lands.
+  a_flip_after_landing :
+  assert property (|stage_ack |=> !flip_req && !flip_gnt);
   a_flip_holds_later :
   assert property (flip_req || flip_gnt |-> !commit_regs_cmd_ready_o);
   a_flip_completes_after_epoch :

@@ -22,6 +22,7 @@ RTL := $(REPO_ROOT)/rtl/ilx_pkg.sv \
        $(REPO_ROOT)/rtl/ilx_acl_cut_stage.sv \
        $(REPO_ROOT)/rtl/ilx_acl_bucket.sv \
        $(REPO_ROOT)/rtl/ilx_acl_pipe.sv \
+       $(REPO_ROOT)/rtl/checkers/ilx_acl_bucket_chk.sv \
        $(REPO_ROOT)/rtl/checkers/ilx_acl_pipe_chk.sv
 
 TB := tb_acl_pipe.sv
