@@ -6,11 +6,12 @@
 module ilx_fifo
   import ilx_pkg::*;
 #(
-    parameter  int unsigned WIDTH  = 32,
-    parameter  int unsigned DEPTH  = 16,
-    parameter  int unsigned RAM_ID = 0,
-    parameter  bit          BYPASS = 1'b0,
-    localparam int unsigned CW     = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH        = 32,
+    parameter  int unsigned DEPTH        = 16,
+    parameter  int unsigned RAM_ID       = 0,
+    parameter  bit          BYPASS       = 1'b0,
+    parameter  bit          ALWAYS_MACRO = 1'b0,              // RAM in macros even when small
+    localparam int unsigned CW           = $clog2(DEPTH + 1)
 ) (
     input  logic                     clk,
     input  logic                     rst_ni,
@@ -84,8 +85,9 @@ module ilx_fifo
   );
 
   ilx_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(CODE_W)
+      .DEPTH       (DEPTH),
+      .WIDTH       (CODE_W),
+      .ALWAYS_MACRO(ALWAYS_MACRO)
   ) u_ram (
       .clk    (clk),
       .we_i   (ram_write),

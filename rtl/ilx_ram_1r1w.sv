@@ -1,12 +1,13 @@
 // One-read, one-write RAM for FIFOs; read data valid the cycle after re_i and
-// held otherwise. Flops up to ilx_ram_pkg::FLOP_MAX_BITS, else a rows x cols
-// tiling of one fakeregfile kind (rclk and wclk both on clk), macro instance
-// g_tile_row[r].g_tile_col[c].g_macro.u_macro. A read of the word written in the
-// same cycle returns the old word.
+// held otherwise. Flops up to ilx_ram_pkg::FLOP_MAX_BITS unless ALWAYS_MACRO, else
+// a rows x cols tiling of one fakeregfile kind (rclk and wclk both on clk), macro
+// instance g_tile_row[r].g_tile_col[c].g_macro.u_macro. A read of the word written
+// in the same cycle returns the old word.
 module ilx_ram_1r1w #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 64,
-    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64,
+    parameter bit ALWAYS_MACRO = 1'b0,  // macros even for a small array
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
     input  logic             we_i,
@@ -16,7 +17,7 @@ module ilx_ram_1r1w #(
     input  logic [   AW-1:0] raddr_i,
     output logic [WIDTH-1:0] rdata_o
 );
-  localparam bit USE_FLOPS = DEPTH * WIDTH <= ilx_ram_pkg::FLOP_MAX_BITS;
+  localparam bit USE_FLOPS = !ALWAYS_MACRO && (DEPTH * WIDTH <= ilx_ram_pkg::FLOP_MAX_BITS);
   localparam int unsigned KIND = ilx_ram_pkg::rf_pick(DEPTH, WIDTH);
   localparam int unsigned MACRO_DEPTH = ilx_ram_pkg::RF_DEPTH[KIND];
   localparam int unsigned MACRO_WIDTH = ilx_ram_pkg::RF_WIDTH[KIND];

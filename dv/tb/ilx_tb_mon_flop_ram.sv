@@ -1,9 +1,10 @@
 // Hook bound into every ilx_ram_1r1w: a flop array (no macro model) reports its accesses to
 // the RAM access log and takes the bit flips that ilx_sram_fault_pkg::flip schedules for it.
 module ilx_tb_mon_flop_ram #(
-    parameter  int unsigned DEPTH = 64,
-    parameter  int unsigned WIDTH = 64,
-    localparam int unsigned AW    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH        = 64,
+    parameter  int unsigned WIDTH        = 64,
+    parameter  bit          ALWAYS_MACRO = 1'b0,
+    localparam int unsigned AW           = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic             clk,
     input logic             we,
@@ -12,8 +13,9 @@ module ilx_tb_mon_flop_ram #(
     input logic             re,
     input logic [   AW-1:0] raddr
 );
-  // Same choice as the wrapper: flops up to FLOP_MAX_BITS, else macros with their own models.
-  if (DEPTH * WIDTH <= ilx_ram_pkg::FLOP_MAX_BITS) begin : g_flop_array
+  // Same choice as the wrapper: flops up to FLOP_MAX_BITS unless ALWAYS_MACRO, else macros
+  // with their own models.
+  if (!ALWAYS_MACRO && (DEPTH * WIDTH <= ilx_ram_pkg::FLOP_MAX_BITS)) begin : g_flop_array
     int unsigned log_id;
     int unsigned fault_id;
     string ram_path;

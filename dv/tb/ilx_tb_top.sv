@@ -75,8 +75,9 @@ module ilx_tb;
   // Flop arrays of the 1R1W wrapper (small FIFOs) have no macro model: this hook logs their
   // accesses and flips their bits.
   bind ilx_ram_1r1w ilx_tb_mon_flop_ram #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .ALWAYS_MACRO(ALWAYS_MACRO)
   ) u_tb_flop_ram (
       .clk  (clk),
       .we   (we_i),

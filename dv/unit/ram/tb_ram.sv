@@ -6,11 +6,13 @@ module tb_ram;
   int unsigned passed     [NUM_CFGS];
   int unsigned failed     [NUM_CFGS];
   logic        done       [NUM_CFGS];
-  // ilx_ram_1r1w (FIFO storage): two multi-row tilings, the FIFO shapes, flops
-  localparam int unsigned NUM_1R1W = 5;
-  localparam int unsigned DEPTH_1R1W[NUM_1R1W] = '{300, 200, 16, 48, 16};
-  localparam int unsigned WIDTH_1R1W[NUM_1R1W] = '{40, 130, 266, 92, 104};
-  localparam bit MULTI_1R1W[NUM_1R1W] = '{1, 1, 0, 0, 0};
+  // ilx_ram_1r1w (FIFO storage): two multi-row tilings, the FIFO shapes, flops, and
+  // small arrays held in macros (the completion FIFO, an ECC log), shallower than the macro
+  localparam int unsigned NUM_1R1W = 7;
+  localparam int unsigned DEPTH_1R1W[NUM_1R1W] = '{300, 200, 16, 48, 16, 16, 16};
+  localparam int unsigned WIDTH_1R1W[NUM_1R1W] = '{40, 130, 266, 92, 104, 96, 54};
+  localparam bit MULTI_1R1W[NUM_1R1W] = '{1, 1, 0, 0, 0, 0, 0};
+  localparam bit MACRO_1R1W[NUM_1R1W] = '{0, 0, 0, 0, 0, 1, 1};
   int unsigned passed_1r1w[NUM_1R1W];
   int unsigned failed_1r1w[NUM_1R1W];
   int unsigned macros_1r1w[NUM_1R1W];
@@ -20,10 +22,11 @@ module tb_ram;
 
   for (genvar g = 0; g < NUM_1R1W; g++) begin : g_1r1w
     tb_ram_1r1w_cfg #(
-        .DEPTH    (DEPTH_1R1W[g]),
-        .WIDTH    (WIDTH_1R1W[g]),
-        .SEED     (40 + g),
-        .MULTI_ROW(MULTI_1R1W[g])
+        .DEPTH       (DEPTH_1R1W[g]),
+        .WIDTH       (WIDTH_1R1W[g]),
+        .SEED        (40 + g),
+        .MULTI_ROW   (MULTI_1R1W[g]),
+        .ALWAYS_MACRO(MACRO_1R1W[g])
     ) u_cfg (
         .clk     (clk),
         .passed_o(passed_1r1w[g]),

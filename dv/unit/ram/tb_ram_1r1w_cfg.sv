@@ -2,10 +2,11 @@
 // writes against an array model (a read of the word being written returns the old word),
 // read data held between reads.
 module tb_ram_1r1w_cfg #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned SEED  = 1,
-    parameter bit          MULTI_ROW = 0  // the size is chosen to need several macro rows
+    parameter int unsigned DEPTH        = 64,
+    parameter int unsigned WIDTH        = 64,
+    parameter int unsigned SEED         = 1,
+    parameter bit          MULTI_ROW    = 0,   // the size is chosen to need several macro rows
+    parameter bit          ALWAYS_MACRO = 0    // a small array in macros
 ) (
     input  logic        clk,
     output int unsigned passed_o,
@@ -14,7 +15,7 @@ module tb_ram_1r1w_cfg #(
     output logic        done_o
 );
   localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam bit USE_FLOPS = DEPTH * WIDTH <= ilx_ram_pkg::FLOP_MAX_BITS;
+  localparam bit USE_FLOPS = !ALWAYS_MACRO && (DEPTH * WIDTH <= ilx_ram_pkg::FLOP_MAX_BITS);
   localparam int unsigned KIND = ilx_ram_pkg::rf_pick(DEPTH, WIDTH);
   localparam int unsigned ROWS = ilx_ram_pkg::tiles(DEPTH, ilx_ram_pkg::RF_DEPTH[KIND]);
   localparam int unsigned COLS = ilx_ram_pkg::tiles(WIDTH, ilx_ram_pkg::RF_WIDTH[KIND]);
@@ -27,8 +28,9 @@ module tb_ram_1r1w_cfg #(
   logic [WIDTH-1:0] rdata;
 
   ilx_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .ALWAYS_MACRO(ALWAYS_MACRO)
   ) u_ram (
       .clk    (clk),
       .we_i   (we),
@@ -84,8 +86,14 @@ module tb_ram_1r1w_cfg #(
       if (read_done && rdata !== expected) begin
         errors++;
         if (errors < 5)
-          $display("ERROR ram1r1w %0dx%0d: cycle %0d read %h, expected %h", DEPTH, WIDTH, n,
-                   rdata, expected);
+          $display(
+              "ERROR ram1r1w %0dx%0d: cycle %0d read %h, expected %h",
+              DEPTH,
+              WIDTH,
+              n,
+              rdata,
+              expected
+          );
       end
       re = ($urandom_range(0, 99) < 60);
       we = ($urandom_range(0, 99) < 60);
@@ -94,7 +102,7 @@ module tb_ram_1r1w_cfg #(
       waddr = ($urandom_range(0, 9) == 0) ? raddr : AW'($urandom_range(0, DEPTH - 1));
       wdata = random_word();
       if (re) begin
-        expected = model[raddr];
+        expected  = model[raddr];
         read_done = 1;
         reads++;
       end
