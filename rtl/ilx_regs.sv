@@ -125,6 +125,7 @@ module ilx_regs
   // ECC log and counters
   ilx_ecc_evt_t log_evt[NUM_LOG_SRC];
   ilx_ecc_evt_t ecc_head[NUM_LOGS];
+  logic ecc_head_damaged[NUM_LOGS];
   logic [$clog2(LOG_DEPTH+1)-1:0] ecc_count[NUM_LOGS];
   logic ecc_overflow[NUM_LOGS];
   logic ecc_uncorr_seen;
@@ -268,12 +269,14 @@ module ilx_regs
   );
 
   // Only the 88 meaningful bits are stored; the beat's pad is zero. A word
-  // that was uncorrectable leaves as read with its ecc bit set.
+  // that was uncorrectable leaves as read with its ecc bit set. Register-file
+  // macros, though small: 1,536 bits of flops with their muxes cost more.
   ilx_fifo #(
-      .WIDTH (CPL_W),
-      .DEPTH (CPL_FIFO_DEPTH),
-      .RAM_ID(RAM_ID_CPL_FIFO),
-      .BYPASS(1'b1)
+      .WIDTH       (CPL_W),
+      .DEPTH       (CPL_FIFO_DEPTH),
+      .RAM_ID      (RAM_ID_CPL_FIFO),
+      .BYPASS      (1'b1),
+      .ALWAYS_MACRO(1'b1)
   ) u_cpl_fifo (
       .clk         (clk),
       .rst_ni      (rst_ni),
@@ -313,7 +316,7 @@ module ilx_regs
   assign log_evt[NUM_ECC_SRC+1] = cpl_fifo_ecc;
 
   ilx_regs_ecc_log #(
-      .NUM_SRC     (NUM_LOG_SRC),
+      .NUM_PORT_SRC(NUM_LOG_SRC),
       .LOG_DEPTH   (LOG_DEPTH),
       .FILTER_DEPTH(LOG_DEPTH)
   ) u_ecc_log (
@@ -324,6 +327,7 @@ module ilx_regs
       .clear_overflow_i(ecc_clear_overflow),
       .filter_clear_i  (ecc_filter_clear),
       .head_o          (ecc_head),
+      .head_damaged_o  (ecc_head_damaged),
       .count_o         (ecc_count),
       .overflow_o      (ecc_overflow),
       .corr_count_o    (ecc_corr_count),
@@ -382,6 +386,7 @@ module ilx_regs
       .epoch_i             (commit_regs_epoch_i),
       .cmd_error_i         (cmd_error),
       .ecc_head_i          (ecc_head),
+      .ecc_head_damaged_i  (ecc_head_damaged),
       .ecc_count_i         (ecc_count),
       .ecc_overflow_i      (ecc_overflow),
       .ecc_uncorr_seen_i   (ecc_uncorr_seen),

@@ -42,6 +42,7 @@ module ilx_regs_apb
     input logic [EPOCH_W-1:0] epoch_i,
     input logic cmd_error_i,
     input ilx_ecc_evt_t ecc_head_i[2],
+    input logic ecc_head_damaged_i[2],  // head record unreadable in its log RAM
     input logic [4:0] ecc_count_i[2],
     input logic ecc_overflow_i[2],
     input logic ecc_uncorr_seen_i,
@@ -114,7 +115,12 @@ module ilx_regs_apb
   for (genvar g = 0; g < 2; g++) begin : g_log_view
     assign ecc_status_view[g] = {23'd0, ecc_overflow_i[g], 3'd0, ecc_count_i[g]};
     assign ecc_head0_view[g] = {
-      ecc_head_i[g].valid, ecc_head_i[g].uncorr, ecc_head_i[g].ram_id, 14'd0, ecc_head_i[g].syndrome
+      ecc_head_i[g].valid,
+      ecc_head_i[g].uncorr,
+      ecc_head_i[g].ram_id,
+      ecc_head_damaged_i[g],
+      13'd0,
+      ecc_head_i[g].syndrome
     };
     assign ecc_head1_view[g] = 32'(ecc_head_i[g].addr);
     assign ecc_head2_view[g] = {

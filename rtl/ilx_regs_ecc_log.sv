@@ -4,39 +4,50 @@
 module ilx_regs_ecc_log
   import ilx_pkg::*;
 #(
-    parameter int unsigned NUM_SRC = NUM_ECC_SRC + 2,
+    parameter int unsigned NUM_PORT_SRC = NUM_ECC_SRC + 2,  // evt_i[i] is RAM id i
+    parameter int unsigned NUM_CTX_SRC = NUM_LPM_ECC,  // sources below it name a route table
     parameter int unsigned LOG_DEPTH = 16,
     parameter int unsigned FILTER_DEPTH = 16,
     localparam int unsigned NUM_LOGS = 2,  // LOG_CE, LOG_UE
     localparam int unsigned CNT_W = $clog2(LOG_DEPTH + 1),
+    localparam int unsigned NUM_SRC = NUM_PORT_SRC + NUM_LOGS,  // and the two log RAMs
     localparam int unsigned SUM_W = $clog2(NUM_SRC + 1)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_ni,
-    input  ilx_ecc_evt_t             evt_i           [ NUM_SRC],
+    input logic clk,
+    input logic rst_ni,
+    // The source gives the RAM id, and the table fields past NUM_CTX_SRC (0 there).
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ilx_ecc_evt_t evt_i[NUM_PORT_SRC],
+    /* verilator lint_on UNUSEDSIGNAL */
     // per log: index 0 corrected, 1 uncorrectable
-    input  logic                     pop_i           [NUM_LOGS],
-    input  logic                     clear_overflow_i[NUM_LOGS],
-    input  logic                     filter_clear_i  [NUM_LOGS],
-    output ilx_ecc_evt_t             head_o          [NUM_LOGS],  // valid = log not empty
-    output logic         [CNT_W-1:0] count_o         [NUM_LOGS],
-    output logic                     overflow_o      [NUM_LOGS],
-    output logic         [     31:0] corr_count_o,
-    output logic         [     31:0] uncorr_count_o,
-    output logic                     uncorr_seen_o                // pulse: an uncorrectable event
+    input logic pop_i[NUM_LOGS],
+    input logic clear_overflow_i[NUM_LOGS],
+    input logic filter_clear_i[NUM_LOGS],
+    output ilx_ecc_evt_t head_o[NUM_LOGS],  // valid = log not empty
+    output logic head_damaged_o[NUM_LOGS],  // unreadable in the log RAM
+    output logic [CNT_W-1:0] count_o[NUM_LOGS],
+    output logic overflow_o[NUM_LOGS],
+    output logic [31:0] corr_count_o,
+    output logic [31:0] uncorr_count_o,
+    output logic uncorr_seen_o  // pulse: an uncorrectable event
 );
   localparam int unsigned LOG_CE = 0;
   localparam int unsigned LOG_UE = 1;
   localparam int unsigned FILTER_PTR_W = $clog2(FILTER_DEPTH);
+  localparam int unsigned RAM_ID_W = 6;
+
+  if (NUM_PORT_SRC != RAM_ID_CE_LOG || RAM_ID_UE_LOG != RAM_ID_CE_LOG + 1) begin : g_id_check
+    $error("the log RAMs' ids must follow the port sources");
+  end
 
   // The filter key of a record: which word of which RAM.
   typedef struct packed {
-    logic [5:0]            ram_id;
+    logic [RAM_ID_W-1:0]   ram_id;
     logic [ECC_ADDR_W-1:0] addr;
   } ecc_key_t;
 
+  // A log entry; its log gives the uncorrectable bit.
   typedef struct packed {
-    logic                  uncorr;
     ecc_key_t              key;
     logic [SYNDROME_W-1:0] syndrome;
     logic                  ctx_valid;
@@ -44,39 +55,59 @@ module ilx_regs_ecc_log
   } ecc_rec_t;
   localparam int unsigned REC_W = $bits(ecc_rec_t);
 
+  // What a holding register keeps of an event; the table fields only below NUM_CTX_SRC.
+  typedef struct packed {
+    logic                  uncorr;
+    logic [ECC_ADDR_W-1:0] addr;
+    logic [SYNDROME_W-1:0] syndrome;
+  } hold_rec_t;
+
+  typedef struct packed {
+    logic           valid;
+    ilx_route_ctx_t ctx;
+  } hold_ctx_t;
+
+  // Events of the port sources, then of the two log RAMs (RAM id and table
+  // fields as at evt_i).
+  /* verilator lint_off UNUSEDSIGNAL */
+  ilx_ecc_evt_t src_evt[NUM_SRC];
+  /* verilator lint_on UNUSEDSIGNAL */
+  ilx_ecc_evt_t log_ram_evt[NUM_LOGS];
+
+  for (genvar i = 0; i < NUM_PORT_SRC; i++) begin : g_port_src
+    assign src_evt[i] = evt_i[i];
+  end
+  for (genvar g = 0; g < NUM_LOGS; g++) begin : g_log_src
+    assign src_evt[NUM_PORT_SRC+g] = log_ram_evt[g];
+  end
+
   // ---------------------------------------------------------------------------
   // Holding registers. One record waits per source; an uncorrectable event
   // replaces a corrected one. A record lost here for a different word than the
   // one kept sets its log's overflow; a repeat of the kept word is not a loss.
   // ---------------------------------------------------------------------------
-  logic     [NUM_SRC-1:0] hold_valid_q;
-  ecc_rec_t               hold_rec_q     [NUM_SRC];
-  ecc_rec_t               evt_rec        [NUM_SRC];
-  logic     [NUM_SRC-1:0] grant;
-  logic     [NUM_SRC-1:0] hold_load;
-  logic     [NUM_SRC-1:0] hold_lost_ce;
-  logic     [NUM_SRC-1:0] hold_lost_ue;
-  logic                   hold_lost_ce_q;
-  logic                   hold_lost_ue_q;
+  logic      [NUM_SRC-1:0] hold_valid_q;
+  hold_rec_t               hold_rec_q     [    NUM_SRC];
+  hold_ctx_t               hold_ctx_q     [NUM_CTX_SRC];
+  logic      [NUM_SRC-1:0] grant;
+  logic      [NUM_SRC-1:0] hold_load;
+  logic      [NUM_SRC-1:0] hold_lost_ce;
+  logic      [NUM_SRC-1:0] hold_lost_ue;
+  logic                    hold_lost_ce_q;
+  logic                    hold_lost_ue_q;
 
   always_comb begin
     for (int i = 0; i < NUM_SRC; i++) begin
       logic busy;
       logic replace;
       logic same_word;
-      evt_rec[i].uncorr = evt_i[i].uncorr;
-      evt_rec[i].key.ram_id = evt_i[i].ram_id;
-      evt_rec[i].key.addr = evt_i[i].addr;
-      evt_rec[i].syndrome = evt_i[i].syndrome;
-      evt_rec[i].ctx_valid = evt_i[i].ctx_valid;
-      evt_rec[i].ctx = evt_i[i].ctx_valid ? evt_i[i].ctx : '0;
-      busy = evt_i[i].valid & hold_valid_q[i] & !grant[i];
-      replace = busy & evt_i[i].uncorr & !hold_rec_q[i].uncorr;
-      same_word = (evt_rec[i].key == hold_rec_q[i].key);
-      hold_load[i] = evt_i[i].valid & (!hold_valid_q[i] | grant[i] | replace);
+      busy = src_evt[i].valid & hold_valid_q[i] & !grant[i];
+      replace = busy & src_evt[i].uncorr & !hold_rec_q[i].uncorr;
+      same_word = (src_evt[i].addr == hold_rec_q[i].addr);  // same source, same RAM
+      hold_load[i] = src_evt[i].valid & (!hold_valid_q[i] | grant[i] | replace);
       // replace loses the held CE; otherwise a busy register loses the event
-      hold_lost_ce[i] = busy & !same_word & (replace | !evt_i[i].uncorr);
-      hold_lost_ue[i] = busy & !same_word & !replace & evt_i[i].uncorr;
+      hold_lost_ce[i] = busy & !same_word & (replace | !src_evt[i].uncorr);
+      hold_lost_ue[i] = busy & !same_word & !replace & src_evt[i].uncorr;
     end
   end
 
@@ -89,11 +120,21 @@ module ilx_regs_ecc_log
       end
     end
 
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hold_rec_q[i] <= '0;
-      end else if (hold_load[i]) begin
-        hold_rec_q[i] <= evt_rec[i];
+    // Record data: read only under hold_valid_q.
+    always_ff @(posedge clk) begin
+      if (hold_load[i]) begin
+        hold_rec_q[i].uncorr   <= src_evt[i].uncorr;
+        hold_rec_q[i].addr     <= src_evt[i].addr;
+        hold_rec_q[i].syndrome <= src_evt[i].syndrome;
+      end
+    end
+
+    if (i < NUM_CTX_SRC) begin : g_ctx
+      always_ff @(posedge clk) begin
+        if (hold_load[i]) begin
+          hold_ctx_q[i].valid <= src_evt[i].ctx_valid;
+          hold_ctx_q[i].ctx   <= src_evt[i].ctx_valid ? src_evt[i].ctx : '0;
+        end
       end
     end
   end
@@ -111,11 +152,13 @@ module ilx_regs_ecc_log
   // ---------------------------------------------------------------------------
   // Move: one record per cycle, whatever the logs hold, so no source waits on
   // them. The arbiter and the wide mux end at a flop; the filter compare runs
-  // on the registered record in the next cycle.
+  // on the registered record in the next cycle. The grant's index is the RAM id.
   // ---------------------------------------------------------------------------
   ecc_rec_t move_rec;
+  logic     move_uncorr;
   logic     move_valid_q;
   ecc_rec_t move_rec_q;
+  logic     move_uncorr_q;
 
   ilx_regs_rr_arb #(
       .NUM_REQ(NUM_SRC)
@@ -129,8 +172,20 @@ module ilx_regs_ecc_log
 
   always_comb begin
     move_rec = '0;
+    move_uncorr = 1'b0;
     for (int i = 0; i < NUM_SRC; i++) begin
-      if (grant[i]) move_rec = move_rec | hold_rec_q[i];
+      if (grant[i]) begin
+        move_rec.key.ram_id = move_rec.key.ram_id | RAM_ID_W'(i);
+        move_rec.key.addr = move_rec.key.addr | hold_rec_q[i].addr;
+        move_rec.syndrome = move_rec.syndrome | hold_rec_q[i].syndrome;
+        move_uncorr = move_uncorr | hold_rec_q[i].uncorr;
+      end
+    end
+    for (int i = 0; i < NUM_CTX_SRC; i++) begin
+      if (grant[i]) begin
+        move_rec.ctx_valid = move_rec.ctx_valid | hold_ctx_q[i].valid;
+        move_rec.ctx = move_rec.ctx | hold_ctx_q[i].ctx;
+      end
     end
   end
 
@@ -144,15 +199,20 @@ module ilx_regs_ecc_log
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      move_rec_q <= '0;
+      move_rec_q    <= '0;
+      move_uncorr_q <= 1'b0;
     end else if (|hold_valid_q) begin
-      move_rec_q <= move_rec;
+      move_rec_q    <= move_rec;
+      move_uncorr_q <= move_uncorr;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Logs: filter compare, push or drop, filter update in the same cycle, so
-  // the next record already sees this one in the filter.
+  // the next record already sees this one in the filter. The filter stays in
+  // flops: every record is compared with all its keys in one cycle. The log is
+  // a register-file FIFO with SECDED whose head waits in its output register,
+  // so an APB read of the head needs no wait state.
   // ---------------------------------------------------------------------------
   for (genvar g = 0; g < NUM_LOGS; g++) begin : g_log
     logic     [FILTER_DEPTH-1:0] filter_valid_q;
@@ -166,10 +226,11 @@ module ilx_regs_ecc_log
     logic                        drop;
     logic                        pop_valid;
     logic     [       REC_W-1:0] head_bits;
+    logic                        head_uncorr;
     logic                        hold_lost_q;
     logic                        overflow_q;
 
-    assign rec_here = move_valid_q & (move_rec_q.uncorr == (g == LOG_UE));
+    assign rec_here = move_valid_q & (move_uncorr_q == (g == LOG_UE));
 
     always_comb begin
       for (int e = 0; e < FILTER_DEPTH; e++) begin
@@ -180,9 +241,12 @@ module ilx_regs_ecc_log
     assign push = rec_here & !filter_hit & push_ready;
     assign drop = rec_here & !filter_hit & !push_ready;
 
-    ilx_regs_queue #(
-        .WIDTH(REC_W),
-        .DEPTH(LOG_DEPTH)
+    ilx_fifo #(
+        .WIDTH       (REC_W),
+        .DEPTH       (LOG_DEPTH),
+        .RAM_ID      (RAM_ID_CE_LOG + g),
+        .BYPASS      (1'b1),
+        .ALWAYS_MACRO(1'b1)
     ) u_log (
         .clk         (clk),
         .rst_ni      (rst_ni),
@@ -192,7 +256,9 @@ module ilx_regs_ecc_log
         .pop_valid_o (pop_valid),
         .pop_ready_i (pop_i[g]),
         .pop_data_o  (head_bits),
-        .count_o     (count_o[g])
+        .pop_uncorr_o(head_uncorr),
+        .count_o     (count_o[g]),
+        .ecc_evt_o   (log_ram_evt[g])
     );
 
     // A record logged in the cycle of a clear enters the emptied filter.
@@ -232,16 +298,18 @@ module ilx_regs_ecc_log
 
     always_comb begin
       ecc_rec_t head_rec;
-      head_rec  = ecc_rec_t'(head_bits);
+      head_rec = ecc_rec_t'(head_bits);
       head_o[g] = '0;
+      head_damaged_o[g] = 1'b0;
       if (pop_valid) begin
         head_o[g].valid     = 1'b1;
-        head_o[g].uncorr    = head_rec.uncorr;
+        head_o[g].uncorr    = (g == LOG_UE);
         head_o[g].ram_id    = head_rec.key.ram_id;
         head_o[g].addr      = head_rec.key.addr;
         head_o[g].syndrome  = head_rec.syndrome;
         head_o[g].ctx_valid = head_rec.ctx_valid;
         head_o[g].ctx       = head_rec.ctx;
+        head_damaged_o[g]   = head_uncorr;
       end
     end
 
@@ -270,8 +338,8 @@ module ilx_regs_ecc_log
       uncorr_evt_q <= '0;
     end else begin
       for (int i = 0; i < NUM_SRC; i++) begin
-        corr_evt_q[i]   <= evt_i[i].valid & !evt_i[i].uncorr;
-        uncorr_evt_q[i] <= evt_i[i].valid & evt_i[i].uncorr;
+        corr_evt_q[i]   <= src_evt[i].valid & !src_evt[i].uncorr;
+        uncorr_evt_q[i] <= src_evt[i].valid & src_evt[i].uncorr;
       end
     end
   end

@@ -1,5 +1,5 @@
-// Small flop FIFO for the command class queues, the command tlast store and the
-// ECC log: push ready only when not full, head visible at pop_data_o.
+// Small flop FIFO for the command class queues and the command tlast store:
+// push ready only when not full, head visible at pop_data_o.
 module ilx_regs_queue #(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 4,  // power of two

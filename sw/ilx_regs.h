@@ -95,6 +95,7 @@
 #define ILX_ECC_HEAD0_UNCORR         (1u << 30)
 #define ILX_ECC_HEAD0_RAM_ID_SHIFT   24
 #define ILX_ECC_HEAD0_RAM_ID_MASK    0x3F000000u
+#define ILX_ECC_HEAD0_DAMAGED        (1u << 23) /* record unreadable in the log's RAM */
 #define ILX_ECC_HEAD0_SYNDROME_SHIFT 0
 #define ILX_ECC_HEAD0_SYNDROME_MASK  0x000003FFu
 #define ILX_ECC_HEAD1_ADDR_SHIFT     0
@@ -116,6 +117,8 @@
 #define ILX_RAM_ID_RESULT_FIFO    46u
 #define ILX_RAM_ID_CMD_FIFO       47u
 #define ILX_RAM_ID_CPL_FIFO       48u
+#define ILX_RAM_ID_CE_LOG         49u /* the corrected-error log's own RAM */
+#define ILX_RAM_ID_UE_LOG         50u /* the uncorrectable-error log's own RAM */
 
 /* Allocator pools (FREE_WORDS index) */
 #define ILX_POOL_NODE(k)          ((unsigned)(k))        /* node bank k = 0..10 */

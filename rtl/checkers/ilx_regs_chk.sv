@@ -1,6 +1,6 @@
 // Assertions for ilx_regs: stream handshakes, completion merge grants, APB
-// response rules, ECC log bounds and filters; the tlast store in step with the
-// command FIFO; uncorrectable command beats are never decoded.
+// response rules, ECC log bounds, filters and sources; the tlast store in step
+// with the command FIFO; uncorrectable command beats are never decoded.
 `ifndef SYNTHESIS
 module ilx_regs_chk
   import ilx_pkg::*;
@@ -52,7 +52,8 @@ module ilx_regs_chk
     input logic                        ecc_ce_push,
     input logic                        ecc_ce_filter_hit,
     input logic                        ecc_ue_push,
-    input logic                        ecc_ue_filter_hit
+    input logic                        ecc_ue_filter_hit,
+    input ilx_ecc_evt_t                log_evt           [NUM_ECC_SRC+2]
 );
   localparam int unsigned CPL_PAD_LSB = $bits(ilx_cpl_t) + 1;  // above the ecc bit
 
@@ -172,6 +173,17 @@ module ilx_regs_chk
   assert property (ecc_ce_filter_hit |-> !ecc_ce_push);
   a_ecc_ue_filtered :
   assert property (ecc_ue_filter_hit |-> !ecc_ue_push);
+
+  // The log keeps neither RAM id nor table per record waiting: source i is RAM
+  // id i, and only the route RAMs (VRF, node, result) name a table.
+  for (genvar i = 0; i < NUM_ECC_SRC + 2; i++) begin : g_src
+    a_ecc_src_ram_id :
+    assert property (log_evt[i].valid |-> log_evt[i].ram_id == 6'(i));
+    if (i >= NUM_LPM_ECC) begin : g_no_ctx
+      a_ecc_src_no_ctx :
+      assert property (log_evt[i].valid |-> !log_evt[i].ctx_valid);
+    end
+  end
 endmodule
 
 bind ilx_regs ilx_regs_chk u_ilx_regs_chk (
@@ -222,6 +234,7 @@ bind ilx_regs ilx_regs_chk u_ilx_regs_chk (
     .ecc_ce_push       (u_ecc_log.g_log[0].push),
     .ecc_ce_filter_hit (u_ecc_log.g_log[0].filter_hit),
     .ecc_ue_push       (u_ecc_log.g_log[1].push),
-    .ecc_ue_filter_hit (u_ecc_log.g_log[1].filter_hit)
+    .ecc_ue_filter_hit (u_ecc_log.g_log[1].filter_hit),
+    .log_evt           (log_evt)
 );
 `endif

@@ -139,6 +139,8 @@ task automatic test_header_codes();
   check(hdr_value("RAM_ID_RESULT_FIFO") == RAM_ID_RESULT_FIFO, "header RAM_ID_RESULT_FIFO");
   check(hdr_value("RAM_ID_CMD_FIFO") == RAM_ID_CMD_FIFO, "header RAM_ID_CMD_FIFO");
   check(hdr_value("RAM_ID_CPL_FIFO") == RAM_ID_CPL_FIFO, "header RAM_ID_CPL_FIFO");
+  check(hdr_value("RAM_ID_CE_LOG") == RAM_ID_CE_LOG, "header RAM_ID_CE_LOG");
+  check(hdr_value("RAM_ID_UE_LOG") == RAM_ID_UE_LOG, "header RAM_ID_UE_LOG");
   check(hdr_value("POOL_RESULT") == POOL_RESULT, "header POOL_RESULT");
   check(hdr_value("POOL_CUT0") == POOL_CUT0, "header POOL_CUT0");
   check(hdr_value("POOL_RULE") == POOL_RULE, "header POOL_RULE");
@@ -790,7 +792,7 @@ function automatic ecc_rec_t rand_rec(input int source, input bit uncorr);
   rec.ram_id = 6'(source);
   rec.addr = 17'($urandom);
   rec.syndrome = 10'($urandom);
-  rec.ctx_valid = 1'($urandom);
+  rec.ctx_valid = (source < NUM_LPM_ECC) && 1'($urandom);  // only route RAMs name a table
   rec.af = rec.ctx_valid ? 1'($urandom) : 1'b0;
   rec.vrf = rec.ctx_valid ? 12'($urandom) : '0;
   return rec;
@@ -907,6 +909,8 @@ task automatic read_log(input int kind, output ecc_rec_t recs[$], output bit ove
     check((head2 & ~(hdr_value("ECC_HEAD2_TABLE_VALID") | hdr_value("ECC_HEAD2_AF") | hdr_value(
           "ECC_HEAD2_VRF_MASK"))) == 0, {log_name(kind), " HEAD2 reserved bits set"});
     check(rec.uncorr == (kind == LOG_UE), {log_name(kind), " holds a record of the other kind"});
+    check((head0 & hdr_value("ECC_HEAD0_DAMAGED")) == 0, {
+          log_name(kind), " head marked damaged with no error in its RAM"});
     recs.push_back(rec);
     apb_write(12'(log_reg(kind, "POP")), 32'h0, err);
     check(!err, {log_name(kind), " POP write refused"});
@@ -1304,7 +1308,9 @@ task automatic test_ecc_context();
   bit ue_overflow;
   clear_filters_all();
   for (int n = 0; n < 12; n++) begin
-    int source = $urandom_range(0, NUM_ECC_SRC - 1);
+    // a table from a route RAM (VRF, node, result), none from any other source
+    int source = (n % 2 == 0) ? $urandom_range(0, NUM_LPM_ECC - 1) :
+        $urandom_range(0, NUM_ECC_SRC - 1);
     ecc_rec_t rec = word_rec(source, 500 + n, n % 3 == 0);
     rec.ctx_valid = (n % 2 == 0);
     rec.af = rec.ctx_valid ? 1'(n >> 1) : 1'b0;
@@ -1788,6 +1794,7 @@ task automatic test_cpl_fifo_ecc();
   int unsigned guard = 0;
   logic [31:0] ce_before, ce_after, ue_before, ue_after;
   bit err;
+  string paths[$];
 
   cpl_ready_pct = 0;
   repeat (4) @(negedge clk);
@@ -1810,23 +1817,24 @@ task automatic test_cpl_fifo_ecc();
     guard++;
   end
   repeat (5) @(negedge clk);
+  paths = ilx_sram_fault_pkg::find_ram("u_cpl_fifo.u_ram");
+  check(paths.size() == 1, "completion FIFO RAM has no macro model");
   foreach (victims[v]) begin
     int addr = cpl_ram_addr(sent[victims[v]]);
     check(addr >= 0, $sformatf("completion %0d is not in the FIFO RAM", victims[v]));
-    if (addr >= 0) begin
+    if (addr >= 0 && paths.size() == 1) begin
       mask = '0;
       mask[bit_a[v]] = 1'b1;
-      dut.u_cpl_fifo.u_ram.g_flops.mem_q[addr][bit_a[v]] =
-          !dut.u_cpl_fifo.u_ram.g_flops.mem_q[addr][bit_a[v]];
+      ilx_sram_fault_pkg::flip(paths[0], addr, bit_a[v]);
       if (bit_b[v] >= 0) begin
         mask[bit_b[v]] = 1'b1;
-        dut.u_cpl_fifo.u_ram.g_flops.mem_q[addr][bit_b[v]] =
-            !dut.u_cpl_fifo.u_ram.g_flops.mem_q[addr][bit_b[v]];
+        ilx_sram_fault_pkg::flip(paths[0], addr, bit_b[v]);
         expected[victims[v]] = ilx_cpl_t'(sent[victims[v]] ^ mask);  // as read
         marked.push_back(expected[victims[v]]);
       end
     end
   end
+  repeat (3) @(negedge clk);  // the models apply the flips at the next edge
   cpl_ready_pct = 70;
   guard = 0;
   while (cpl_seen.size() < NUM_CPL && guard < 2000) begin
@@ -1848,7 +1856,7 @@ task automatic test_cpl_fifo_ecc();
           "completion FIFO flips: marked completion %0d is %p, expected %p", i, cpl_marked[i],
           marked[i]));
   end
-  // the FIFO is the log's last event source: its words are counted like any other
+  // the FIFO is the last event source at the log's ports: its words count like any other
   apb_read(12'(reg_addr("REG_ECC_CORR_COUNT")), ce_after, err);
   apb_read(12'(reg_addr("REG_ECC_UNCORR_COUNT")), ue_after, err);
   check(ue_after - ue_before == 32'(marked.size()), $sformatf(
@@ -1859,6 +1867,213 @@ task automatic test_cpl_fifo_ecc();
         $size(victims) - marked.size()));
   cpl_seen.delete();
   cpl_marked.delete();
+endtask
+
+// ---------------------------------------------------------------------------
+// The logs' own RAMs (RAM ids 49, 50): a corrected entry shows as logged, an
+// uncorrectable one as read with HEAD0 damaged set; either error is counted
+// and logged like any other RAM's, addressed by the log entry.
+// ---------------------------------------------------------------------------
+typedef struct {
+  int unsigned addr;
+  logic [46:0] word;
+} log_ram_write_t;
+
+log_ram_write_t log_ram_writes[2][$];
+
+always @(posedge clk) begin
+  if (rst_ni && dut.u_ecc_log.g_log[0].u_log.ram_write)
+    log_ram_writes[0].push_back('{int'(dut.u_ecc_log.g_log[0].u_log.wr_ptr_q),
+                                  dut.u_ecc_log.g_log[0].u_log.push_data_i});
+  if (rst_ni && dut.u_ecc_log.g_log[1].u_log.ram_write)
+    log_ram_writes[1].push_back('{int'(dut.u_ecc_log.g_log[1].u_log.wr_ptr_q),
+                                  dut.u_ecc_log.g_log[1].u_log.push_data_i});
+end
+
+// A log entry from the top: RAM id, address, syndrome, table valid, af, vrf.
+function automatic logic [46:0] log_word(input ecc_rec_t rec);
+  return {rec.ram_id, rec.addr, rec.syndrome, rec.ctx_valid, rec.af, rec.vrf};
+endfunction
+
+function automatic ecc_rec_t log_word_rec(input logic [46:0] word, input bit uncorr);
+  ecc_rec_t rec;
+  {rec.ram_id, rec.addr, rec.syndrome, rec.ctx_valid, rec.af, rec.vrf} = word;
+  rec.uncorr = uncorr;
+  return rec;
+endfunction
+
+// Pops one log until it stays empty (records of the log RAMs arrive while it
+// is read), with each record's damaged bit.
+task automatic drain_log(input int kind, output ecc_rec_t recs[$], output bit damaged[$]);
+  logic [31:0] head0;
+  logic [31:0] head1;
+  logic [31:0] head2;
+  bit err;
+  bit overflow;
+  int count;
+  int quiet;
+  recs.delete();
+  damaged.delete();
+  quiet = 0;
+  repeat (80) @(negedge clk);
+  while (quiet < 40 && recs.size() < 64) begin
+    log_status(kind, count, overflow);
+    if (count == 0) begin
+      quiet++;
+      continue;
+    end
+    quiet = 0;
+    apb_read(12'(log_reg(kind, "HEAD0")), head0, err);
+    apb_read(12'(log_reg(kind, "HEAD1")), head1, err);
+    apb_read(12'(log_reg(kind, "HEAD2")), head2, err);
+    begin
+      ecc_rec_t rec;
+      check((head0 & hdr_value("ECC_HEAD0_VALID")) != 0, {
+            log_name(kind), " head not valid with records held"});
+      rec.uncorr = (head0 & hdr_value("ECC_HEAD0_UNCORR")) != 0;
+      rec.ram_id =
+          6'((head0 & hdr_value("ECC_HEAD0_RAM_ID_MASK")) >> hdr_value("ECC_HEAD0_RAM_ID_SHIFT"));
+      rec.syndrome = 10'(head0 & hdr_value("ECC_HEAD0_SYNDROME_MASK"));
+      rec.addr = 17'(head1 & hdr_value("ECC_HEAD1_ADDR_MASK"));
+      rec.ctx_valid = (head2 & hdr_value("ECC_HEAD2_TABLE_VALID")) != 0;
+      rec.af = (head2 & hdr_value("ECC_HEAD2_AF")) != 0;
+      rec.vrf = 12'((head2 & hdr_value("ECC_HEAD2_VRF_MASK")) >> hdr_value("ECC_HEAD2_VRF_SHIFT"));
+      recs.push_back(rec);
+      damaged.push_back((head0 & hdr_value("ECC_HEAD0_DAMAGED")) != 0);
+    end
+    apb_write(12'(log_reg(kind, "POP")), 32'h0, err);
+    check(!err, {log_name(kind), " POP write refused"});
+  end
+  check(quiet >= 40, {log_name(kind), " does not empty"});
+endtask
+
+task automatic test_log_ram_ecc();
+  localparam int unsigned PER_LOG = 6;
+  localparam int unsigned SYN_LSB = 14;  // the syndrome field in a log entry
+  string paths[2][$];
+  ecc_rec_t sent[2][$];
+  ecc_rec_t got[2][$];
+  bit damaged[2][$];
+  bit fire[NUM_ECC_SRC];
+  ecc_rec_t recs[NUM_ECC_SRC];
+  logic [31:0] ce_before, ce_after, ue_before, ue_after;
+  bit err;
+  // per log: the entry with a single flip and the one with a double flip, and
+  // their RAM addresses
+  int single_at[2] = '{3, 4};
+  int double_at[2] = '{4, 2};
+  int single_addr[2] = '{-1, -1};
+  int double_addr[2] = '{-1, -1};
+
+  begin
+    ecc_rec_t ce[$];
+    ecc_rec_t ue[$];
+    bit ce_overflow;
+    bit ue_overflow;
+    read_logs(ce, ce_overflow, ue, ue_overflow);
+  end
+  clear_filters_all();
+  clear_overflows();
+  paths[0] = ilx_sram_fault_pkg::find_ram("u_ecc_log.g_log[0].u_log.u_ram");
+  paths[1] = ilx_sram_fault_pkg::find_ram("u_ecc_log.g_log[1].u_log.u_ram");
+  check(paths[0].size() == 1 && paths[1].size() == 1, "ECC log RAMs have no macro model");
+  log_ram_writes[0].delete();
+  log_ram_writes[1].delete();
+  apb_read(12'(reg_addr("REG_ECC_CORR_COUNT")), ce_before, err);
+  apb_read(12'(reg_addr("REG_ECC_UNCORR_COUNT")), ue_before, err);
+  // six records per log in one cycle, on distinct sources and words; past the
+  // two-entry output buffer they sit in the RAM
+  for (int i = 0; i < NUM_ECC_SRC; i++) fire[i] = 1'b0;
+  for (int n = 0; n < 2 * PER_LOG; n++) begin
+    int source = 3 * n + 1;
+    bit uncorr = (n % 2 == 1);
+    recs[source] = word_rec(source, 700 + n, uncorr);
+    fire[source] = 1'b1;
+    sent[uncorr].push_back(recs[source]);
+  end
+  fire_events(fire, recs);
+  repeat (30) @(negedge clk);
+  for (int g = 0; g < 2; g++) begin
+    foreach (log_ram_writes[g][w]) begin
+      if (log_ram_writes[g][w].word == log_word(sent[g][single_at[g]]))
+        single_addr[g] = int'(log_ram_writes[g][w].addr);
+      if (log_ram_writes[g][w].word == log_word(sent[g][double_at[g]]))
+        double_addr[g] = int'(log_ram_writes[g][w].addr);
+    end
+    check(single_addr[g] >= 0 && double_addr[g] >= 0, $sformatf(
+          "%s: chosen records not seen written to the log RAM (entry layout?)", log_name(g)));
+    if (single_addr[g] >= 0 && double_addr[g] >= 0 && paths[g].size() == 1) begin
+      ilx_sram_fault_pkg::flip(paths[g][0], single_addr[g], 30);
+      ilx_sram_fault_pkg::flip(paths[g][0], double_addr[g], SYN_LSB);
+      ilx_sram_fault_pkg::flip(paths[g][0], double_addr[g], SYN_LSB + 2);
+      // as read: the syndrome field with two bits flipped
+      sent[g][double_at[g]].syndrome ^= 10'b101;
+    end
+  end
+  repeat (3) @(negedge clk);
+  // Each log's reads log into the other too: the CE log once more at the end.
+  drain_log(LOG_CE, got[0], damaged[0]);
+  drain_log(LOG_UE, got[1], damaged[1]);
+  begin
+    ecc_rec_t more[$];
+    bit more_damaged[$];
+    drain_log(LOG_CE, more, more_damaged);
+    got[0] = {got[0], more};
+    damaged[0] = {damaged[0], more_damaged};
+  end
+  for (int kind = 0; kind < 2; kind++) begin
+    int from_rams = 0;
+    int marked = 0;
+    bit seen[2] = '{0, 0};
+    ecc_rec_t as_read = sent[kind][double_at[kind]];
+    foreach (got[kind][i]) begin
+      ecc_rec_t rec = got[kind][i];
+      if (damaged[kind][i]) begin
+        marked++;
+        check(rec == as_read, $sformatf(
+              "%s: damaged record %p, expected as read %p", log_name(kind), rec, as_read));
+        void'(rec_in(rec, sent[kind]));
+      end else if (rec.ram_id == 6'(RAM_ID_CE_LOG) || rec.ram_id == 6'(RAM_ID_UE_LOG)) begin
+        int g = (rec.ram_id == 6'(RAM_ID_UE_LOG)) ? 1 : 0;
+        int want_addr = (kind == LOG_UE) ? double_addr[g] : single_addr[g];
+        // a single flip has an odd-weight syndrome, a double flip a nonzero even one
+        check(!rec.ctx_valid && int'(rec.addr) == want_addr && rec.syndrome != '0 &&
+              ($countones(rec.syndrome) % 2 == ((kind == LOG_UE) ? 0 : 1)), $sformatf(
+              "%s: record of the %s RAM %p (entry %0d expected)", log_name(kind), log_name(g),
+              rec, want_addr));
+        seen[g] = 1'b1;
+        from_rams++;
+      end else begin
+        check(rec_in(rec, sent[kind]), $sformatf("%s: record %p not sent", log_name(kind), rec));
+      end
+    end
+    check(marked == 1, $sformatf("%s: %0d records marked damaged, expected 1", log_name(kind),
+                                 marked));
+    check(seen[0] && seen[1] && from_rams == 2, $sformatf(
+          "%s: %0d records of the log RAMs, expected one per log", log_name(kind), from_rams));
+    check(sent[kind].size() == 0, $sformatf(
+          "%s: %0d sent records not logged", log_name(kind), sent[kind].size()));
+  end
+  // every event counted: the sent ones and one of each kind per log RAM
+  corr_sent += 2;
+  uncorr_sent += 2;
+  apb_read(12'(reg_addr("REG_ECC_CORR_COUNT")), ce_after, err);
+  apb_read(12'(reg_addr("REG_ECC_UNCORR_COUNT")), ue_after, err);
+  check(ce_after - ce_before == 32'(PER_LOG + 2), $sformatf(
+        "log RAM flips: %0d corrected errors counted, expected %0d", ce_after - ce_before,
+        PER_LOG + 2));
+  check(ue_after - ue_before == 32'(PER_LOG + 2), $sformatf(
+        "log RAM flips: %0d uncorrectable errors counted, expected %0d", ue_after - ue_before,
+        PER_LOG + 2));
+  begin
+    int count;
+    bit overflow;
+    log_status(LOG_CE, count, overflow);
+    check(!overflow, "log RAM flips: the CE log overflowed");
+    log_status(LOG_UE, count, overflow);
+    check(!overflow, "log RAM flips: the UE log overflowed");
+  end
+  clear_filters_all();
 endtask
 
 // Each test runs in its own process (smaller simulator code per process);
@@ -1900,9 +2115,10 @@ int test_running = -1;
 `REGS_TEST(22, cmd_fifo_ecc)
 `REGS_TEST(23, cpl_fifo_ecc)
 `REGS_TEST(24, cmd_fifo_tlast)
+`REGS_TEST(25, log_ram_ecc)
 
 task automatic run_all_tests();
-  for (int id = 0; id < 25; id++) begin
+  for (int id = 0; id < 26; id++) begin
     test_running = id;
     wait (test_running == -1);
   end
