@@ -394,7 +394,8 @@ addr     name             access  content
 0x048    ECC_CE_STATUS    RO/W1C  corrected log: [4:0] records held (0..16),
                                   [8] overflow (W1C)
 0x04C    ECC_CE_HEAD0     RO      [31] valid, [30] uncorrectable (0), [29:24] RAM
-                                  id, [9:0] syndrome
+                                  id, [23] damaged (the record was unreadable in
+                                  the log's RAM), [9:0] syndrome
 0x050    ECC_CE_HEAD1     RO      [16:0] word address
 0x054    ECC_CE_HEAD2     RO      [31] table valid, [12] af, [11:0] vrf
 0x058    ECC_CE_POP       WO      any write pops the head record
@@ -439,6 +440,13 @@ it has repaired the word or wants repeats again). A record that finds its log
 full is dropped and sets that log's overflow bit; it does not enter the
 filter.
 
+The logs are RAMs with SECDED of their own (RAM ids 49 and 50, address = log
+entry). A record with a corrected error there reads as logged; one with an
+uncorrectable error reads as stored, HEAD0[23] set ([31] and [30] stay right),
+and pops as usual. Either error is counted and logged like that of any other
+RAM, into the log of its kind; it is found when the record moves to the head
+register, which may be before software reads it.
+
 Records of the VRF table, node banks and result bank name the route table
 (HEAD2: vrf, af, table valid = 1): the key's for a lookup, the command's for a
 route command's read, the walked table's for a flush walk or ROUTE_RECLAIM.
@@ -456,6 +464,8 @@ RAM id  RAM                             address
 46      result FIFO                     entry
 47      command FIFO                    entry
 48      completion FIFO                 entry
+49      corrected-error log             entry
+50      uncorrectable-error log         entry
 ======= =============================== ==========================
 
 SRAM macros
@@ -463,7 +473,8 @@ SRAM macros
 
 The block ends at the SRAM macro ports. Every RAM of more than 4,096 bits is
 an ``ilx_ram_sp_ecc`` (single port) or ``ilx_ram_1r1w`` wrapper over ASAP7
-fakeram or fakeregfile macros; smaller ones are flops. A wrapper stores
+fakeram or fakeregfile macros; smaller ones are flops, except the completion
+FIFO and the two ECC logs, which are fakeregfile macros too. A wrapper stores
 codewords ``{check, data}`` (Hsiao SECDED, check bits above the data bits);
 data layouts are the structs above:
 

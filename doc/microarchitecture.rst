@@ -324,6 +324,7 @@ command        the framer takes the beat as an error, whatever it decodes
                uncorrectable beat later in it turns it into ECC_ERROR.
 completion     leaves as read with beat bit 88 ``ecc`` set (the 88 stored
                bits do not include it)
+ECC log        the head record shows as read with HEAD0[23] ``damaged``
 result         leaves in its place with tag, epoch, bad_vrf and
                bad_acl_table as read, ``lpm_ecc`` and ``acl_ecc`` set, and
                the answer fields 0: one AND/OR level after the buffer flops
@@ -351,6 +352,38 @@ Cost: 29 flops (16 tlast bits, two 4-bit pointers, a 5-bit count) and a
 16-to-1 one-bit read mux; the RAM word shrinks from 267 to 266 bits (still
 six 46-bit macro columns). The framer's tlast input now comes through that
 mux, not straight from the FIFO's output flop.
+
+ECC logs and their storage
+--------------------------
+
+Every RAM's events (RAM id = source number, 0..48) enter one holding register
+per source; a round-robin arbiter moves one record a cycle into a flop, and
+the next cycle compares it with its log's filter and pushes it. Then:
+
+================ ===========================================================
+storage          why
+================ ===========================================================
+holding regs     flops: every source may load in the same cycle. A register
+                 keeps kind, address and syndrome; the RAM id is the source
+                 number, and only the 13 route RAMs (VRF, node, result) keep
+                 a table (``ilx_regs_chk`` checks both at the sources)
+filters          flops (16 keys of RAM id and address per log): each record
+                 is compared with all of them in one cycle
+logs             ``ilx_fifo`` on a 64 x 64 register-file macro each (16
+                 entries of 47 data and 7 check bits; the log gives the
+                 uncorrectable bit). The head waits in the FIFO's output
+                 register, so an APB read needs no wait state; a push into
+                 an empty log bypasses the RAM, so a record shows at the
+                 head in the cycle its count does, and the two-entry output
+                 buffer keeps up with APB pops (at most every other cycle).
+                 The log RAMs are sources 49 and 50
+completion FIFO  ``ilx_fifo`` on three 32 x 46 register-file macros (16 x
+                 96): as 1,536 bits of flops with their write enables and
+                 read mux it takes 8,486 cells (``make synth
+                 SYNTH_TOP=ilx_regs``)
+counters         flops: several count in one cycle, and APB reads them in
+                 the setup phase
+================ ===========================================================
 
 Reset and init
 --------------

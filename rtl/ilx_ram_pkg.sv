@@ -19,7 +19,8 @@ package ilx_ram_pkg;
   //   cut map       64 x 137      fakeram7_64x28     1 x 5
   //   result FIFO   48 x 92       fakeregfile_64x64  1 x 2
   //   cmd FIFO      16 x 266      fakeregfile_32x46  1 x 6
-  //   cpl FIFO      16 x 96       flops (up to FLOP_MAX_BITS)
+  //   cpl FIFO      16 x 96       fakeregfile_32x46  1 x 3 (ALWAYS_MACRO; else flops)
+  //   ECC log       16 x 54       fakeregfile_64x64  1 x 1 (ALWAYS_MACRO; else flops)
   localparam int unsigned HALO = 200;
   localparam longint unsigned MACRO_OVERHEAD = 200_000;
 

@@ -1,9 +1,9 @@
 // Bit-flip injection into the SRAM macro models. Each model registers itself
 // at time 0; flip() maps (RAM wrapper path, word, code bit) to (macro, row, bit)
 // and the macro model applies it at its next clock edge, before that edge's
-// write. Flop arrays of ilx_ram_1r1w (<= 4096 bits) have no model: the top-level
-// testbench binds a hook into the wrapper that registers them (find_flop_ram) and
-// applies their flips at the next falling clock edge.
+// write. Flop arrays of ilx_ram_1r1w (<= 4096 bits, not ALWAYS_MACRO) have no
+// model: the top-level testbench binds a hook into the wrapper that registers
+// them (find_flop_ram) and applies their flips at the next falling clock edge.
 //
 //   ilx_sram_fault_pkg::flip("TOP.tb.dut.u_lpm_pipe.g_node[3].u_ram", word, bit);
 //   paths = ilx_sram_fault_pkg::find_ram("g_node[3].u_ram");
