@@ -163,8 +163,8 @@ Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, 
 and each unit mapped by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC
 and BC corners with 500 ps port delays, ideal clock, no wires), run on commit 7acc492: 69 minutes
 of Yosys (3.1 GB peak) and 19 of OpenROAD timing (7.2 GB peak) on a shared machine. The later
-commits (the route engine's same-next-hop read, the ACL pools' claim decision) were not
-synthesized at full size.
+commits (the route engine's same-next-hop read, the ACL pools' claim decision, ilx_regs' ECC
+logs and completion FIFO in five register-file macros) were not synthesized at full size.
 
 | figure (full-size default build) | measured | target | run |
 |---|---|---|---|
@@ -208,7 +208,8 @@ compiles the netlist): the reduced netlist (648,451 cells) in Icarus with zero-d
 and the SRAM macro models without bit flips; both checks pass. Its synthesis (the first step of
 `make gls`) took 31 minutes of Yosys; the OpenROAD timing that follows it was stopped to free
 memory for Icarus, so the reduced netlist has no timing figures here. The command FIFO's tlast
-store in ilx_regs came later and was not run at gate level.
+store in ilx_regs and its register-file ECC logs and completion FIFO came later and were not
+run at gate level; `make gls_rtl` passes on them.
 
 - `dv/gls/ilx_gls_smoke_tb.sv`, driving only the top's ports: reset and init; nine ROUTE_INSERTs
   (VRF 1: IPv4 /8, /24, /32 nested, IPv6 /32 and /64 nested; VRF 2: IPv4 /16 and the IPv4
@@ -238,9 +239,11 @@ reports without failing `make test`.
   pin edge 2 µm from the die edge and global routing overflows there (GRT-0116); a trial at 25%
   stopped in CTS hold repair at its buffer limit (RSZ-0060) on the port-to-macro write-data
   paths (−220 ps), which pass only the ECC encoder between the ports and the macros.
-  `ilx_lpm_upd_ctrl` (22,355) was not run for time; `ilx_commit` (43,270) and
-  `ilx_regs` (53,219) were not run and are past 40,000 cells, so they would have to go by
-  sub-units; the VRF stage, the two copy units and the deferred-free list passed on an earlier
+  `ilx_lpm_upd_ctrl` (22,355) was not run for time; `ilx_commit` (43,270) was not run and is
+  past 40,000 cells, so it would have to go by sub-units; `ilx_regs` goes whole at the reduced
+  sizes (35,930 cells, 11 macros, `make synth SYNTH_TOP=ilx_regs` with the reduced parameters:
+  its ECC logs and completion FIFO are register-file macros, the holding registers keep no RAM
+  id and, past the route RAMs, no table; 56,098 cells before) and has not finished layout; the VRF stage, the two copy units and the deferred-free list passed on an earlier
   commit whose build was lost, and were not rerun. A whole `make pnr` was never run. Going by
   sub-units leaves each parent's own glue logic out of layout, and one instance (level 0, pool 0)
   stands for its copies. The detailed router needs up to 8 GB for one unit (node stage).
