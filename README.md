@@ -78,7 +78,7 @@ review findings and the tests that cover them), `doc/table_model.rst` (synthetic
 | `dv/mutants/` | deliberate test bugs: the table of one-line RTL faults, the script that drew their lines, the runner, quick builds of two unit tests |
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
 | `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
-| `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` |
+| `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` and its layout harness (`ilx_result_stage_fifo`: the result stage feeding the result FIFO) |
 | `dv/gls/` | Icarus testbenches of the synthesized netlist: a smoke test at the ports, and from X through reset |
 | `sw/ilx_regs.h` | register header |
 
@@ -181,7 +181,10 @@ the allocator port into the walk's claim-word sum, which now starts from registe
 responses); 4d72b8e met it at +717 ps; 4e1df5b missed it by 545 ps (walk request through the
 allocator port into a pool's ready and back; the allocator ports now take requests into a
 register). Units alone (`make synth SYNTH_TOP=<unit>`, commit 7acc492, default sizes) all meet
-setup at WC, from +933 ps (a level-3 node stage, 32K words) to +1,357 ps (`ilx_lpm_vrf_stage`).
+setup at WC, from +933 ps (a level-3 node stage, 32K words) to +1,357 ps (`ilx_lpm_vrf_stage`). On
+commit 3a17fe1 the node stage alone at its defaults (level 0, 16K words, 35,745 cells, 64
+macros) meets setup at WC by +937 ps and hold at BC by +31 ps (`make synth
+SYNTH_TOP=ilx_lpm_node_stage`).
 
 Layout (`make pnr`: the stock OpenROAD flow on ASAP7, `syn/config.mk` with the unit chosen by
 `ILX_UNIT`, the reduced parameters of `syn/reduced.mk` where a unit has them, one SDC
@@ -228,18 +231,26 @@ reports without failing `make test`.
 
 - **Hold at BC has 0.5 ps of margin before placement** (`make synth`, commit 7acc492): the result
   stage's flop drives the result FIFO's register-file write data directly, against the macro's
-  50 ps hold time; clock skew after layout can take the margin away, and the full-size design is
-  not taken through layout.
+  50 ps hold time. This is closed in layout, not in the RTL: with an ideal clock the margin is
+  the flop's clock-to-Q less the macro's hold time, and after placement it is set by the clock
+  tree's skew and closed by the flow's hold repair (delay buffers after clock-tree synthesis);
+  an RTL fix would be logic added only for its delay. The path lies across ilx_lpm_pipe and
+  ilx_top, so no sub-unit of `make pnr` holds it; the layout harness
+  `syn/ilx_result_stage_fifo.sv` joins the result stage to the result FIFO as ilx_top does
+  (`make pnr PNR_UNITS=ilx_result_stage_fifo`, in `PNR_UNITS`). It was not run, so the path has
+  no layout figure, and the full-size design is not taken through layout.
 - **make pnr run on five units only**: `ilx_key`, `ilx_acl_cut_stage`, `ilx_lpm_result_stage`,
   `ilx_lpm_node_stage` and `ilx_alloc_pool` passed. `ilx_acl_bucket` (21,805 cells after
   synthesis, 8 macros) fails: at 40% core utilization the macro placer sets a rule-bank macro's
   pin edge 2 µm from the die edge and global routing overflows there (GRT-0116); a trial at 25%
   stopped in CTS hold repair at its buffer limit (RSZ-0060) on the port-to-macro write-data
   paths (−220 ps), which pass only the ECC encoder between the ports and the macros.
-  `ilx_lpm_upd_ctrl` (22,355) was not run for time; `ilx_commit` (43,270) and
-  `ilx_regs` (53,219) were not run and are past 40,000 cells, so they would have to go by
-  sub-units; the VRF stage, the two copy units and the deferred-free list passed on an earlier
-  commit whose build was lost, and were not rerun. A whole `make pnr` was never run. Going by
+  `ilx_lpm_upd_ctrl` (22,355) and the harness `ilx_result_stage_fifo` were not run for time;
+  `ilx_commit` (43,270) and `ilx_regs` (53,219) were not run and are past 40,000 cells, so they
+  would have to go by sub-units; the VRF stage, the two copy units and the deferred-free list
+  passed on an earlier commit whose build was lost, and were not rerun. The VRF, node and
+  result stages have changed since their runs (their ECC record is now the shared
+  `ilx_ecc_evt_reg`, the same flops) and were not rerun. A whole `make pnr` was never run. Going by
   sub-units leaves each parent's own glue logic out of layout, and one instance (level 0, pool 0)
   stands for its copies. The detailed router needs up to 8 GB for one unit (node stage).
 - **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
