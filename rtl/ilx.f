@@ -15,6 +15,7 @@ rtl/ilx_alloc.sv
 rtl/ilx_alloc_dfl.sv
 rtl/ilx_alloc_pool.sv
 rtl/ilx_commit.sv
+rtl/ilx_commit_rule_stage.sv
 rtl/ilx_commit_stage.sv
 rtl/ilx_fifo.sv
 rtl/ilx_key.sv
@@ -49,6 +50,7 @@ rtl/checkers/ilx_alloc_chk.sv
 rtl/checkers/ilx_alloc_dfl_chk.sv
 rtl/checkers/ilx_alloc_pool_chk.sv
 rtl/checkers/ilx_commit_chk.sv
+rtl/checkers/ilx_commit_rule_stage_chk.sv
 rtl/checkers/ilx_fifo_chk.sv
 rtl/checkers/ilx_key_chk.sv
 rtl/checkers/ilx_lpm_pipe_chk.sv

@@ -48,7 +48,9 @@ module ilx_commit
     input  logic                                 acl_commit_rule_ack_i       [RULES_PER_BUCKET],
     output ilx_root_wr_t                         commit_acl_root_wr_o,
     // status
-    output logic                                 commit_acl_busy_o
+    output logic                                 commit_acl_busy_o,
+    // ECC events of the rule staging RAM
+    output ilx_ecc_evt_t                         commit_regs_ecc_o
 );
   // Cycles after an epoch increment in which no new grant is made: the
   // requester drops its request and the in-flight counters switch tag.
@@ -203,6 +205,7 @@ module ilx_commit
   logic           [       NUM_BANKS-1:0]                  stage_ack;
   logic           [       NUM_BANKS-1:0]                  stage_done_valid;
   logic           [       NUM_BANKS-1:0][      TAG_W-1:0] stage_done_tag;
+  logic           [       NUM_BANKS-1:0]                  stage_done_uncorr;
   logic           [       NUM_BANKS-1:0]                  stage_done_take;
   logic                                                   all_stages_empty;
   logic           [RULES_PER_BUCKET-1:0][RULE_DATA_W-1:0] rule_req_data;
@@ -456,34 +459,39 @@ module ilx_commit
             data: cut_req_data[l]
         };
     assign stage_ack[l] = acl_commit_cut_ack_i[l];
+    assign stage_done_uncorr[l] = 1'b0;  // cut words are staged in flops
   end
 
-  for (genvar b = 0; b < RULES_PER_BUCKET; b++) begin : g_rule_stage
-    logic [RULE_ROW_W-1:0] req_row;
-    ilx_commit_stage #(
-        .DEPTH (ACL_STAGE_DEPTH),
-        .ROW_W (RULE_ROW_W),
-        .DATA_W(RULE_DATA_W)
-    ) u_stage (
-        .clk         (clk),
-        .rst_ni      (rst_ni),
-        .push_valid_i(stage_push[CUT_LEVELS+b]),
-        .push_ready_o(stage_ready[CUT_LEVELS+b]),
-        .push_tag_i  (cmd.tag),
-        .push_addr_i (cmd.addr[RULE_ROW_W-1:0]),
-        .push_data_i (cmd.rule),
-        .req_valid_o (stage_req_valid[CUT_LEVELS+b]),
-        .req_addr_o  (req_row),
-        .req_data_o  (rule_req_data[b]),
-        .ack_i       (stage_ack[CUT_LEVELS+b]),
-        .done_valid_o(stage_done_valid[CUT_LEVELS+b]),
-        .done_tag_o  (stage_done_tag[CUT_LEVELS+b]),
-        .done_take_i (stage_done_take[CUT_LEVELS+b]),
-        .empty_o     (stage_empty[CUT_LEVELS+b])
-    );
+  // Rule banks: one queue per bank, the rules in one shared RAM.
+  logic [RULES_PER_BUCKET-1:0][RULE_ROW_W-1:0] rule_req_row;
+
+  ilx_commit_rule_stage #(
+      .BANKS(RULES_PER_BUCKET),
+      .DEPTH(ACL_STAGE_DEPTH)
+  ) u_rule_stage (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .push_valid_i (stage_push[NUM_BANKS-1:CUT_LEVELS]),
+      .push_ready_o (stage_ready[NUM_BANKS-1:CUT_LEVELS]),
+      .push_tag_i   (cmd.tag),
+      .push_addr_i  (cmd.addr[RULE_ROW_W-1:0]),
+      .push_data_i  (cmd.rule),
+      .req_valid_o  (stage_req_valid[NUM_BANKS-1:CUT_LEVELS]),
+      .req_addr_o   (rule_req_row),
+      .req_data_o   (rule_req_data),
+      .ack_i        (stage_ack[NUM_BANKS-1:CUT_LEVELS]),
+      .done_valid_o (stage_done_valid[NUM_BANKS-1:CUT_LEVELS]),
+      .done_tag_o   (stage_done_tag[NUM_BANKS-1:CUT_LEVELS]),
+      .done_uncorr_o(stage_done_uncorr[NUM_BANKS-1:CUT_LEVELS]),
+      .done_take_i  (stage_done_take[NUM_BANKS-1:CUT_LEVELS]),
+      .empty_o      (stage_empty[NUM_BANKS-1:CUT_LEVELS]),
+      .ecc_evt_o    (commit_regs_ecc_o)
+  );
+
+  for (genvar b = 0; b < RULES_PER_BUCKET; b++) begin : g_rule_port
     assign commit_acl_rule_req_o[b] = '{
             valid: stage_req_valid[CUT_LEVELS+b],
-            addr: req_row,
+            addr: rule_req_row[b],
             data: rule_req_data[b]
         };
     assign stage_ack[CUT_LEVELS+b] = acl_commit_rule_ack_i[b];
@@ -524,7 +532,8 @@ module ilx_commit
     cpl_pick_data = ord_cpl_q;
     if (cpl_pick != '0) begin
       cpl_pick_data.opcode = (32'(cpl_pick) <= CUT_LEVELS) ? OP_ACL_WRITE_NODE : OP_ACL_WRITE_RULE;
-      cpl_pick_data.status = ST_OK;
+      // a staged rule found unreadable was written as no rule
+      cpl_pick_data.status = stage_done_uncorr[cpl_pick-1'b1] ? ST_ECC_ERROR : ST_OK;
       cpl_pick_data.tag = stage_done_tag[cpl_pick-1'b1];
       cpl_pick_data.epoch = epoch_q;
       cpl_pick_data.data = '0;

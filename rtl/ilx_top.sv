@@ -131,6 +131,7 @@ module ilx_top
   ilx_rule_upd_req_t commit_acl_rule_req[RULES_PER_BUCKET];
   ilx_root_wr_t commit_acl_root_wr;
   logic commit_acl_busy;
+  ilx_ecc_evt_t commit_regs_ecc;
 
   // ilx_regs
   logic regs_upd_cmd_valid;
@@ -363,10 +364,12 @@ module ilx_top
       .commit_acl_rule_req_o       (commit_acl_rule_req),
       .acl_commit_rule_ack_i       (acl_commit_rule_ack),
       .commit_acl_root_wr_o        (commit_acl_root_wr),
-      .commit_acl_busy_o           (commit_acl_busy)
+      .commit_acl_busy_o           (commit_acl_busy),
+      .commit_regs_ecc_o           (commit_regs_ecc)
   );
 
-  // ECC event sources in RAM-id order of the log: LPM, ACL, maps, result FIFO.
+  // ECC event sources in RAM-id order of the log: LPM, ACL, maps, result FIFO,
+  // ACL rule staging.
   for (genvar i = 0; i < NUM_LPM_ECC; i++) begin : g_ecc_lpm
     assign top_regs_ecc[i] = lpm_regs_ecc[i];
   end
@@ -376,7 +379,8 @@ module ilx_top
   for (genvar i = 0; i < NUM_POOLS; i++) begin : g_ecc_map
     assign top_regs_ecc[NUM_LPM_ECC+NUM_ACL_ECC+i] = alloc_regs_ecc[i];
   end
-  assign top_regs_ecc[NUM_ECC_SRC-1] = fifo_regs_ecc;
+  assign top_regs_ecc[NUM_ECC_SRC-2] = fifo_regs_ecc;
+  assign top_regs_ecc[NUM_ECC_SRC-1] = commit_regs_ecc;
 
   ilx_regs #(
       .VRF_COUNT       (VRF_COUNT),

@@ -49,6 +49,7 @@ module tb_commit
   logic                                 rule_ack       [RULES_PER_BUCKET];
   ilx_root_wr_t                         root_wr;
   logic                                 acl_busy;
+  ilx_ecc_evt_t                         stage_ecc;
 
   ilx_commit #(
       .RULES_PER_BUCKET(RULES_PER_BUCKET),
@@ -89,7 +90,8 @@ module tb_commit
       .commit_acl_rule_req_o       (rule_req),
       .acl_commit_rule_ack_i       (rule_ack),
       .commit_acl_root_wr_o        (root_wr),
-      .commit_acl_busy_o           (acl_busy)
+      .commit_acl_busy_o           (acl_busy),
+      .commit_regs_ecc_o           (stage_ecc)
   );
 
   int unsigned tests_passed = 0;
@@ -1095,6 +1097,185 @@ module tb_commit
     finish_test("acl_reserved_slots");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Rule staging RAM. Directed writes into rule banks whose ports are held,
+  // then released with every slot free and the completion output ready.
+  // ---------------------------------------------------------------------------
+  ilx_ecc_evt_t ecc_seen[$];  // staging ECC events, in order
+
+  always @(posedge clk) begin
+    if (rst_n && stage_ecc.valid) ecc_seen.push_back(stage_ecc);
+  end
+
+  function automatic ilx_rule_t random_rule();
+    ilx_rule_t rule;
+    rule = ilx_rule_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                        $urandom, $urandom, $urandom, $urandom, $urandom});
+    rule.valid = 1'b1;
+    return rule;
+  endfunction
+
+  // Presents one ACL_WRITE_RULE until taken.
+  task automatic stage_rule(input int bank, input int row, input ilx_rule_t rule,
+                            input int tag);
+    cmd = '0;
+    cmd.opcode = OP_ACL_WRITE_RULE;
+    cmd.pool = 3'(bank);
+    cmd.addr = CUT_PTR_W'(row);
+    cmd.rule = rule;
+    cmd.tag = TAG_W'(tag);
+    cmd_valid = 1'b1;
+    #1;
+    while (!cmd_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    cmd_valid = 1'b0;
+  endtask
+
+  typedef struct {
+    int          bank;
+    int          row;
+    ilx_rule_t   rule;      // as the bank must see it
+    ilx_status_e status;
+  } staged_t;
+
+  // Acks every request at once and takes every completion; checks each bank's
+  // writes in order with their data, and each completion's status. Returns
+  // the cycles from the release to the last completion.
+  task automatic drain_rules(ref staged_t expect_q[$], output int cycles);
+    staged_t     per_bank [RULES_PER_BUCKET][$];
+    ilx_status_e status_of[int];
+    int          acked = 0;
+    int          completed = 0;
+    int          total;
+    foreach (expect_q[i]) begin
+      per_bank[expect_q[i].bank].push_back(expect_q[i]);
+      status_of[i] = expect_q[i].status;
+    end
+    total = expect_q.size();
+    cpl_ready = 1'b1;
+    cycles = 0;
+    while (completed < total && cycles < 20 * total + 50) begin
+      for (int b = 0; b < int'(RULES_PER_BUCKET); b++) rule_ack[b] = rule_req[b].valid;
+      #1;
+      for (int b = 0; b < int'(RULES_PER_BUCKET); b++) begin
+        if (rule_ack[b]) begin
+          check(per_bank[b].size() > 0, $sformatf("rule bank %0d wrote with nothing staged", b));
+          if (per_bank[b].size() > 0) begin
+            staged_t w = per_bank[b].pop_front();
+            check(int'(rule_req[b].addr) == w.row, $sformatf(
+                  "rule bank %0d row %0d, expected %0d", b, rule_req[b].addr, w.row));
+            check(rule_req[b].data == w.rule, $sformatf("rule bank %0d data of row %0d", b, w.row));
+            acked++;
+          end
+        end
+      end
+      if (cpl_valid) begin
+        check(cpl.opcode == OP_ACL_WRITE_RULE && status_of.exists(int'(cpl.tag)), $sformatf(
+              "unexpected completion tag %0d opcode %0d", cpl.tag, cpl.opcode));
+        if (status_of.exists(int'(cpl.tag))) begin
+          check(cpl.status == status_of[int'(cpl.tag)], $sformatf(
+                "write tag %0d status %0d, expected %0d", cpl.tag, cpl.status,
+                status_of[int'(cpl.tag)]));
+          status_of.delete(int'(cpl.tag));
+        end
+        completed++;
+      end
+      @(negedge clk);
+      cycles++;
+    end
+    for (int b = 0; b < int'(RULES_PER_BUCKET); b++) rule_ack[b] = 1'b0;
+    check(completed == total && acked == total, $sformatf(
+          "%0d of %0d writes done, %0d completed", acked, total, completed));
+  endtask
+
+  // Every rule bank full, then released: the writes leave at the completion
+  // port's rate of one a cycle.
+  task automatic test_rule_burst();
+    staged_t expect_q[$];
+    int      cycles;
+    int      total = int'(RULES_PER_BUCKET * ACL_STAGE_DEPTH);
+    slot_ratio = SLOT_RATIO_W'(64);
+    reset_dut();
+    for (int b = 0; b < int'(RULES_PER_BUCKET); b++) rule_ack[b] = 1'b0;
+    for (int d = 0; d < int'(ACL_STAGE_DEPTH); d++) begin
+      for (int b = 0; b < int'(RULES_PER_BUCKET); b++) begin
+        staged_t w;
+        w.bank = b;
+        w.row = $urandom_range(RULE_ROWS - 1, 0);
+        w.rule = random_rule();
+        w.status = ST_OK;
+        stage_rule(b, w.row, w.rule, expect_q.size());
+        expect_q.push_back(w);
+      end
+    end
+    drain_rules(expect_q, cycles);
+    $display("rule_burst: %0d writes over %0d banks drained in %0d cycles", total,
+             RULES_PER_BUCKET, cycles);
+    check(cycles <= total + 3, $sformatf("%0d writes took %0d cycles, more than %0d", total, cycles,
+                                         total + 3));
+    check(ecc_seen.size() == 0, "ECC event without a flipped bit");
+    ecc_seen.delete();
+    finish_test("rule_burst");
+  endtask
+
+  // Bit flips in staged rules: one flipped bit is corrected (OK, logged as
+  // corrected); two make the rule unreadable: it is written with valid 0 and
+  // completes ECC_ERROR, logged as uncorrectable. Rows name the staging RAM
+  // word (bank region of ACL_STAGE_DEPTH words).
+  task automatic test_stage_ecc();
+    ilx_sram_fault_pkg::path_list_t rams;
+    staged_t                        expect_q[$];
+    int                             cycles;
+    int                             bank = int'(RULES_PER_BUCKET) - 1;
+    int                             base = bank * int'(ACL_STAGE_DEPTH);
+    slot_ratio = SLOT_RATIO_W'(64);
+    reset_dut();
+    ecc_seen.delete();
+    rams = ilx_sram_fault_pkg::find_ram("u_rule_stage.u_ram");
+    check(rams.size() == 1, $sformatf("%0d staging RAMs found", rams.size()));
+    for (int b = 0; b < int'(RULES_PER_BUCKET); b++) rule_ack[b] = 1'b0;
+    // entry 0 goes straight to the head register; entries 1..3 wait in the RAM
+    for (int d = 0; d < 4; d++) begin
+      staged_t w;
+      w.bank = bank;
+      w.row = 10 + d;
+      w.rule = random_rule();
+      w.status = ST_OK;
+      stage_rule(bank, w.row, w.rule, d);
+      expect_q.push_back(w);
+    end
+    if (rams.size() == 1) begin
+      ilx_sram_fault_pkg::flip(rams[0], base + 1, 5);  // data bit: corrected
+      ilx_sram_fault_pkg::flip(rams[0], base + 2, 100);  // two data bits: uncorrectable
+      ilx_sram_fault_pkg::flip(rams[0], base + 2, 200);
+      ilx_sram_fault_pkg::flip(rams[0], base + 3, RULE_DATA_W + 1);  // check bit: corrected
+    end
+    @(negedge clk);
+    expect_q[2].rule[100] = !expect_q[2].rule[100];
+    expect_q[2].rule[200] = !expect_q[2].rule[200];
+    expect_q[2].rule.valid = 1'b0;
+    expect_q[2].status = ST_ECC_ERROR;
+    drain_rules(expect_q, cycles);
+    repeat (3) @(negedge clk);
+    check(ecc_seen.size() == 3, $sformatf("%0d staging ECC events, expected 3", ecc_seen.size()));
+    if (ecc_seen.size() == 3) begin
+      for (int i = 0; i < 3; i++) begin
+        check(ecc_seen[i].ram_id == 6'(RAM_ID_ACL_STAGE) && !ecc_seen[i].ctx_valid,
+              $sformatf("event %0d RAM id %0d", i, ecc_seen[i].ram_id));
+        check(int'(ecc_seen[i].addr) == base + 1 + i, $sformatf(
+              "event %0d address %0d, expected %0d", i, ecc_seen[i].addr, base + 1 + i));
+        check(ecc_seen[i].uncorr == (i == 1), $sformatf(
+              "event %0d uncorrectable %0d", i, ecc_seen[i].uncorr));
+      end
+    end
+    ecc_seen.delete();
+    finish_test("stage_ecc");
+  endtask
+
   initial begin
     rst_n = 1'b0;
     init_done = 1'b1;
@@ -1132,6 +1313,8 @@ module tb_commit
     test_rule_ranges();
     test_free_status();
     test_repair_commands();
+    test_rule_burst();
+    test_stage_ecc();
 
     $display("RULES_PER_BUCKET %0d: %0d passed, %0d failed", RULES_PER_BUCKET, tests_passed,
              tests_failed);

@@ -4,10 +4,22 @@ BUILD_DIR ?= $(REPO_ROOT)/build/commit_clamp
 VERILATOR ?= verilator
 JOBS      ?= 2
 
+MODELS := $(wildcard $(REPO_ROOT)/dv/models/*.sv)
 RTL := $(REPO_ROOT)/rtl/ilx_pkg.sv \
+       $(REPO_ROOT)/rtl/ilx_secded_pkg.sv \
+       $(REPO_ROOT)/rtl/ilx_ram_pkg.sv \
+       $(REPO_ROOT)/dv/models/ilx_sram_fault_pkg.sv \
+       $(filter-out %/ilx_sram_fault_pkg.sv,$(MODELS)) \
+       $(REPO_ROOT)/rtl/ilx_secded_enc.sv \
+       $(REPO_ROOT)/rtl/ilx_secded_syn.sv \
+       $(REPO_ROOT)/rtl/ilx_secded_cor.sv \
+       $(REPO_ROOT)/rtl/ilx_ram_1r1w.sv \
+       $(REPO_ROOT)/rtl/ilx_regs_rr_arb.sv \
+       $(REPO_ROOT)/rtl/ilx_commit_rule_stage.sv \
        $(REPO_ROOT)/rtl/ilx_commit_stage.sv \
        $(REPO_ROOT)/rtl/ilx_commit.sv \
-       $(REPO_ROOT)/rtl/checkers/ilx_commit_chk.sv
+       $(REPO_ROOT)/rtl/checkers/ilx_commit_chk.sv \
+       $(REPO_ROOT)/rtl/checkers/ilx_commit_rule_stage_chk.sv
 
 VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
           -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style \

@@ -47,6 +47,7 @@ module tb_commit_clamp;
   logic                                 rule_ack       [RULES_PER_BUCKET];
   ilx_root_wr_t                         root_wr;
   logic                                 acl_busy;
+  ilx_ecc_evt_t                         stage_ecc;
 
   ilx_commit #(
       .RULES_PER_BUCKET(RULES_PER_BUCKET),
@@ -87,7 +88,8 @@ module tb_commit_clamp;
       .commit_acl_rule_req_o       (rule_req),
       .acl_commit_rule_ack_i       (rule_ack),
       .commit_acl_root_wr_o        (root_wr),
-      .commit_acl_busy_o           (acl_busy)
+      .commit_acl_busy_o           (acl_busy),
+      .commit_regs_ecc_o           (stage_ecc)
   );
 
   int unsigned errors = 0;
