@@ -225,7 +225,10 @@ status name           when
                       map word is unreadable (nothing changes). ACL_CLAIM
                       whose map word is unreadable, or into a superblock
                       left out of the rebuild (nothing changes). A command
-                      packet with an uncorrectable beat (not executed)
+                      packet with an uncorrectable beat (not executed).
+                      ACL_WRITE_RULE whose rule was uncorrectable while
+                      staged: the row is written as no rule (valid 0, the
+                      rest as read); the host writes it again
 8      BAD_BLOCK      ACL_FREE of anything but an exact allocated block;
                       ACL_CLAIM with no rebuild open, into a superblock in
                       use, or overlapping a claimed block
@@ -285,7 +288,9 @@ only when its root flips.
 * ACL_WRITE_NODE (level, row, node) and ACL_WRITE_RULE (bank, row, rule) write
   one word; the completion comes when the word is in memory. The host keeps at
   most ACL_STAGE_DEPTH writes per bank outstanding (writes whose completion it
-  has not seen).
+  has not seen). Staged rules wait in a SECDED-protected RAM (RAM id 49): a
+  rule found uncorrectable there is written as no rule (valid 0) and its write
+  completes ECC_ERROR.
 * ACL_FLIP (table, root) makes a table live: it waits for every earlier ACL
   write to be in memory, then replaces the root; its completion carries the
   new epoch.
@@ -456,6 +461,8 @@ RAM id  RAM                             address
 46      result FIFO                     entry
 47      command FIFO                    entry
 48      completion FIFO                 entry
+49      ACL rule staging                entry: bank x
+                                        ACL_STAGE_DEPTH + slot
 ======= =============================== ==========================
 
 SRAM macros

@@ -304,6 +304,33 @@ ACL_WRITE completions are returned when the write is in memory; the host
 bounds its outstanding writes per bank by counting them. ACL_FLIP completes
 after its epoch increments; later ACL commands wait for it.
 
+ACL write staging
+-----------------
+
+Each ACL bank has a queue of ACL_STAGE_DEPTH writes in ``ilx_commit``; a
+queue presents its head on the bank's update port and the next head only once
+the previous write's completion has been taken. Cut words (40 bits) are
+staged in flops (``ilx_commit_stage``). Rules are 357 bits, so the rule banks'
+queues (``ilx_commit_rule_stage``) share one ``ilx_ram_1r1w`` of
+RULES_PER_BUCKET x ACL_STAGE_DEPTH SECDED codewords (367 bits: eight
+``fakeregfile_32x46`` macros at the default and reduced sizes), a region per
+bank; tags and rows stay in flops. Each bank presents its head rule from a
+register:
+
+* a push into an empty queue (or into a queue whose only entry leaves in that
+  cycle) loads the register directly, so the request shows in the next cycle;
+* otherwise the register is refilled from the RAM: the read is issued in the
+  pop cycle (registered read, corrected into the register the cycle after),
+  the same cycle in which the completion of the popped write is taken at the
+  earliest, so a bank's writes follow each other as closely as with flops;
+* one refill read a cycle, round robin over the banks that need one; rule
+  banks are all written in one access cycle, and the completion merge takes
+  one completion a cycle, so the drain rate is that of the completion port.
+
+A rule read back uncorrectable is written as no rule (``valid`` 0, the rest as
+read) and its write completes ECC_ERROR; every error is logged as RAM id 49
+(address = RAM entry).
+
 Uncorrectable FIFO words
 ------------------------
 

@@ -20,6 +20,7 @@ package ilx_ram_pkg;
   //   result FIFO   48 x 92       fakeregfile_64x64  1 x 2
   //   cmd FIFO      16 x 266      fakeregfile_32x46  1 x 6
   //   cpl FIFO      16 x 96       flops (up to FLOP_MAX_BITS)
+  //   rule staging  32 x 367      fakeregfile_32x46  1 x 8
   localparam int unsigned HALO = 200;
   localparam longint unsigned MACRO_OVERHEAD = 200_000;
 

@@ -116,6 +116,7 @@
 #define ILX_RAM_ID_RESULT_FIFO    46u
 #define ILX_RAM_ID_CMD_FIFO       47u
 #define ILX_RAM_ID_CPL_FIFO       48u
+#define ILX_RAM_ID_ACL_STAGE      49u /* staged rules of ACL_WRITE_RULE */
 
 /* Allocator pools (FREE_WORDS index) */
 #define ILX_POOL_NODE(k)          ((unsigned)(k))        /* node bank k = 0..10 */

@@ -8,7 +8,8 @@ EXTRA_TEST_SRCS += $(wildcard $(REPO)/dv/tests/acl_*.sv $(REPO)/dv/tests/ecc_*.s
 EXTRA_TESTS += regs_access cmd_hostile ecc_inject ecc_log ecc_acl_map fit_layout fit_load \
                acl_replace acl_exhaust acl_commit_churn acl_replace_rpb4 acl_deep_cut \
                acl_deep_cut_rpb4 acl_node_range ecc_result_fifo ecc_cmd_fifo ecc_cpl_fifo \
-               ecc_acl_rebuild ecc_acl_rebuild_free ecc_acl_rebuild_empty ecc_acl_claim_again
+               ecc_acl_rebuild ecc_acl_rebuild_free ecc_acl_rebuild_empty ecc_acl_claim_again \
+               ecc_acl_stage
 PERF_TESTS += fit_full
 
 # The small build carries full-size ACL memories (8 rules per bucket); the 4-rule build

@@ -1,7 +1,9 @@
 // Uncorrectable words in the block's queues under full-rate lookups (interface specification,
 // Errors on lookup, Commands, Completion, ECC log): a result FIFO entry gives its result the
 // marked form in its place in the stream; a command FIFO beat makes its packet complete
-// ECC_ERROR, not executed, and no other packet; a completion FIFO word leaves with bit 88 set. Each is logged with RAM id 46, 47 or 48 at the entry, and every other
+// ECC_ERROR, not executed, and no other packet; a completion FIFO word leaves with bit 88 set; a
+// staged rule is written as no rule and its write completes ECC_ERROR. Each is logged with RAM id
+// 46, 47, 48 or 49 at the entry, and every other
 // key and command is answered as the models say. The entry that holds a given result, beat
 // or completion is found from the writes at the RAM's ports (macro ports, or the ports of a
 // flop array's wrapper).
@@ -613,7 +615,214 @@ package ecc_queues_pkg;
     endtask
   endclass
 
+
+  // ---------------------------------------------------------------------------------------
+  // ACL rule staging: completions are held at the port and ACL_ALLOCs of pool 7 (BAD_COMMAND
+  // from the commit unit) fill the completion path, so that four rule writes to one
+  // host-owned row of a rule bank stay staged: the first in the bank, the second in its head
+  // register, the last two in the staging RAM. The fillers that do so (one or two more than
+  // the path holds; a third more would hold the ACL commands behind it) are found by trial.
+  // The third write gets a double-bit error and the fourth a single-bit one; then the port
+  // runs again. The third reaches the bank as no rule (valid 0, the rest as read) and
+  // completes ECC_ERROR, logged uncorrectable at its entry; the fourth is corrected (OK,
+  // logged corrected); the others complete OK as sent.
+  // ---------------------------------------------------------------------------------------
+  class ecc_acl_stage_test extends ecc_queue_test;
+    localparam int unsigned WRITES = 4;
+    localparam int unsigned ROUNDS = 4;
+
+    function new();
+      super.new("ecc_acl_stage");
+    endfunction
+
+    function ilx_rule_t probe_rule(int unsigned n);
+      ilx_rule_t r;
+      r = '0;
+      r.valid = 1;
+      r.sport_hi = '1;
+      r.dport_hi = '1;
+      r.prio = PRIO_W'(n);
+      r.action = ACTION_W'(16'hD000 + n);
+      r.rule_num = RULE_NUM_W'(n);
+      return r;
+    endfunction
+
+    // Staging RAM entry holding `rule`, written and not yet read, or -1.
+    function int find_rule(ilx_rule_t rule);
+      logic [511:0] code[int unsigned];
+      bit unread[int unsigned];
+      resident(code, unread);
+      foreach (code[w]) if (unread[w] && code[w][RULE_DATA_W-1:0] == rule) return int'(w);
+      return -1;
+    endfunction
+
+    // Holds completions, sends `fillers` ACL_ALLOCs of pool 7 and the rule writes; returns
+    // the staging RAM entries of writes 2 and 3 (-1 when not waiting there).
+    task stage(int unsigned bank, int unsigned row, int unsigned fillers, ref ilx_rule_t sent[$],
+               ref ilx_cmd fill[$], ref ilx_cmd w[$], output int entry2, output int entry3);
+      ram_log.clear();
+      env.host.cpl_hold = 1;
+      for (int i = 0; i < int'(fillers); i++)
+        fill.push_back(env.host.packet('{alloc_beat(7, 0)}, '{1}, 1));
+      env.wait_cycles(200);
+      // Raw packets: the host's own ACL checks leave their statuses to this test.
+      foreach (sent[i]) begin
+        logic [AXIS_W-1:0] b0, b1;
+        rule_beats(bank, row, sent[i], b0, b1);
+        w.push_back(env.host.packet('{b0, b1}, '{0, 1}, 1));
+      end
+      env.wait_cycles(300);
+      entry2 = find_rule(sent[2]);
+      entry3 = find_rule(sent[3]);
+    endtask
+
+    // Lets the port run and waits for every command of a round.
+    task release_all(ref ilx_cmd fill[$], ref ilx_cmd w[$], input int round);
+      env.host.cpl_hold = 0;
+      foreach (fill[i]) acl.wait_cmd(fill[i]);
+      foreach (w[i]) acl.wait_cmd(w[i]);
+      foreach (fill[i])
+      if (fill[i].status != ST_BAD_COMMAND)
+        tb_error($sformatf(
+                 "round %0d: ACL_ALLOC of pool 7 (%0d): %s", round, i, fill[i].status.name()));
+    endtask
+
+    virtual task run();
+      ilx_status_e st;
+      int unsigned row;
+      int unsigned bank;
+      int unsigned fillers;
+      string bank_ram;
+      setup("u_rule_stage.u_ram", "ACL rule staging RAM");
+      if (tb_errors != 0) return;
+      fork
+        port_monitor();
+      join_none
+      acl.alloc(ACL_POOL_RULE, 0, st, row);  // a rule row outside every table
+      if (st != ST_OK) tb_error($sformatf("rule row: %s", st.name()));
+      bank = 1;
+      bank_ram = find_one("u_bucket", "", bank);
+      if (bank_ram == "" || ram_log.watch(bank_ram) == 0)
+        tb_error("rule bank 1 is not a macro with a tap");
+      clear_filters();
+      fillers = 8;
+      for (int round = 0; round < ROUNDS && !tb_stop_request; round++) begin
+        ilx_cmd fill[$];
+        ilx_cmd w[$];
+        ilx_rule_t sent[$];
+        int bad_entry;
+        int fixed_entry;
+        logic [31:0] c0, u0, c1, u1;
+        ilx_ram_access_t acc[$];
+        ilx_rule_t at_bank[$];
+        ecc_record_t recs[$];
+        read_counts(c0, u0);
+        for (int i = 0; i < WRITES; i++) sent.push_back(probe_rule(WRITES * round + i));
+        forever begin
+          stage(bank, row, fillers, sent, fill, w, bad_entry, fixed_entry);
+          if (bad_entry >= 0 && fixed_entry >= 0) break;
+          // Too few fillers: the writes drained; too many: they wait behind the ACL queue.
+          release_all(fill, w, round);
+          foreach (w[i])
+          if (w[i].status != ST_OK)
+            tb_error($sformatf("round %0d: rule write %0d: %s", round, i, w[i].status.name()));
+          fill.delete();
+          w.delete();
+          if (++fillers > 40) break;
+        end
+        if (fillers > 40) begin
+          tb_error("rule writes 2 and 3 never seen waiting in the staging RAM");
+          break;
+        end
+        // action bits 2 and 9: two errors; prio bit 3: one
+        flip_bits(ram, bad_entry, '{RULE_NUM_W + 2, RULE_NUM_W + 9});
+        flip_bits(ram, fixed_entry, '{RULE_NUM_W + ACTION_W + 3});
+        tb_info($sformatf(
+                "round %0d (%0d fillers): staged writes 2 and 3 (entries %0d, %0d) given 2 and 1 bit errors",
+                round,
+                fillers,
+                bad_entry,
+                fixed_entry
+                ));
+        env.wait_cycles(2);
+        release_all(fill, w, round);
+        foreach (w[i]) begin
+          ilx_status_e want;
+          want = (i == 2) ? ST_ECC_ERROR : ST_OK;
+          if (w[i].status != want)
+            tb_error($sformatf(
+                     "round %0d: rule write %0d: %s, expected %s",
+                     round,
+                     i,
+                     w[i].status.name(),
+                     want.name()
+                     ));
+        end
+        // What reached the bank, in order: the bad rule as read with valid 0.
+        ram_log.accesses(bank_ram, acc);
+        foreach (acc[i]) if (acc[i].write && acc[i].word == row) at_bank.push_back(acc[i].code);
+        if (at_bank.size() != WRITES) begin
+          tb_error($sformatf(
+                   "round %0d: %0d writes to rule bank %0d row %0d, expected %0d",
+                   round,
+                   at_bank.size(),
+                   bank,
+                   row,
+                   WRITES
+                   ));
+        end else begin
+          foreach (at_bank[i]) begin
+            ilx_rule_t want;
+            want = sent[i];
+            if (i == 2) begin
+              want.action[2] = !want.action[2];
+              want.action[9] = !want.action[9];
+              want.valid = 0;
+            end
+            if (at_bank[i] != want)
+              tb_error($sformatf(
+                       "round %0d: rule write %0d reached the bank as %p, expected %p",
+                       round,
+                       i,
+                       at_bank[i],
+                       want
+                       ));
+          end
+        end
+        read_counts(c1, u1);
+        if (u1 < u0 + 1 || c1 < c0 + 1)
+          tb_error($sformatf(
+                   "round %0d: ECC counts corrected %0d -> %0d, uncorrectable %0d -> %0d",
+                   round,
+                   c0,
+                   c1,
+                   u0,
+                   u1
+                   ));
+        env.wait_cycles(300);
+        expect_entries(RAM_ID_ACL_STAGE, '{bad_entry}, $sformatf("staging RAM round %0d", round));
+        ecc_drain(0, recs);
+        if (!(recs.size() == 1 && recs[0].ram_id == RAM_ID_ACL_STAGE &&
+              recs[0].addr == fixed_entry && !recs[0].uncorr && !recs[0].table_valid))
+          tb_error($sformatf(
+                   "round %0d: CE log holds %0d records (%s), expected one of RAM %0d entry %0d",
+                   round,
+                   recs.size(),
+                   recs.size() != 0 ? record_str(
+                       recs[0]
+                   ) : "none",
+                   RAM_ID_ACL_STAGE,
+                   fixed_entry
+                   ));
+        clear_filters();
+        env.wait_cycles(tb_rand(200, 600));
+      end
+      ram_log.unwatch_all();
+    endtask
+  endclass
+
   ecc_result_fifo_test ecc_result_fifo_inst = new();
   ecc_cmd_fifo_test ecc_cmd_fifo_inst = new();
   ecc_cpl_fifo_test ecc_cpl_fifo_inst = new();
+  ecc_acl_stage_test ecc_acl_stage_inst = new();
 endpackage

@@ -139,6 +139,7 @@ task automatic test_header_codes();
   check(hdr_value("RAM_ID_RESULT_FIFO") == RAM_ID_RESULT_FIFO, "header RAM_ID_RESULT_FIFO");
   check(hdr_value("RAM_ID_CMD_FIFO") == RAM_ID_CMD_FIFO, "header RAM_ID_CMD_FIFO");
   check(hdr_value("RAM_ID_CPL_FIFO") == RAM_ID_CPL_FIFO, "header RAM_ID_CPL_FIFO");
+  check(hdr_value("RAM_ID_ACL_STAGE") == RAM_ID_ACL_STAGE, "header RAM_ID_ACL_STAGE");
   check(hdr_value("POOL_RESULT") == POOL_RESULT, "header POOL_RESULT");
   check(hdr_value("POOL_CUT0") == POOL_CUT0, "header POOL_CUT0");
   check(hdr_value("POOL_RULE") == POOL_RULE, "header POOL_RULE");

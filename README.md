@@ -161,8 +161,11 @@ Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, 
 and each unit mapped by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC
 and BC corners with 500 ps port delays, ideal clock, no wires), run on commit 7acc492: 69 minutes
 of Yosys (3.1 GB peak) and 19 of OpenROAD timing (7.2 GB peak) on a shared machine. The later
-commits (the route engine's same-next-hop read, the ACL pools' claim decision) were not
-synthesized at full size.
+commits (the route engine's same-next-hop read, the ACL pools' claim decision, the rule
+staging of `ilx_commit` in a register file) were not synthesized at full size. `ilx_commit`
+alone at the default sizes (`make synth SYNTH_TOP=ilx_commit`) went from 71,674 cells with its
+rule staging queues in flops to 34,527 with them in one register file (8 macros); setup slack at
+WC after hold repair +876 ps.
 
 | figure (full-size default build) | measured | target | run |
 |---|---|---|---|
@@ -188,7 +191,12 @@ Layout (`make pnr`: the stock OpenROAD flow on ASAP7, `syn/config.mk` with the u
 `syn/constraints.sdc`: 400 MHz, 500 ps delays on every port, WC and BC corners). The whole
 reduced block is far past 40,000 cells (648,657 after synthesis), so it goes unit by unit;
 `ilx_acl_pipe`, `ilx_lpm_pipe`, `ilx_lpm_upd` and `ilx_alloc` go by their sub-units (the list is
-`PNR_UNITS` in the Makefile). Only the units below were run, each alone; the first two on an
+`PNR_UNITS` in the Makefile). `ilx_commit` goes whole at its reduced sizes (RULES_PER_BUCKET 4,
+CUT_DEPTH 512, RULE_ROWS 256 from `syn/reduced.mk`; ACL_STAGE_DEPTH 4 and ACL_TABLES 64 at their
+defaults): 23,818 cells and 8 `fakeregfile_32x46` macros (`make synth SYNTH_TOP=ilx_commit
+SYNTH_PARAMS="CUT_DEPTH=512 RULE_ROWS=256 RULES_PER_BUCKET=4"`), since its rule staging queues
+share one register file; with them in flops it was 41,074 cells, 30,636 of them the four rule
+queues. Only the units below were run, each alone; the first two on an
 earlier commit (their own sources are unchanged since, the shared package is not), the other
 three on commit acebb04. The result stage runs at 30% core utilization so that its 166.6 µm
 result-bank macros fit the core.
