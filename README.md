@@ -244,9 +244,9 @@ reports without failing `make test`.
   pin edge 2 µm from the die edge and global routing overflows there (GRT-0116); a trial at 25%
   stopped in CTS hold repair at its buffer limit (RSZ-0060) on the port-to-macro write-data
   paths (−220 ps), which pass only the ECC encoder between the ports and the macros.
-  `ilx_lpm_upd_ctrl` (22,355) was not run for time; `ilx_commit` (43,270) and
-  `ilx_regs` (53,219) were not run and are past 40,000 cells, so they would have to go by
-  sub-units; the VRF stage, the two copy units and the deferred-free list passed on an earlier
+  `ilx_lpm_upd_ctrl` (22,355) was not run for time; `ilx_commit` (23,818 with its rule
+  staging in a register file, so it goes whole) has no layout result yet; `ilx_regs` (53,219)
+  was not run and is past 40,000 cells, so it would have to go by sub-units; the VRF stage, the two copy units and the deferred-free list passed on an earlier
   commit whose build was lost, and were not rerun. A whole `make pnr` was never run. Going by
   sub-units leaves each parent's own glue logic out of layout, and one instance (level 0, pool 0)
   stands for its copies. The detailed router needs up to 8 GB for one unit (node stage).
