@@ -21,6 +21,7 @@ package ilx_ram_pkg;
   //   cmd FIFO      16 x 266      fakeregfile_32x46  1 x 6
   //   cpl FIFO      16 x 96       fakeregfile_32x46  1 x 3 (ALWAYS_MACRO; else flops)
   //   ECC log       16 x 54       fakeregfile_64x64  1 x 1 (ALWAYS_MACRO; else flops)
+  //   rule staging  32 x 367      fakeregfile_32x46  1 x 8
   localparam int unsigned HALO = 200;
   localparam longint unsigned MACRO_OVERHEAD = 200_000;
 
