@@ -445,7 +445,7 @@ it has repaired the word or wants repeats again). A record that finds its log
 full is dropped and sets that log's overflow bit; it does not enter the
 filter.
 
-The logs are RAMs with SECDED of their own (RAM ids 49 and 50, address = log
+The logs are RAMs with SECDED of their own (RAM ids 50 and 51, address = log
 entry). A record with a corrected error there reads as logged; one with an
 uncorrectable error reads as stored, HEAD0[23] set ([31] and [30] stay right),
 and pops as usual. Either error is counted and logged like that of any other
@@ -469,10 +469,10 @@ RAM id  RAM                             address
 46      result FIFO                     entry
 47      command FIFO                    entry
 48      completion FIFO                 entry
-49      corrected-error log             entry
-50      uncorrectable-error log         entry
-51      ACL rule staging                entry: bank x
+49      ACL rule staging                entry: bank x
                                         ACL_STAGE_DEPTH + slot
+50      corrected-error log             entry
+51      uncorrectable-error log         entry
 ======= =============================== ==========================
 
 SRAM macros

@@ -417,7 +417,7 @@ logs             ``ilx_fifo`` on a 64 x 64 register-file macro each (16
                  an empty log bypasses the RAM, so a record shows at the
                  head in the cycle its count does, and the two-entry output
                  buffer keeps up with APB pops (at most every other cycle).
-                 The log RAMs are sources 49 and 50
+                 The log RAMs are sources 50 and 51
 completion FIFO  ``ilx_fifo`` on three 32 x 46 register-file macros (16 x
                  96): as 1,536 bits of flops with their write enables and
                  read mux it takes 8,486 cells (``make synth

@@ -613,9 +613,9 @@ package ilx_pkg;
   localparam int unsigned RAM_ID_RESULT_FIFO = 46;
   localparam int unsigned RAM_ID_CMD_FIFO = 47;
   localparam int unsigned RAM_ID_CPL_FIFO = 48;
-  localparam int unsigned RAM_ID_CE_LOG = 49;  // the ECC logs' own RAMs
-  localparam int unsigned RAM_ID_UE_LOG = 50;
-  localparam int unsigned RAM_ID_ACL_STAGE = 51;  // staged rules of ACL_WRITE_RULE (ilx_commit)
+  localparam int unsigned RAM_ID_ACL_STAGE = 49;  // staged rules of ACL_WRITE_RULE (ilx_commit)
+  localparam int unsigned RAM_ID_CE_LOG = 50;  // the ECC logs' own RAMs
+  localparam int unsigned RAM_ID_UE_LOG = 51;
 
   localparam int unsigned NUM_LPM_ECC = 13;  // VRF, node 0..10, result
   localparam int unsigned NUM_ACL_ECC = CUT_LEVELS + MAX_RULE_BANKS;

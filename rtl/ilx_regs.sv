@@ -309,11 +309,14 @@ module ilx_regs
   // ---------------------------------------------------------------------------
   // ECC log, counters, registers
   // ---------------------------------------------------------------------------
-  for (genvar i = 0; i < NUM_ECC_SRC; i++) begin : g_log_src
+  // Log source i is RAM id i: the top's sources up to the result FIFO, this unit's two
+  // FIFOs, then the rule staging RAM (the top's last source).
+  for (genvar i = 0; i < NUM_ECC_SRC - 1; i++) begin : g_log_src
     assign log_evt[i] = top_regs_ecc_i[i];
   end
-  assign log_evt[NUM_ECC_SRC]   = cmd_fifo_ecc;
-  assign log_evt[NUM_ECC_SRC+1] = cpl_fifo_ecc;
+  assign log_evt[RAM_ID_CMD_FIFO]  = cmd_fifo_ecc;
+  assign log_evt[RAM_ID_CPL_FIFO]  = cpl_fifo_ecc;
+  assign log_evt[RAM_ID_ACL_STAGE] = top_regs_ecc_i[NUM_ECC_SRC-1];
 
   ilx_regs_ecc_log #(
       .NUM_PORT_SRC(NUM_LOG_SRC),

@@ -117,9 +117,9 @@
 #define ILX_RAM_ID_RESULT_FIFO    46u
 #define ILX_RAM_ID_CMD_FIFO       47u
 #define ILX_RAM_ID_CPL_FIFO       48u
-#define ILX_RAM_ID_CE_LOG         49u /* the corrected-error log's own RAM */
-#define ILX_RAM_ID_UE_LOG         50u /* the uncorrectable-error log's own RAM */
-#define ILX_RAM_ID_ACL_STAGE      51u /* staged rules of ACL_WRITE_RULE */
+#define ILX_RAM_ID_ACL_STAGE      49u /* staged rules of ACL_WRITE_RULE */
+#define ILX_RAM_ID_CE_LOG         50u /* the corrected-error log's own RAM */
+#define ILX_RAM_ID_UE_LOG         51u /* the uncorrectable-error log's own RAM */
 
 /* Allocator pools (FREE_WORDS index) */
 #define ILX_POOL_NODE(k)          ((unsigned)(k))        /* node bank k = 0..10 */

@@ -1871,7 +1871,7 @@ task automatic test_cpl_fifo_ecc();
 endtask
 
 // ---------------------------------------------------------------------------
-// The logs' own RAMs (RAM ids 49, 50): a corrected entry shows as logged, an
+// The logs' own RAMs (RAM ids 50, 51): a corrected entry shows as logged, an
 // uncorrectable one as read with HEAD0 damaged set; either error is counted
 // and logged like any other RAM's, addressed by the log entry.
 // ---------------------------------------------------------------------------

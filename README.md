@@ -61,7 +61,7 @@ lookups run at full rate.
   uncorrectable errors, records of route RAMs naming the VRF and family, and a filter per log
   that logs a repeating word once until software clears it. The logs and the completion FIFO
   are register-file macros with SECDED like the other RAMs (a log's own errors are logged as
-  RAM ids 49 and 50; an unreadable record shows as read, marked damaged).
+  RAM ids 50 and 51; an unreadable record shows as read, marked damaged).
 - Update slots: every idle cycle plus one reserved cycle in SLOT_RATIO (16–256, default 64).
 - Streams: keys and results valid/ready with packed structs; commands and completions on
   256-bit AXI4-Stream; APB4 registers; C register header `sw/ilx_regs.h`.
