@@ -790,7 +790,8 @@ function automatic ecc_rec_t rand_rec(input int source, input bit uncorr);
   /*verilator no_inline_task*/  // pure; kept out of line
   ecc_rec_t rec;
   rec.uncorr = uncorr;
-  rec.ram_id = 6'(source);
+  // the top's last source is the rule staging RAM, past the two command-path FIFOs
+  rec.ram_id = (source == NUM_ECC_SRC - 1) ? 6'(RAM_ID_ACL_STAGE) : 6'(source);
   rec.addr = 17'($urandom);
   rec.syndrome = 10'($urandom);
   rec.ctx_valid = (source < NUM_LPM_ECC) && 1'($urandom);  // only route RAMs name a table
