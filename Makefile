@@ -1,6 +1,5 @@
-# Ilex-LPM: lint, elaboration check, tests and synthesis. `make -j2 lint elab test`.
+# Ilex-LPM: lint, elaboration check, tests and synthesis. `make -j$(nproc) lint elab test`.
 JOBS ?= 2
-TEST_JOBS ?= 1
 BUILD ?= build
 PLATFORM_DIR ?= /opt/orfs/flow/platforms/asap7
 VERILATOR ?= verilator
@@ -32,11 +31,12 @@ SLANG_SYNTH_OPTS := --unroll-limit=1000000
 #   UNUSEDPARAM  ilx_pkg is shared; each build uses only part of its constants.
 LINT_WAIVERS := -Wno-UNUSEDPARAM
 
-# Unit and top-level test directories; each has `make run BUILD_DIR=...` that
-# exits non-zero on failure and prints "N passed, M failed".
-TEST_DIRS ?= dv/unit/secded dv/unit/fifo dv/unit/ram dv/unit/commit dv/unit/commit_clamp \
-             dv/unit/key dv/unit/lpm_pipe dv/unit/regs dv/unit/framer_stall dv/unit/alloc \
-             dv/unit/lpm_upd dv/unit/acl_pipe dv
+# Verilator's C++ through ccache where it is installed: the mutants and rebuilds reuse
+# every object whose generated source did not change.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_MAXSIZE ?= 20G
+export OBJCACHE CCACHE_DIR CCACHE_MAXSIZE
 
 .PHONY: all lint elab test synth clean FORCE
 all: lint elab test
@@ -77,35 +77,8 @@ $(BUILD)/elab/%.ok: FORCE
 	  { grep -A3 -i "warning\|problem" $(BUILD)/elab/$*.log | head -60; exit 1; }
 	@touch $@
 
-# --- test ---------------------------------------------------------------
-test_name = $(subst /,.,$(1))
-define test_rule
-$(BUILD)/test/$(call test_name,$(1)).rc: FORCE
-	@mkdir -p $$(@D)
-	@echo "test $(1)"
-	@$$(MAKE) --no-print-directory -C $(1) run JOBS=$(TEST_JOBS) \
-	  BUILD_DIR=$$(abspath $(BUILD))/test/$(call test_name,$(1)) \
-	  > $(BUILD)/test/$(call test_name,$(1)).log 2>&1; echo $$$$? > $$@
-endef
-$(foreach d,$(TEST_DIRS),$(eval $(call test_rule,$(d))))
-
-TEST_RCS := $(foreach d,$(TEST_DIRS),$(BUILD)/test/$(call test_name,$(d)).rc)
-test: $(TEST_RCS)
-	@passed=0; failed=0; \
-	for d in $(TEST_DIRS); do \
-	  name=$$(echo $$d | tr / .); log=$(BUILD)/test/$$name.log; \
-	  counts=$$(grep -oE "[0-9]+ passed, [0-9]+ failed" $$log | \
-	    awk '{p += $$1; f += $$3; n++} END {if (n) print p, f}'); \
-	  if [ "$$(cat $(BUILD)/test/$$name.rc)" = 0 ] && [ -n "$$counts" ] && \
-	     [ "$${counts#* }" = 0 ]; then \
-	    passed=$$((passed + 1)); echo "PASS $$d: $${counts% *} passed, $${counts#* } failed"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$d: $${counts:-no summary} (log $$log)"; \
-	    grep -E "FAIL|Error|error" $$log | head -10; \
-	  fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed = 0 ]
+# --- test: every unit test and the top-level suite (dv/test.mk) ---------
+include dv/test.mk
 
 # --- synth: Yosys onto ASAP7 RVT cells, OpenROAD timing at the slow and fast corners --
 NLDM := $(PLATFORM_DIR)/lib/NLDM
@@ -231,21 +204,21 @@ $(PNR_DIR)/%.rc: FORCE
 	syn/pnr_check.sh $(PNR_DIR) $* $$flow $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*.txt; \
 	echo $$? > $@
 
-# --- formal: SymbiYosys proofs of the allocator and the deferred-free lists --
-FORMAL_JOBS ?= 6
+# --- formal: SymbiYosys proofs of the allocator and the deferred-free lists (make -jN
+# runs N at a time; beside `test`, the proofs share its job list: dv/test.mk) --
 .PHONY: formal
-formal:
-	@$(MAKE) --no-print-directory -C formal -j$(FORMAL_JOBS) run BUILD_DIR=$(abspath $(BUILD))/formal
+formal: $(FORMAL_SCHEDULE:%=$(JOB_DIR)/%.rc)
+	@$(MAKE) --no-print-directory -C formal summary BUILD_DIR=$(abspath $(BUILD))/formal
 
-# --- coverage: RTL lines and branches over the unit tests and the small top-level build --
+# --- coverage: RTL lines and branches and the test-plan cover points, from the data that
+# the runs of the last `make test` wrote --
 COVERAGE_MIN := 90
-COVERAGE_JOBS ?= 3
 .PHONY: coverage
-coverage:
-	@dv/coverage/coverage.sh $(BUILD)/coverage $(COVERAGE_MIN) $(COVERAGE_JOBS)
+coverage: $(filter test,$(MAKECMDGOALS))
+	@dv/coverage/coverage.sh $(TEST_DIR) $(BUILD)/coverage $(COVERAGE_MIN)
 
 # --- mutants: deliberate one-line RTL faults (dv/mutants/mutants.tsv), each on a copy --
-MUTANT_JOBS ?= 3
+MUTANT_JOBS ?= $(shell nproc)
 .PHONY: mutants
 mutants:
 	@MUTANT_BUILD=$(abspath $(BUILD))/mutants MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_all.sh

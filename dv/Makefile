@@ -1,10 +1,12 @@
 # Top-level simulation of ilx_top (Verilator): one binary per parameter build, one process
 # per test run. `make run` runs every test and ends with "N passed, M failed".
-REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-BUILD_DIR ?= $(REPO)/build/dv
+# Sources are named relative to the working directory (run from dv/), so that a copy of the
+# repository (a mutant) generates the same C++ and the compiler cache can serve it.
+REPO := $(patsubst ./%,%,$(dir $(lastword $(MAKEFILE_LIST)))..)
+BUILD_DIR ?= $(abspath $(REPO))/build/dv
 VERILATOR ?= verilator
-# C++ jobs per build; `make -j2 run` builds two configurations side by side.
-JOBS ?= 1
+# C++ jobs per build; empty: each build takes free job slots of make -jN.
+JOBS ?=
 TEST_TIMEOUT ?= 900
 # RTL and SRAM models may come from another checkout (e.g. an exported commit).
 RTL_ROOT ?= $(REPO)
@@ -63,12 +65,16 @@ DEFINES_node2k := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=2048 ILX_RESULT_DEPTH=2048 \
 BUILD_route_map_ecc := node2k
 
 # Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1, and
-# at -O2 in the full build (VOPT_<build> replaces VOPT_default).
+# at -O2 in the full build (VOPT_<build> replaces VOPT_default). The reduced builds carry
+# line and user (test-plan cover point) coverage: each run writes <run>.dat beside its log,
+# which `make coverage` merges.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
           --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
           -Wno-MULTITOP -Wno-SYMRSVDWORD \
-          --build-jobs $(JOBS) -MAKEFLAGS OPT_SLOW=-O0 -I$(TB_DIR) -I$(RTL_ROOT)/rtl $(EXTRA_VFLAGS)
-VOPT_default := --x-assign unique -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O0
+          $(if $(JOBS),--build-jobs $(JOBS)) -MAKEFLAGS OPT_SLOW=-O0 -I$(TB_DIR) -I$(RTL_ROOT)/rtl \
+          $(EXTRA_VFLAGS)
+COVERAGE_FLAGS := --coverage-line --coverage-user
+VOPT_default := --x-assign unique -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O0 $(COVERAGE_FLAGS)
 # The full-size run is bound by simulator time per cycle: optimised per-cycle code and
 # runtime library (assertion control is called on every assertion), X assignments left to
 # the optimiser (the reduced builds keep them random).
@@ -99,12 +105,19 @@ $(foreach b,$(USED_BUILDS),$(shell mkdir -p $(BUILD_DIR)/$b && \
 
 $(BUILD_DIR)/%/Vilx_tb: $(BUILD_DIR)/%/flags $(RTL_DEPS) $(TB_DEPS) $(TEST_SRCS) $(EXTRA_TB_SRCS) $(MODELS)
 	@mkdir -p $(BUILD_DIR)/$*
-	$(VERILATOR) $(VFLAGS) $(call vopt,$*) $(addprefix +define+,$(DEFINES_$*)) --Mdir $(BUILD_DIR)/$*/obj \
+	+$(VERILATOR) $(VFLAGS) $(call vopt,$*) $(addprefix +define+,$(DEFINES_$*)) --Mdir $(BUILD_DIR)/$*/obj \
 	  $(RTL_SRCS) $(CHECKERS) $(MODELS) $(TB_SRCS) $(EXTRA_TB_SRCS) $(ROUTE_TB_SRCS) \
 	  $(TEST_SRCS) $(TB_TOP) \
 	  -o ../Vilx_tb > $(BUILD_DIR)/$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
 
 build: $(foreach r,$(RUNS),$(call bin_of,$(call run_build,$r)))
+
+# For `make test` at the top: each run with its build, and one build or run at a time.
+.PHONY: runs
+runs:
+	@echo $(foreach r,$(RUNS),$r:$(call run_build,$r))
+build.%: $(BUILD_DIR)/%/Vilx_tb ;
+run.%: $(LOG_DIR)/%.res ;
 
 # One test run: the log holds the simulator output, the .res file PASS or FAIL.
 .SECONDEXPANSION:
@@ -112,7 +125,7 @@ $(LOG_DIR)/%.res: $$(call bin_of,$$(call run_build,$$*)) FORCE
 	@mkdir -p $(LOG_DIR)
 	@t=$(call run_name,$*); s=$(call run_seed,$*); \
 	timeout $(or $(TIMEOUT_$(call run_name,$*)),$(TEST_TIMEOUT)) $< +TEST=$$t +verilator+seed+$$s +verilator+rand+reset+2 \
-	  $(ARGS_$(call run_name,$*)) > $(LOG_DIR)/$*.log 2>&1; \
+	  +verilator+coverage+file+$(LOG_DIR)/$*.dat $(ARGS_$(call run_name,$*)) > $(LOG_DIR)/$*.log 2>&1; \
 	if grep -q "^TEST $$t PASSED" $(LOG_DIR)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi; \
 	echo "$* $$(cat $@)"; grep -h "^METRIC" $(LOG_DIR)/$*.log || true
 
@@ -137,6 +150,10 @@ run: $(foreach r,$(RUNS),$(LOG_DIR)/$r.res)
 
 perf: $(foreach r,$(call runs_of,$(PERF_TESTS)),$(LOG_DIR)/$r.res)
 	$(call summarise,$(call runs_of,$(PERF_TESTS)))
+
+# Binaries and results reached through build.<b> and run.<r> are kept, not removed as
+# intermediate files.
+.SECONDARY:
 
 # Results are rerun on every invocation.
 .PHONY: FORCE

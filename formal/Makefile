@@ -1,4 +1,5 @@
-# SymbiYosys proofs and covers of the allocator and the deferred-free lists: `make run`.
+# SymbiYosys proofs and covers of the allocator, the deferred-free lists and the route
+# engine's scratch tracking: `make run` (each proof is also a target of its own).
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BUILD_DIR ?= $(REPO_ROOT)/build/formal
 SBY ?= sby
@@ -6,19 +7,26 @@ SBY ?= sby
 # <sby file>.<task>; each must end PASS (an undecided proof fails)
 PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count alloc_pool.count_errors \
           alloc_pool.cover alloc_pool.acl alloc_pool.acl_cover \
-          alloc_dfl.safety4 alloc_dfl.safety32 alloc_dfl.progress4
+          alloc_dfl.safety4 alloc_dfl.safety32 alloc_dfl.progress4 \
+          upd_scratch.prove4
 
 proof_file = $(word 1,$(subst ., ,$(1)))
 proof_task = $(word 2,$(subst ., ,$(1)))
 
-.PHONY: run clean $(PROOFS)
+.PHONY: run summary proofs clean $(PROOFS)
 run: $(PROOFS)
+	@$(MAKE) --no-print-directory summary
+
+summary:
 	@passed=0; failed=0; \
 	for p in $(PROOFS); do \
 	  if [ -f $(BUILD_DIR)/$$p/PASS ]; then passed=$$((passed + 1)); echo "PASS $$p"; \
-	  else failed=$$((failed + 1)); echo "FAIL $$p"; fi; \
+	  else failed=$$((failed + 1)); echo "FAIL $$p (log $(BUILD_DIR)/$$p.log)"; fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed = 0 ]
+
+proofs:
+	@echo $(PROOFS)
 
 $(PROOFS):
 	@mkdir -p $(BUILD_DIR)
@@ -28,14 +36,3 @@ $(PROOFS):
 
 clean:
 	rm -rf $(BUILD_DIR)
-
-# Route engine scratch tracking (k-induction)
-UPD_PROOFS := upd_scratch.prove4
-PROOFS += $(UPD_PROOFS)
-.PHONY: $(UPD_PROOFS)
-run: $(UPD_PROOFS)
-$(UPD_PROOFS):
-	@mkdir -p $(BUILD_DIR)
-	@echo "sby $@"
-	-@$(SBY) -f -d $(BUILD_DIR)/$@ $(call proof_file,$@).sby $(call proof_task,$@) \
-	  > $(BUILD_DIR)/$@.log 2>&1

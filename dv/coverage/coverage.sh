@@ -1,58 +1,36 @@
 #!/bin/bash
-# RTL line and branch coverage: instrumented unit-test and top-level builds, merged with
-# verilator_coverage, counted over rtl/*.sv (not checkers), less the points in exclusions.txt;
-# then the test-plan cover points of the top-level testbench.
-# Arguments: output folder, minimum percentage, jobs.
+# RTL line and branch coverage and the test-plan cover points, from the data that every run
+# of the last `make test` wrote (unit tests and top-level suite, instrumented builds):
+# merged with verilator_coverage, counted over rtl/*.sv (not checkers), less the points in
+# exclusions.txt. Arguments: make test's folder, output folder, minimum percentage.
 set -u
 repo=$(cd "$(dirname "$0")/../.." && pwd)
-out=$(realpath -m "${1:-$repo/build/coverage}")
-min=${2:-90}
-jobs=${3:-3}
-top_jobs=$((jobs > 2 ? jobs - 1 : 2))
-vl_cov="--coverage-line --coverage-user"
-rm -rf "$out/dat" && mkdir -p "$out/dat" "$out/unit"
-units=$(ls -d "$repo"/dv/unit/*/ | xargs -n1 basename)
+tests=$(realpath -m "${1:-$repo/build/test}")
+out=$(realpath -m "${2:-$repo/build/coverage}")
+min=${3:-90}
+runs=$tests/runs.txt
+rm -rf "$out" && mkdir -p "$out"
 
-# Unit tests: each Makefile's own run commands, every simulator run sent to its own file.
-# A worker takes the next unit not yet claimed.
-unit_worker() {
-  for u in $units; do
-    mkdir "$out/unit/$u.claim" 2> /dev/null || continue
-    make -s -C "$repo/dv/unit/$u" -n run JOBS=1 BUILD_DIR="$out/unit/$u" \
-      VERILATOR="verilator $vl_cov" |
-      awk -v b="$out/unit/$u" -v d="$out/dat/unit_$u" \
-        'index($0, b) == 1 {$0 = $0 " +verilator+coverage+file+" d "_" ++n ".dat"} {print}' |
-      (cd "$repo/dv/unit/$u" && bash -e) > "$out/unit/$u.log" 2>&1
-    rc=$?
-    echo "unit $u: rc $rc $(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/unit/$u.log" | tail -1)"
-    [ "$rc" = 0 ] || tail -15 "$out/unit/$u.log" | sed "s/^/  $u: /"
-  done
-}
+# The runs of make test (runs.txt: id, outcome, data file); every passing run must have
+# left its data, and no source may have changed since.
+[ -s "$runs" ] || { echo "coverage: no data from make test ($runs missing): run make test first"; exit 1; }
+newer=$(cd "$repo" && find rtl dv -type f -newer "$runs" | head -5)
+[ -z "$newer" ] || { echo "coverage: sources changed since make test: $newer"; exit 1; }
+dats=() missing=0
+while read -r id res dat; do
+  if [ -s "$dat" ]; then dats+=("$dat")
+  elif [ "$res" = PASS ]; then echo "coverage: run $id passed but left no data ($dat)"; missing=1
+  else echo "coverage: run $id $res, no data"; fi
+done < "$runs"
+echo "coverage: data of ${#dats[@]} of $(wc -l < "$runs") runs"
+[ "${#dats[@]}" -gt 0 ] && [ "$missing" = 0 ] || exit 1
 
-# Top-level suite (small builds): one coverage file per run, named after it.
-run_top() {
-  names=$(make -s -C "$repo/dv" --eval 'cov_runs: ; @echo $(RUNS)' cov_runs | tr ' ' '\n' |
-          sed 's/@.*//' | sort -u)
-  args=()
-  for n in $names; do args+=("ARGS_$n=+verilator+coverage+file+\$(LOG_DIR)/\$*.dat"); done
-  make -s -C "$repo/dv" -j"$top_jobs" run JOBS=1 BUILD_DIR="$out/dv" EXTRA_VFLAGS="$vl_cov" "${args[@]}" \
-    > "$out/dv.log" 2>&1
-  rc=$?
-  echo "top level: rc $rc $(grep -oE '[0-9]+ passed, [0-9]+ failed' "$out/dv.log" | tail -1)"
-  [ "$rc" = 0 ] || tail -25 "$out/dv.log" | sed "s/^/  top: /"
-  cp "$out"/dv/logs/*.dat "$out/dat/" 2>/dev/null
-}
-
-# One unit worker beside the top level, which takes the other jobs; then a worker per job.
-rm -rf "$out"/unit/*.claim
-unit_worker &
-{ run_top; for _ in $(seq 2 "$jobs"); do unit_worker & done; wait; }
-wait
-
-dats=$(ls "$out"/dat/*.dat 2>/dev/null)
-[ -n "$dats" ] || { echo "coverage: no coverage data"; df -h "$out"; exit 1; }
-verilator_coverage --write "$out/all.dat" $dats || exit 1
-verilator_coverage --write-info "$out/all.info" $dats || exit 1
+# Sources are named relative to each build's folder (../rtl/x.sv, ../../../rtl/x.sv): the
+# leading ../ are dropped so that every build's points of a file meet.
+verilator_coverage --write "$out/raw.dat" "${dats[@]}" || exit 1
+LC_ALL=C sed -E 's/\x01f\x02(\.\.\/)+/\x01f\x02/g' "$out/raw.dat" > "$out/norm.dat"
+verilator_coverage --write "$out/all.dat" "$out/norm.dat" || exit 1
+verilator_coverage --write-info "$out/all.info" "$out/all.dat" || exit 1
 # Figures count each source point once, merged over instances, parameterizations and builds
 # (a build that runs one test would otherwise add instances that count as misses): the
 # hierarchy and page keys are dropped from every point and the counts summed.
@@ -63,16 +41,16 @@ LC_ALL=C awk '/^C / {
   { print }
   END { for (k in sum) print k " " sum[k] }' "$out/all.dat" > "$out/merged.dat"
 verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" || exit 1
-rm -rf "$out/annotate"
-# Annotated sources for review; unit-test includes given by relative path are not found here.
-verilator_coverage --annotate "$out/annotate" --annotate-min 1 $dats > "$out/annotate.log" 2>&1 ||
-  echo "annotate: incomplete, see $out/annotate.log"
+# Annotated sources for review; unit-test includes (named from their own folder) are not
+# found from the repository root.
+(cd "$repo" && verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/all.dat") \
+  > "$out/annotate.log" 2>&1 || echo "annotate: incomplete, see $out/annotate.log"
 
-# Per-file lines (DA) and branches (BRDA if/else/elsif/case/cond, one per instance) under rtl/,
-# less the excluded lines.
-awk -v rtl="$repo/rtl/" -v min="$min" '
+# Per-file lines (DA) and branches (BRDA if/else/elsif/case/cond, one per instance) of
+# rtl/*.sv, less the excluded lines.
+awk -v min="$min" '
   FNR == NR { if ($0 !~ /^#/ && NF) excl[$1] = 1; next }
-  /^SF:/ { f = substr($0, 4); keep = index(f, rtl) == 1 && f !~ /\/checkers\//; sub(/.*\//, "", f); next }
+  /^SF:/ { f = substr($0, 4); keep = f ~ /^rtl\/[^\/]+\.sv$/; sub(/.*\//, "", f); next }
   !keep { next }
   /^DA:/ { split(substr($0, 4), a, ","); if ((f ":" a[1]) in excl) { ex++; next }
            lt[f]++; lh[f] += a[2] > 0; files[f] = 1 }
@@ -94,9 +72,9 @@ awk -v rtl="$repo/rtl/" -v min="$min" '
 ' "$repo/dv/coverage/exclusions.txt" "$out/merged.info" | tee "$out/summary.txt"
 rc=${PIPESTATUS[0]}
 # For information: branches counted per instance, as the points stand in all.info.
-awk -v rtl="$repo/rtl/" '
+awk '
   FNR == NR { if ($0 !~ /^#/ && NF) excl[$1] = 1; next }
-  /^SF:/ { f = substr($0, 4); keep = index(f, rtl) == 1 && f !~ /\/checkers\//; sub(/.*\//, "", f); next }
+  /^SF:/ { f = substr($0, 4); keep = f ~ /^rtl\/[^\/]+\.sv$/; sub(/.*\//, "", f); next }
   keep && /^BRDA:/ { split(substr($0, 6), a, ","); if (a[3] == "block" || (f ":" a[1]) in excl) next
                      t++; h += a[4] > 0 && a[4] != "-" }
   END { printf "branches per instance (not gated): %d/%d %.1f%%\n", h, t, t ? 100 * h / t : 0 }
@@ -105,7 +83,6 @@ awk -v rtl="$repo/rtl/" '
 # Test-plan cover points (dv/tb/ilx_tb_cover.sv, user points of the top-level builds, summed
 # by name over builds and runs): every point must be hit unless cover_known_misses.txt lists
 # it with a reason.
-verilator_coverage --write "$out/all.dat" $dats || exit 1
 tr '\001\002' '|=' < "$out/all.dat" | grep "|t=user|" | grep "|page=v_user/ilx_tb_cover|" |
   sed -E "s/.*\|o=([^|]*)\|.*' ([0-9]+)$/\1 \2/" |
   awk '{ n[$1] += $2 } END { for (p in n) print p, n[p] }' | sort > "$out/cover_points.txt"

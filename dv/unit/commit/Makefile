@@ -1,32 +1,12 @@
-# ilx_commit unit test (Verilator, assertions on, random initial state), built with 8
-# and with 4 rules per bucket.
-REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD_DIR ?= $(REPO_ROOT)/build/commit
-VERILATOR ?= verilator
-JOBS      ?= 2
-SEED      ?= 1
-
-RTL := $(REPO_ROOT)/rtl/ilx_pkg.sv \
-       $(REPO_ROOT)/rtl/ilx_commit_stage.sv \
-       $(REPO_ROOT)/rtl/ilx_commit.sv \
-       $(REPO_ROOT)/rtl/checkers/ilx_commit_chk.sv
-
-# Testbench waivers: tb signals are left unread, and assertions sample the
-# asynchronous reset synchronously in their disable clause.
-VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-          -j $(JOBS) --build-jobs $(JOBS) \
-          -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
-          --top-module tb_commit
-
-.PHONY: run clean
-run: $(BUILD_DIR)/rpb8/Vtb_commit $(BUILD_DIR)/rpb4/Vtb_commit
-	$(BUILD_DIR)/rpb8/Vtb_commit +verilator+seed+$(SEED) +verilator+rand+reset+2
-	$(BUILD_DIR)/rpb4/Vtb_commit +verilator+seed+$(SEED) +verilator+rand+reset+2
-
-$(BUILD_DIR)/rpb%/Vtb_commit: $(RTL) tb_commit.sv
-	mkdir -p $(BUILD_DIR)/rpb$*
-	$(VERILATOR) $(VFLAGS) -GRULES_PER_BUCKET=$* --Mdir $(BUILD_DIR)/rpb$* -o Vtb_commit \
-	  $(RTL) tb_commit.sv
-
-clean:
-	rm -rf $(BUILD_DIR)
+# ilx_commit unit test, built with 8 and with 4 rules per bucket.
+TOP := tb_commit
+RTL := ilx_pkg ilx_commit_stage ilx_commit checkers/ilx_commit_chk
+TB := tb_commit.sv
+# Waivers: testbench signals are left unread, ilx_pkg constants partly unused, several
+# modules in one file, and assertions sample the asynchronous reset synchronously in
+# their disable clause. Other warnings are fatal.
+WARN := -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
+BUILDS := rpb8 rpb4
+PARAMS_rpb8 := -GRULES_PER_BUCKET=8
+PARAMS_rpb4 := -GRULES_PER_BUCKET=4
+include ../unit.mk

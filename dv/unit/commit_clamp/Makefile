@@ -1,25 +1,6 @@
-# ilx_commit reserved-slot ratio clamp test (Verilator).
-REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD_DIR ?= $(REPO_ROOT)/build/commit_clamp
-VERILATOR ?= verilator
-JOBS      ?= 2
-
-RTL := $(REPO_ROOT)/rtl/ilx_pkg.sv \
-       $(REPO_ROOT)/rtl/ilx_commit_stage.sv \
-       $(REPO_ROOT)/rtl/ilx_commit.sv \
-       $(REPO_ROOT)/rtl/checkers/ilx_commit_chk.sv
-
-VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-          -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-          --top-module tb_commit_clamp --Mdir $(BUILD_DIR) -o Vtb_commit_clamp
-
-.PHONY: run clean
-run: $(BUILD_DIR)/Vtb_commit_clamp
-	$(BUILD_DIR)/Vtb_commit_clamp +verilator+seed+1 +verilator+rand+reset+2
-
-$(BUILD_DIR)/Vtb_commit_clamp: $(RTL) tb_commit_clamp.sv
-	mkdir -p $(BUILD_DIR)
-	$(VERILATOR) $(VFLAGS) $(RTL) tb_commit_clamp.sv
-
-clean:
-	rm -rf $(BUILD_DIR)
+# ilx_commit reserved-slot ratio clamp test.
+TOP := tb_commit_clamp
+RTL := ilx_pkg ilx_commit_stage ilx_commit checkers/ilx_commit_chk
+TB := tb_commit_clamp.sv
+WARN := -Wno-fatal -Wno-lint -Wno-style
+include ../unit.mk

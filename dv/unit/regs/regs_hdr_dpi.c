@@ -3,7 +3,7 @@
 #include <stdint.h>
 #include <string.h>
 #include "svdpi.h"
-#include "ilx_regs.h"
+#include "../../../sw/ilx_regs.h"
 
 /* The simulator may build this file as C++; the DPI names stay unmangled. */
 #ifdef __cplusplus

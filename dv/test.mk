@@ -1,0 +1,121 @@
+# `make test` (included by the top Makefile): every unit-test and top-level build and run as
+# one list of jobs for make -jN. Builds come first, each ahead of the others by its own time
+# plus that of its longest run; then the runs, longest first (dv/run_times.txt). With
+# `formal` among the goals the proofs join the runs' list once the top-level builds are
+# done, so they take the job slots that the simulations leave free.
+# A job leaves <id>.log, <id>.rc and <id>.time (wall seconds) in $(JOB_DIR); a run whose
+# build failed fails. Job ids: build.unit.<unit>.<build>, unit.<unit>.<build>,
+# build.dv.<build>, dv.<test>@<seed>, formal.<proof>.
+TEST_DIR := $(abspath $(BUILD))/test
+JOB_DIR := $(TEST_DIR)/jobs
+RUN_TIMES := dv/run_times.txt
+TEST_DIRS ?= $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)) dv
+TEST_UNITS := $(patsubst dv/unit/%,%,$(filter dv/unit/%,$(TEST_DIRS)))
+sub_make := $(MAKE) -s --no-print-directory
+query := MAKEFLAGS= $(MAKE) -s --no-print-directory
+dot_word = $(word $2,$(subst ., ,$1))
+
+# The job lists ask each directory for its builds and runs (which also writes each
+# build's option file before any job starts); only for the goals that need them.
+ifneq ($(filter all test formal run-times,$(or $(MAKECMDGOALS),all)),)
+UNIT_RUNS := $(foreach u,$(TEST_UNITS),$(addprefix unit.$u.,\
+               $(shell $(query) -C dv/unit/$u builds BUILD_DIR=$(TEST_DIR)/unit/$u)))
+DV_RUN_BUILDS := $(if $(filter dv,$(TEST_DIRS)),$(shell $(query) -C dv runs BUILD_DIR=$(TEST_DIR)/dv))
+PROOFS := $(shell $(query) -C formal proofs)
+endif
+DV_RUNS := $(foreach rb,$(DV_RUN_BUILDS),dv.$(firstword $(subst :, ,$(rb))))
+DV_BUILDS := $(sort $(foreach rb,$(DV_RUN_BUILDS),build.dv.$(lastword $(subst :, ,$(rb)))))
+TEST_RUNS := $(UNIT_RUNS) $(DV_RUNS)
+PROOF_JOBS := $(addprefix formal.,$(PROOFS))
+# "<run> <build>" for every run, "<proof> -" for every proof
+job_pairs = $(foreach j,$(UNIT_RUNS),$j build.$j) \
+            $(foreach rb,$(DV_RUN_BUILDS),dv.$(firstword $(subst :, ,$(rb))) build.dv.$(lastword $(subst :, ,$(rb)))) \
+            $(foreach p,$1,$p -)
+
+# Builds by own time plus longest run, then runs (and proofs) by time; 60 s where the table
+# has no entry.
+define order_jobs
+$(shell printf '%s %s\n' $(call job_pairs,$1) | awk -v table=$(RUN_TIMES) '
+  BEGIN { while ((getline line < table) > 0) if (line !~ /^#/) { split(line, f, " "); t[f[1]] = f[2] } }
+  function time(id) { return (id in t) ? t[id] : 60 }
+  { if ($$2 != "-") { b = time($$2) + time($$1); if (b > prio[$$2]) prio[$$2] = b }
+    print 1, time($$1), $$1 }
+  END { for (b in prio) print 0, prio[b], b }' | sort -k1,1n -k2,2nr -k3,3 | cut -d' ' -f3)
+endef
+TEST_SCHEDULE := $(call order_jobs,$(if $(filter formal,$(MAKECMDGOALS)),$(PROOF_JOBS)))
+FORMAL_SCHEDULE := $(if $(filter test,$(MAKECMDGOALS)),$(TEST_SCHEDULE),$(PROOF_JOBS))
+
+# One job: command $2 with its output in <id>.log, exit code in <id>.rc, wall time in
+# <id>.time; a run ($3: its build) fails without running if its build failed.
+job = mkdir -p $(JOB_DIR); start=$$(date +%s); \
+  if [ -z "$3" ] || [ "$$(cat $(JOB_DIR)/$3.rc 2>/dev/null)" = 0 ]; then \
+    $2 > $(JOB_DIR)/$1.log 2>&1; echo $$? > $(JOB_DIR)/$1.rc; \
+  else echo "build $3 failed (log $(JOB_DIR)/$3.log)" > $(JOB_DIR)/$1.log; echo 1 > $(JOB_DIR)/$1.rc; fi; \
+  echo $$(( $$(date +%s) - start )) > $(JOB_DIR)/$1.time; \
+  echo "$1: rc $$(cat $(JOB_DIR)/$1.rc), $$(cat $(JOB_DIR)/$1.time) s"
+
+$(JOB_DIR)/build.unit.%.rc: FORCE
+	+@$(call job,build.unit.$*,$(sub_make) -C dv/unit/$(call dot_word,$*,1) \
+	  build.$(call dot_word,$*,2) BUILD_DIR=$(TEST_DIR)/unit/$(call dot_word,$*,1))
+$(JOB_DIR)/unit.%.rc: $(JOB_DIR)/build.unit.%.rc FORCE
+	+@$(call job,unit.$*,$(sub_make) -C dv/unit/$(call dot_word,$*,1) \
+	  run.$(call dot_word,$*,2) BUILD_DIR=$(TEST_DIR)/unit/$(call dot_word,$*,1),build.unit.$*)
+$(JOB_DIR)/build.dv.%.rc: FORCE
+	+@$(call job,build.dv.$*,$(sub_make) -C dv build.$* BUILD_DIR=$(TEST_DIR)/dv)
+$(JOB_DIR)/dv.%.rc: FORCE
+	+@$(call job,dv.$*,$(sub_make) -C dv run.$* BUILD_DIR=$(TEST_DIR)/dv,$(build_of.dv.$*))
+$(foreach rb,$(DV_RUN_BUILDS),$(eval build_of.dv.$(firstword $(subst :, ,$(rb))) := \
+  build.dv.$(lastword $(subst :, ,$(rb)))))
+$(foreach r,$(DV_RUNS),$(eval $(JOB_DIR)/$r.rc: $(JOB_DIR)/$(build_of.$r).rc))
+$(JOB_DIR)/formal.%.rc: FORCE
+	+@$(call job,formal.$*,$(sub_make) -C formal $* BUILD_DIR=$(abspath $(BUILD))/formal)
+# Proofs wait for the top-level builds when the tests run too.
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+$(PROOF_JOBS:%=$(JOB_DIR)/%.rc): | $(DV_BUILDS:%=$(JOB_DIR)/%.rc)
+endif
+
+# A unit run passes on exit code 0 with its "N passed, 0 failed" lines; a top-level run on
+# its PASSED line (dv/Makefile), unless dv/known_failures.txt lists the test. runs.txt
+# lists each run, its outcome and its coverage data for `make coverage`.
+KNOWN_FAILURES := dv/known_failures.txt
+.PHONY: test
+test: $(TEST_SCHEDULE:%=$(JOB_DIR)/%.rc)
+	@passed=0; failed=0; known=0; mkdir -p $(TEST_DIR); : > $(TEST_DIR)/runs.txt; \
+	for id in $(TEST_RUNS); do \
+	  log=$(JOB_DIR)/$$id.log; rc=$$(cat $(JOB_DIR)/$$id.rc 2>/dev/null); \
+	  secs=$$(cat $(JOB_DIR)/$$id.time 2>/dev/null); \
+	  case $$id in \
+	  unit.*) u=$${id#unit.}; u=$${u%.*}; b=$${id##*.}; dat=$(TEST_DIR)/unit/$$u/$$b/coverage.dat; \
+	    counts=$$(grep -oE "[0-9]+ passed, [0-9]+ failed" $$log 2>/dev/null | \
+	      awk '{p += $$1; f += $$3; n++} END {if (n) print p " passed, " f " failed"}'); \
+	    res=FAIL; case "$$rc $$counts" in "0 "*" 0 failed") res=PASS;; esac; \
+	    echo "$$res dv/unit/$$u $$b: $${counts:-no summary} ($$secs s)";; \
+	  dv.*) r=$${id#dv.}; t=$${r%@*}; dat=$(TEST_DIR)/dv/logs/$$r.dat; \
+	    [ -f $(TEST_DIR)/dv/logs/$$r.log ] && log=$(TEST_DIR)/dv/logs/$$r.log; \
+	    if [ "$$rc" = 0 ] && [ "$$(cat $(TEST_DIR)/dv/logs/$$r.res 2>/dev/null)" = PASS ]; then res=PASS; \
+	    elif grep -q "^$$t\b" $(KNOWN_FAILURES); then res=KNOWN; \
+	      echo "known failure: $$r ($$(grep "^$$t\b" $(KNOWN_FAILURES) | cut -d' ' -f2-))"; \
+	    else res=FAIL; echo "FAIL dv $$r ($$secs s)"; fi;; \
+	  esac; \
+	  echo "$$id $$res $$dat" >> $(TEST_DIR)/runs.txt; \
+	  case $$res in \
+	    PASS) passed=$$((passed + 1));; \
+	    KNOWN) known=$$((known + 1));; \
+	    *) failed=$$((failed + 1)); echo "  log $$log"; grep -E "FAIL|Error|error" $$log | head -10;; \
+	  esac; \
+	done; \
+	echo "top level: $(words $(DV_RUNS)) runs; known failures: $$known"; \
+	echo "$$passed passed, $$failed failed" | tee $(TEST_DIR)/result.txt; \
+	[ $$failed = 0 ]
+
+# dv/run_times.txt from the last make test (and proofs, where they ran).
+.PHONY: run-times
+run-times:
+	@{ echo "# Wall seconds of each make test job and proof, for the job order of dv/test.mk;"; \
+	   echo "# written by make run-times from the jobs of commit $$(git rev-parse --short HEAD)."; \
+	   for f in $(JOB_DIR)/*.time; do echo "$$(basename $$f .time) $$(cat $$f)"; done | sort; \
+	 } > $(RUN_TIMES).tmp && mv $(RUN_TIMES).tmp $(RUN_TIMES)
+	@echo "$(RUN_TIMES): $$(grep -vc '^#' $(RUN_TIMES)) jobs"
+
+# Nothing reached through a pattern rule (job results, binaries) is removed as intermediate.
+.SECONDARY:
