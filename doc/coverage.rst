@@ -8,12 +8,16 @@ miss.
 How
 ---
 
-- Verilator ``--coverage-line --coverage-user`` builds of every unit test (``dv/unit/*``,
-  each Makefile's own builds and runs) and of the top-level suite (``make -C dv run``: the
-  reduced builds its runs name, such as ``small`` and the 4-rule ACL build; the full-size
-  build is not used).
-- Each simulator run writes its own data file; ``verilator_coverage`` merges them into an
-  lcov info file and an annotated source tree (``build/coverage/``).
+- The data of ``make test``: every unit-test build (``dv/unit/*``) and every reduced
+  top-level build (``dv/Makefile``: ``small``, the 4-rule ACL build and the other parameter
+  builds its runs name; the full-size build of ``make -C dv perf`` is not instrumented) is a
+  Verilator ``--coverage-line --coverage-user`` build with assertions on, and each run of
+  ``make test`` writes its own data file beside its log. ``make coverage`` builds and runs
+  nothing: it fails if ``make test`` left no run list, if a source changed since, or if a
+  passing run left no data.
+- ``verilator_coverage`` merges the data files into an lcov info file and an annotated
+  source tree (``build/coverage/``). Sources are named relative to each build's folder;
+  the script drops the leading ``../`` so that the unit and top-level points of a file meet.
 - Counted: ``rtl/*.sv``. Not counted: ``rtl/checkers/``, ``dv/``, SRAM models.
 - Line: a source line with a coverage point, hit if any point on it is hit. Branch: each
   if/else/elsif/case item and ``?:`` arm of the source, hit if any instance in any build
@@ -26,7 +30,6 @@ How
   points, ``--coverage-user``), summed over every top-level run. The script lists hit /
   total and each miss; a miss fails the target unless ``dv/coverage/cover_known_misses.txt``
   names it with a reason.
-- Three jobs at a time: the top-level suite takes two, unit tests one, then three.
 
 Test plan
 ---------

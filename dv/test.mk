@@ -27,29 +27,28 @@ DV_RUNS := $(foreach rb,$(DV_RUN_BUILDS),dv.$(firstword $(subst :, ,$(rb))))
 DV_BUILDS := $(sort $(foreach rb,$(DV_RUN_BUILDS),build.dv.$(lastword $(subst :, ,$(rb)))))
 TEST_RUNS := $(UNIT_RUNS) $(DV_RUNS)
 PROOF_JOBS := $(addprefix formal.,$(PROOFS))
-# "<run> <build>" for every run, "<proof> -" for every proof
-job_pairs = $(foreach j,$(UNIT_RUNS),$j build.$j) \
-            $(foreach rb,$(DV_RUN_BUILDS),dv.$(firstword $(subst :, ,$(rb))) build.dv.$(lastword $(subst :, ,$(rb)))) \
-            $(foreach p,$1,$p -)
-
-# Builds by own time plus longest run, then runs (and proofs) by time; 60 s where the table
-# has no entry.
+# Builds by own time plus longest run, then runs and proofs by time (60 s for a job that the
+# table lacks). $1: "<run>:<build>" pairs, $2: jobs without a build.
 define order_jobs
-$(shell printf '%s %s\n' $(call job_pairs,$1) | awk -v table=$(RUN_TIMES) '
+$(shell printf '%s %s\n' $(subst :, ,$1) $(foreach j,$2,$j -) | awk -v table=$(RUN_TIMES) '
   BEGIN { while ((getline line < table) > 0) if (line !~ /^#/) { split(line, f, " "); t[f[1]] = f[2] } }
   function time(id) { return (id in t) ? t[id] : 60 }
   { if ($$2 != "-") { b = time($$2) + time($$1); if (b > prio[$$2]) prio[$$2] = b }
     print 1, time($$1), $$1 }
   END { for (b in prio) print 0, prio[b], b }' | sort -k1,1n -k2,2nr -k3,3 | cut -d' ' -f3)
 endef
-TEST_SCHEDULE := $(call order_jobs,$(if $(filter formal,$(MAKECMDGOALS)),$(PROOF_JOBS)))
-FORMAL_SCHEDULE := $(if $(filter test,$(MAKECMDGOALS)),$(TEST_SCHEDULE),$(PROOF_JOBS))
+TEST_PAIRS := $(foreach j,$(UNIT_RUNS),$j:build.$j) \
+              $(foreach rb,$(DV_RUN_BUILDS),dv.$(firstword $(subst :, ,$(rb))):build.dv.$(lastword $(subst :, ,$(rb))))
+TEST_SCHEDULE := $(call order_jobs,$(TEST_PAIRS),$(if $(filter formal,$(MAKECMDGOALS)),$(PROOF_JOBS)))
+FORMAL_SCHEDULE := $(if $(filter test,$(MAKECMDGOALS)),$(TEST_SCHEDULE),$(call order_jobs,,$(PROOF_JOBS)))
 
-# One job: command $2 with its output in <id>.log, exit code in <id>.rc, wall time in
-# <id>.time; a run ($3: its build) fails without running if its build failed.
+# One job: command $2 with its output in <id>.log, exit code in <id>.rc, wall seconds in
+# <id>.time and, where GNU time is installed, "wall user system" seconds in <id>.cpu; a run
+# ($3: its build) fails without running if its build failed.
+time_job = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "%e %U %S" -o $(JOB_DIR)/$1.cpu)
 job = mkdir -p $(JOB_DIR); start=$$(date +%s); \
   if [ -z "$3" ] || [ "$$(cat $(JOB_DIR)/$3.rc 2>/dev/null)" = 0 ]; then \
-    $2 > $(JOB_DIR)/$1.log 2>&1; echo $$? > $(JOB_DIR)/$1.rc; \
+    $(call time_job,$1) $2 > $(JOB_DIR)/$1.log 2>&1; echo $$? > $(JOB_DIR)/$1.rc; \
   else echo "build $3 failed (log $(JOB_DIR)/$3.log)" > $(JOB_DIR)/$1.log; echo 1 > $(JOB_DIR)/$1.rc; fi; \
   echo $$(( $$(date +%s) - start )) > $(JOB_DIR)/$1.time; \
   echo "$1: rc $$(cat $(JOB_DIR)/$1.rc), $$(cat $(JOB_DIR)/$1.time) s"
@@ -108,12 +107,20 @@ test: $(TEST_SCHEDULE:%=$(JOB_DIR)/%.rc)
 	echo "$$passed passed, $$failed failed" | tee $(TEST_DIR)/result.txt; \
 	[ $$failed = 0 ]
 
-# dv/run_times.txt from the last make test (and proofs, where they ran).
+# dv/run_times.txt from the jobs of the last make test (and proofs, where they ran): the CPU
+# seconds of each (user and system; for a simulation without them, the simulator's own
+# figure; else the wall time), which hardly depend on the machine's load.
 .PHONY: run-times
 run-times:
-	@{ echo "# Wall seconds of each make test job and proof, for the job order of dv/test.mk;"; \
-	   echo "# written by make run-times from the jobs of commit $$(git rev-parse --short HEAD)."; \
-	   for f in $(JOB_DIR)/*.time; do echo "$$(basename $$f .time) $$(cat $$f)"; done | sort; \
+	@{ echo "# CPU seconds of each job of make test and make formal, for the job order of"; \
+	   echo "# dv/test.mk; written by make run-times from the jobs of commit $$(git rev-parse --short HEAD)."; \
+	   for f in $(JOB_DIR)/*.time; do \
+	     id=$$(basename $$f .time); cpu=; \
+	     [ -f $(JOB_DIR)/$$id.cpu ] && cpu=$$(awk 'END {printf "%d", $$2 + $$3}' $(JOB_DIR)/$$id.cpu); \
+	     [ -z "$$cpu" ] && cpu=$$(cat $(JOB_DIR)/$$id.log $(TEST_DIR)/dv/logs/$${id#dv.}.log 2>/dev/null | \
+	       sed -n 's/.*Verilator: cpu \([0-9.]*\) s.*/\1/p' | awk '{s += $$1} END {if (NR) printf "%d", s}'); \
+	     echo "$$id $${cpu:-$$(cat $$f)}"; \
+	   done | sort; \
 	 } > $(RUN_TIMES).tmp && mv $(RUN_TIMES).tmp $(RUN_TIMES)
 	@echo "$(RUN_TIMES): $$(grep -vc '^#' $(RUN_TIMES)) jobs"
 

@@ -14,7 +14,7 @@ rm -rf "$out" && mkdir -p "$out"
 # The runs of make test (runs.txt: id, outcome, data file); every passing run must have
 # left its data, and no source may have changed since.
 [ -s "$runs" ] || { echo "coverage: no data from make test ($runs missing): run make test first"; exit 1; }
-newer=$(cd "$repo" && find rtl dv -type f -newer "$runs" | head -5)
+newer=$(cd "$repo" && find rtl dv \( -name '*.sv' -o -name '*.svh' -o -name '*.c' \) -newer "$runs" | head -5)
 [ -z "$newer" ] || { echo "coverage: sources changed since make test: $newer"; exit 1; }
 dats=() missing=0
 while read -r id res dat; do

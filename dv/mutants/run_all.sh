@@ -9,7 +9,7 @@ mkdir -p "$MUTANT_BUILD"
 start=$(date +%s)
 # top-level tests first: their builds take longest, so they should not start last
 awk -F'\t' '$1 ~ /^m[0-9]+$/ {print ($7 ~ /^top:/ ? 0 : 1), $1}' "$table" | sort -s -n -k1,1 |
-  cut -d' ' -f2 | xargs -P "${MUTANT_JOBS:-3}" -n 1 "$repo/dv/mutants/run_mutant.sh" > "$MUTANT_BUILD/results.txt"
+  cut -d' ' -f2 | xargs -P "${MUTANT_JOBS:-$(nproc)}" -n 1 "$repo/dv/mutants/run_mutant.sh" > "$MUTANT_BUILD/results.txt"
 sort -o "$MUTANT_BUILD/results.txt" "$MUTANT_BUILD/results.txt"
 
 # one line per drawn mutant: id, unit, outcome (KILLED, WAIVED or what the runner said, NO_RESULT)

@@ -3,15 +3,14 @@
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(REPO_ROOT)/build/mutants/acl_pipe_short
 VERILATOR ?= verilator
-JOBS      ?= 2
+JOBS      ?=
 SEED      ?= 1
 KEYS      ?= 1500
 
 .PHONY: run clean
 run:
-	$(MAKE) -C $(REPO_ROOT)/dv/unit/acl_pipe BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) \
-	  VERILATOR="$(VERILATOR) -GKEYS_PER_PHASE=$(KEYS)" $(BUILD_DIR)/rpb8/Vtb_acl_pipe
-	$(BUILD_DIR)/rpb8/Vtb_acl_pipe +verilator+seed+$(SEED) +verilator+rand+reset+2
+	$(MAKE) -C $(REPO_ROOT)/dv/unit/acl_pipe run.rpb8 BUILD_DIR=$(BUILD_DIR) JOBS=$(JOBS) SEED=$(SEED) \
+	  VERILATOR="$(VERILATOR) -GKEYS_PER_PHASE=$(KEYS)"
 
 clean:
 	rm -rf $(BUILD_DIR)

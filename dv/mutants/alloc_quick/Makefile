@@ -3,7 +3,7 @@
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD_DIR ?= $(REPO_ROOT)/build/mutants/alloc_quick
 VERILATOR ?= verilator
-JOBS      ?= 2
+JOBS      ?=
 
 .PHONY: run clean
 run:

@@ -7,7 +7,7 @@ RTL := ilx_pkg ilx_secded_pkg ilx_ram_pkg ilx_secded_enc ilx_secded_syn ilx_secd
 MODELS := fakeregfile_*.sv ilx_sram_1r1w_model.sv
 # The C file by absolute path (the generated makefile compiles it from the build folder).
 TB := tb_regs.sv $(CURDIR)/regs_hdr_dpi.c
-TB_DEPS := tb_regs_tests.svh $(REPO_ROOT)/sw/ilx_regs.h
+TB_DEPS = tb_regs_tests.svh $(REPO_ROOT)/sw/ilx_regs.h
 WARN := -Wno-fatal
 # The test reads and sets a few unit internals by hierarchical name. The simulation is
 # short, so the C++ is built with little optimization.

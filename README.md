@@ -88,10 +88,10 @@ Needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, OpenROAD and the AS
 OpenROAD-flow-scripts (`/opt/orfs/flow/platforms/asap7`).
 
 ```
-make -j6 lint elab test     # the test command; .ci/run runs it, then formal, coverage, mutants
-make formal                 # allocator, reclamation and scratch proofs (SymbiYosys)
-make coverage               # RTL lines and branches (fails under 90%) and test-plan cover points
-make mutants                # deliberate one-line RTL faults, each on a copy, against its test
+make -j$(nproc) lint elab test   # the test command; .ci/run adds formal to it, then coverage, mutants
+make -j$(nproc) formal           # allocator, reclamation and scratch proofs (SymbiYosys)
+make coverage                    # lines and branches (fails under 90%), cover points: make test's data
+make mutants                     # deliberate one-line RTL faults, each on a copy, against its test
 make synth                  # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
 make pnr                    # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
 make gls                    # reduced netlist in Icarus: smoke test, and from X through reset (not in CI)
@@ -100,7 +100,14 @@ make -C dv perf             # full-size table load and churn (long; not in CI)
 ```
 
 `make test` runs every unit testbench and the top-level suite (`dv/Makefile`) with assertions on,
-random initial state and fixed seeds, and ends with an "N passed, M failed" line.
+random initial state and fixed seeds, and ends with an "N passed, M failed" line over the runs.
+It is one job list for `make -jN` (`dv/test.mk`): every unit and top-level build, then every
+run, longest first by `dv/run_times.txt` (written by `make run-times` from the last run); with
+`formal` among the goals, the proofs join that list once the top-level builds are done. The
+builds carry line and user coverage, and each run writes its data beside its log, which
+`make coverage` merges without building or running anything. Verilator's C++ goes through
+ccache where it is installed, so a mutant's copy recompiles only the objects its one-line
+change touches. Every job count follows `make -j` (and `nproc` in `.ci/run`).
 
 ## Measured results
 
