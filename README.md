@@ -189,16 +189,17 @@ Layout (`make pnr`: the stock OpenROAD flow on ASAP7, `syn/config.mk` with the u
 reduced block is far past 40,000 cells (648,657 after synthesis), so it goes unit by unit;
 `ilx_acl_pipe`, `ilx_lpm_pipe`, `ilx_lpm_upd` and `ilx_alloc` go by their sub-units (the list is
 `PNR_UNITS` in the Makefile). Only the units below were run, each alone; the first two on an
-earlier commit (their own sources are unchanged since, the shared package is not), the other
-three on commit acebb04. The result stage runs at 30% core utilization so that its 166.6 µm
-result-bank macros fit the core.
+earlier commit (their own sources are unchanged since, the shared package is not),
+`ilx_lpm_result_stage` and `ilx_lpm_node_stage` on commit acebb04, `ilx_alloc_pool` (with its
+superblock side `ilx_alloc_pool_sb`) on commit 8bd60e4. The result stage runs at 30% core
+utilization so that its 166.6 µm result-bank macros fit the core.
 
 | unit (`make pnr PNR_UNITS=...`) | cells | setup WNS WC / BC | hold WNS WC / BC | router DRC | unrouted nets |
 |---|---|---|---|---|---|
 | `ilx_key` | 2,115 | +1,221 / +1,373 ps | +85 / +38 ps | 0 | 0 |
 | `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | 7,098 | +1,189 / +1,379 ps | +71 / +33 ps | 0 | 0 |
 | `ilx_lpm_result_stage` (RESULT_DEPTH 2048, 3 macros) | 2,592 | +1,170 / +1,368 ps | +59 / +25 ps | 0 | 0 |
-| `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8,526 | +1,097 / +1,326 ps | +81 / +36 ps | 0 | 0 |
+| `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8,514 | +1,068 / +1,305 ps | +81 / +36 ps | 0 | 0 |
 | `ilx_lpm_node_stage` (level 0, BANK_DEPTH 1024, 4 macros) | 10,644 | +550 / +1,285 ps | +45 / +13 ps | 0 | 0 |
 
 Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak while Icarus
