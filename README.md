@@ -218,7 +218,7 @@ result-bank macros fit the core.
 | `ilx_key` | 2,115 | +1,221 / +1,373 ps | +85 / +38 ps | 0 | 0 |
 | `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | 7,098 | +1,189 / +1,379 ps | +71 / +33 ps | 0 | 0 |
 | `ilx_lpm_result_stage` (RESULT_DEPTH 2048, 3 macros) | 2,592 | +1,170 / +1,368 ps | +59 / +25 ps | 0 | 0 |
-| `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8,526 | +1,097 / +1,326 ps | +81 / +36 ps | 0 | 0 |
+| `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8,514 | +1,068 / +1,305 ps | +81 / +36 ps | 0 | 0 |
 | `ilx_lpm_node_stage` (level 0, BANK_DEPTH 1024, 4 macros) | 10,644 | +550 / +1,285 ps | +45 / +13 ps | 0 | 0 |
 
 Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak while Icarus
