@@ -208,18 +208,27 @@ CUT_DEPTH 512, RULE_ROWS 256 from `syn/reduced.mk`; ACL_STAGE_DEPTH 4 and ACL_TA
 defaults): 23,818 cells and 8 `fakeregfile_32x46` macros (`make synth SYNTH_TOP=ilx_commit
 SYNTH_PARAMS="CUT_DEPTH=512 RULE_ROWS=256 RULES_PER_BUCKET=4"`), since its rule staging queues
 share one register file; with them in flops it was 41,074 cells, 30,636 of them the four rule
-queues. Only the units below were run, each alone; the first two on an
-earlier commit (their own sources are unchanged since, the shared package is not), the other
-three on commit acebb04. The result stage runs at 30% core utilization so that its 166.6 µm
-result-bank macros fit the core.
+queues. `ilx_regs` also goes whole at the reduced sizes: 35,930 cells and 11 macros (56,098
+before its ECC logs and completion FIFO moved into register files). `ilx_result_stage_fifo`
+(`syn/`) is a layout harness that joins the result stage to the result FIFO, whose write data
+the stage's flops drive directly. The route engine control runs at 18% core utilization so
+that its 5,084 pins fit the die edge, the result stage and the harness at 30% so that the
+166.6 µm result-bank macros fit the core.
 
-| unit (`make pnr PNR_UNITS=...`) | cells | setup WNS WC / BC | hold WNS WC / BC | router DRC | unrouted nets |
-|---|---|---|---|---|---|
-| `ilx_key` | 2,115 | +1,221 / +1,373 ps | +85 / +38 ps | 0 | 0 |
-| `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | 7,098 | +1,189 / +1,379 ps | +71 / +33 ps | 0 | 0 |
-| `ilx_lpm_result_stage` (RESULT_DEPTH 2048, 3 macros) | 2,592 | +1,170 / +1,368 ps | +59 / +25 ps | 0 | 0 |
-| `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8,514 | +1,068 / +1,305 ps | +81 / +36 ps | 0 | 0 |
-| `ilx_lpm_node_stage` (level 0, BANK_DEPTH 1024, 4 macros) | 10,644 | +550 / +1,285 ps | +45 / +13 ps | 0 | 0 |
+Each row below is one run, alone, on the commit named. `ilx_pkg` has changed since every one of
+them (RAM ids 49 to 51 of the rule staging and ECC log RAMs), so none of them stands for the
+current commit; units without a row have no passing run on a recent commit (known issues).
+
+| unit (`make pnr PNR_UNITS=...`) | commit | cells | setup WNS WC / BC | hold WNS WC / BC | router DRC | unrouted nets |
+|---|---|---|---|---|---|---|
+| `ilx_key` | earlier than acebb04 | 2,115 | +1,221 / +1,373 ps | +85 / +38 ps | 0 | 0 |
+| `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | earlier than acebb04 | 7,098 | +1,189 / +1,379 ps | +71 / +33 ps | 0 | 0 |
+| `ilx_lpm_result_stage` (RESULT_DEPTH 2048, 3 macros) | acebb04 | 2,592 | +1,170 / +1,368 ps | +59 / +25 ps | 0 | 0 |
+| `ilx_lpm_node_stage` (level 0, BANK_DEPTH 1024, 4 macros) | acebb04 | 10,644 | +550 / +1,285 ps | +45 / +13 ps | 0 | 0 |
+| `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8bd60e4 | 8,514 | +1,068 / +1,305 ps | +81 / +36 ps | 0 | 0 |
+| `ilx_alloc_dfl` | f7c346f | 11,578 | +480 / +1,241 ps | +111 / +51 ps | 0 | 0 |
+| `ilx_lpm_upd_node_copy` | f7c346f | 2,393 | +1,328 / +1,689 ps | +98 / +43 ps | 0 | 0 |
+| `ilx_lpm_upd_result_copy` | f7c346f | 2,334 | +1,073 / +1,554 ps | +97 / +43 ps | 0 | 0 |
 
 Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak while Icarus
 compiles the netlist): the reduced netlist (648,451 cells) in Icarus with zero-delay cell models
@@ -257,23 +266,35 @@ reports without failing `make test`.
   `syn/ilx_result_stage_fifo.sv` joins the result stage to the result FIFO as ilx_top does
   (`make pnr PNR_UNITS=ilx_result_stage_fifo`, in `PNR_UNITS`). It was not run, so the path has
   no layout figure, and the full-size design is not taken through layout.
-- **make pnr run on five units only**: `ilx_key`, `ilx_acl_cut_stage`, `ilx_lpm_result_stage`,
-  `ilx_lpm_node_stage` and `ilx_alloc_pool` passed. `ilx_acl_bucket` (21,805 cells after
-  synthesis, 8 macros) fails: at 40% core utilization the macro placer sets a rule-bank macro's
-  pin edge 2 µm from the die edge and global routing overflows there (GRT-0116); a trial at 25%
-  stopped in CTS hold repair at its buffer limit (RSZ-0060) on the port-to-macro write-data
-  paths (−220 ps), which pass only the ECC encoder between the ports and the macros.
-  `ilx_lpm_upd_ctrl` (22,355) and the harness `ilx_result_stage_fifo` were not run for time;
-  `ilx_commit` (23,818 with its rule staging in a register file, so it goes whole) has no
-  layout result yet; `ilx_regs` goes whole at the reduced sizes (35,930 cells, 11 macros, `make synth
-  SYNTH_TOP=ilx_regs` with the reduced parameters: its ECC logs and completion FIFO are
-  register-file macros, the holding registers keep no RAM id and, past the route RAMs, no
-  table; 56,098 cells before) and has not finished layout; the VRF stage, the two copy units and
-  the deferred-free list passed on an earlier commit whose build was lost, and were not rerun.
-  The VRF, node and result stages have changed since their runs (their ECC record is now the
-  shared `ilx_ecc_evt_reg`, the same flops) and were not rerun. A whole `make pnr` was never run. Going by
-  sub-units leaves each parent's own glue logic out of layout, and one instance (level 0, pool 0)
-  stands for its copies. The detailed router needs up to 8 GB for one unit (node stage).
+- **make pnr is not closed on the current commit**: no unit's layout stands for it, since
+  `ilx_pkg` changed after every run in the layout table, and these units have no passing run on
+  a recent commit: `ilx_acl_bucket` (rule-bank access now registered between the ports and the
+  macros; its run on cf3e416 got past global routing, then CTS hold repair spent most of its
+  time on 989 register-to-macro write-data endpoints (−77 ps at the start), and the run had not
+  finished when last read), `ilx_lpm_upd_ctrl` (22,355 cells; its first run stopped at pin
+  placement, 5,084 pins for 4,084 places at 30% utilization, and it was not rerun at 18%),
+  `ilx_commit` and `ilx_regs` (whole at the reduced sizes, never run), the harness
+  `ilx_result_stage_fifo` (never run), and `ilx_lpm_vrf_stage` (its last pass was on a commit
+  whose build was lost). The VRF, node and result stages changed after their runs (their ECC
+  record is now the shared `ilx_ecc_evt_reg`, the same flops). A whole `make pnr` was never run.
+  Going by sub-units leaves each parent's own glue logic out of layout, and one instance (level
+  0, pool 0) stands for its copies. The detailed router needs up to 8 GB for one unit (node
+  stage); two runs at once under other builds took 10 to 90 minutes each for units of 2,300 to
+  11,600 cells.
+- **Completion FIFO write data may miss hold in layout** (`ilx_regs`, not run): like the ACL
+  bucket's rule writes before they were registered, it passes only the completion merge and the
+  ECC encoder between a flop and the register-file macros.
+- **A staged rule that reads back uncorrectable is written as no rule** and its ACL_WRITE_RULE
+  completes ECC_ERROR; a host that flips the table without rewriting that row puts the table in
+  service without that rule. The status and the `HEAD0` damaged bit of an unreadable ECC log
+  record are interface additions that no plan review has worked through.
+- **`rtl/ilx_lpm_upd_ctrl.sv` has 628 lines of logic**, past the split at about 600.
+- **The harness `syn/ilx_result_stage_fifo.sv` repeats ilx_top's 12-line result merge**; a change
+  there must be made in both.
+- **The exact-match companion block (`ilx_em_top`) is not in this repository's build.**
+- **Full-size `make synth` and `make gls` not run on the current RTL**: the figures above are
+  from commits 7acc492 and 9969059; the registered rule-bank access, the split pool, the shared
+  ECC record, the register-file staging and logs came later.
 - **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
   (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
   Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
