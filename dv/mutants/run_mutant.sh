@@ -31,10 +31,12 @@ awk -v n="$line" -v old="$old" -v new="$new" '
 mv "$out/mutated" "$out/src/$file"
 diff <(cd "$repo" && git show "HEAD:$file") "$out/src/$file" > "$out/diff.txt"
 
+# Built as make test builds (no job count: a count makes Verilator merge its C++ into that
+# many files), so ccache serves every object that the mutation leaves alone.
 case $test in
-  unit:*) cmd=(make -C "$out/src/dv/unit/${test#unit:}" run JOBS=1 BUILD_DIR="$out/build") ;;
-  mutants:*) cmd=(make -C "$out/src/dv/mutants/${test#mutants:}" run JOBS=1 BUILD_DIR="$out/build") ;;
-  top:*) cmd=(make -C "$out/src/dv" run JOBS=1 TESTS="${test#top:}" EXTRA_TESTS= BUILD_DIR="$out/build") ;;
+  unit:*) cmd=(make -C "$out/src/dv/unit/${test#unit:}" run JOBS= BUILD_DIR="$out/build") ;;
+  mutants:*) cmd=(make -C "$out/src/dv/mutants/${test#mutants:}" run JOBS= BUILD_DIR="$out/build") ;;
+  top:*) cmd=(make -C "$out/src/dv" run JOBS= TESTS="${test#top:}" EXTRA_TESTS= BUILD_DIR="$out/build") ;;
   *) echo "$id BAD_MUTANT (test '$test')"; exit 2 ;;
 esac
 timeout "$limit" "${cmd[@]}" > "$out/test.log" 2>&1
