@@ -112,8 +112,9 @@ test: $(TEST_SCHEDULE:%=$(JOB_DIR)/%.rc)
 # figure; else the wall time), which hardly depend on the machine's load.
 .PHONY: run-times
 run-times:
-	@{ echo "# CPU seconds of each job of make test and make formal, for the job order of"; \
-	   echo "# dv/test.mk; written by make run-times from the jobs of commit $$(git rev-parse --short HEAD)."; \
+	@{ echo "# Seconds of each job of make test and make formal, for the job order of dv/test.mk:"; \
+	   echo "# CPU (user + system) where recorded, else the simulator's CPU figure, else wall time."; \
+	   echo "# Written by make run-times from the jobs of commit $$(git rev-parse --short HEAD)."; \
 	   for f in $(JOB_DIR)/*.time; do \
 	     id=$$(basename $$f .time); cpu=; \
 	     [ -f $(JOB_DIR)/$$id.cpu ] && cpu=$$(awk 'END {printf "%d", $$2 + $$3}' $(JOB_DIR)/$$id.cpu); \

@@ -25,10 +25,14 @@ done < "$runs"
 echo "coverage: data of ${#dats[@]} of $(wc -l < "$runs") runs"
 [ "${#dats[@]}" -gt 0 ] && [ "$missing" = 0 ] || exit 1
 
-# Sources are named relative to each build's folder (../rtl/x.sv, ../../../rtl/x.sv): the
-# leading ../ are dropped so that every build's points of a file meet.
+# Sources are named relative to each build's folder (../rtl/x.sv, ../../../rtl/x.sv, and
+# ../rtl/../rtl/x.sv where Verilator found the file through -I../rtl): the leading ../ and
+# each dir/../ are dropped so that every build's points of a file meet.
 verilator_coverage --write "$out/raw.dat" "${dats[@]}" || exit 1
-LC_ALL=C sed -E 's/\x01f\x02(\.\.\/)+/\x01f\x02/g' "$out/raw.dat" > "$out/norm.dat"
+LC_ALL=C sed -E 's/\x01f\x02(\.\.\/)+/\x01f\x02/g
+  :dir
+  s/(\x01f\x02([^\x01]*\/)?)[^\x01\/.][^\x01\/]*\/\.\.\//\1/
+  t dir' "$out/raw.dat" > "$out/norm.dat"
 verilator_coverage --write "$out/all.dat" "$out/norm.dat" || exit 1
 verilator_coverage --write-info "$out/all.info" "$out/all.dat" || exit 1
 # Figures count each source point once, merged over instances, parameterizations and builds
