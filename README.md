@@ -154,7 +154,8 @@ FIFO and SECDED files 3, ilx_acl_pipe 2, ilx_commit 2, ilx_key 1; 15 in control 
 against its unit's own test, except the one in ilx_top, which has no unit test and runs
 `route_cases_v4`. Every unit's tests pass, so no unit's share is still to come. The runner prints
 the counts per unit and fails on a mutant that is neither killed nor waived, or on more than two
-waived.
+waived. A mutant's copy is built with the flags of `make test`'s build of its unit, so ccache
+serves every object that its one-line change leaves alone.
 
 Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 0535f59.
 The churn mix is that of
@@ -304,7 +305,19 @@ reports without failing `make test`.
 - **Branch coverage per instance** (printed, not gated) is 81.6%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time**: `.ci/run` on a clean clone of commit 0535f59 took 57 minutes on this machine's
-  eight cores, an OpenROAD layout run sharing them for its first half (lint, elab and test about
-  16, formal 8, coverage 29, mutants 11), against the half-hour aim; on two cores it would take
-  several times as long.
+- **CI time within the limits not shown** (half an hour on eight cores, 100 minutes on two):
+  no whole `.ci/run` was timed on a clean clone. Its pieces on this machine, shared with other
+  builds and two layout runs (load average 8 to 30 on its 8 cores), commit 33adbde (RTL and
+  tests as 0535f59): `make -k -j8 lint elab test formal` 179 minutes wall and 16,884 CPU
+  seconds (user + system of all its jobs; of them, simulator CPU 3,632 s for the 84 top-level
+  runs and 205 s for the unit runs), `make coverage` under a minute, `make mutants` MUTANT_WALL
+  minutes and MUTANT_CPU CPU seconds. At these CPU figures two cores need at least TWO_CORE_MIN
+  minutes, past the 100; the Verilator builds take most of it (five instrumented top-level
+  builds of about 85 MB of C++ each, fifteen unit builds). The flow before (0535f59, eight
+  cores): 95 minutes, lint, elab and test 29, formal 12, coverage 38 (a second, instrumented
+  build and run of every test), mutants 22 (each copy built from scratch). The two-core run
+  (`taskset -c 0,1 bash .ci/run`) was not made.
+- **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
+  `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
+  `dv/unit/secded` is built without the two X options (Verilator's defaults). Both are kept
+  as they were.
