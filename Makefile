@@ -218,10 +218,12 @@ coverage: $(filter test,$(MAKECMDGOALS))
 	@dv/coverage/coverage.sh $(TEST_DIR) $(BUILD)/coverage $(COVERAGE_MIN)
 
 # --- mutants: deliberate one-line RTL faults (dv/mutants/mutants.tsv), each on a copy --
+# MUTANT_JOBS copies at a time; under make -jN their builds also take free job slots (a
+# mutant of a shared file rebuilds the whole top level).
 MUTANT_JOBS ?= $(shell nproc)
 .PHONY: mutants
 mutants:
-	@MUTANT_BUILD=$(abspath $(BUILD))/mutants MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_all.sh
+	+@MUTANT_BUILD=$(abspath $(BUILD))/mutants MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_all.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -305,17 +305,21 @@ reports without failing `make test`.
 - **Branch coverage per instance** (printed, not gated) is 81.6%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time within the limits not shown** (half an hour on eight cores, 100 minutes on two):
-  no whole `.ci/run` was timed on a clean clone. Its pieces on this machine, shared with other
-  builds and two layout runs (load average 8 to 30 on its 8 cores), commit 33adbde (RTL and
-  tests as 0535f59): `make -k -j8 lint elab test formal` 179 minutes wall and 16,884 CPU
-  seconds (user + system of all its jobs; of them, simulator CPU 3,632 s for the 84 top-level
-  runs and 205 s for the unit runs), `make coverage` under a minute, `make mutants` MUTANT_WALL
-  minutes and MUTANT_CPU CPU seconds. At these CPU figures two cores need at least TWO_CORE_MIN
-  minutes, past the 100; the Verilator builds take most of it (five instrumented top-level
-  builds of about 85 MB of C++ each, fifteen unit builds). The flow before (0535f59, eight
-  cores): 95 minutes, lint, elab and test 29, formal 12, coverage 38 (a second, instrumented
-  build and run of every test), mutants 22 (each copy built from scratch). The two-core run
+- **CI time past the limits** (half an hour on eight cores, 100 minutes on two): no whole
+  `.ci/run` was timed on a clean clone. Its pieces on this machine, shared with other builds
+  and two layout runs (load average 8 to 30 on its 8 cores), commit 33adbde (RTL and tests as
+  0535f59; no job order table yet): `make -k -j8 lint elab test formal` 179 minutes wall and
+  16,884 CPU seconds (user + system of all its jobs; simulator CPU 3,632 s of it for the 84
+  top-level runs, 205 s for the unit runs), `make coverage` under a minute, `make mutants
+  MUTANT_JOBS=6` 35 minutes and 3,560 CPU seconds for 29 mutants. The thirtieth, m25 in
+  ilx_top, timed out at 1,500 s: a change there alters the top-level model's class header,
+  so its copy recompiles all of its C++, and did so one file at a time; under `make -j6` its
+  build takes free job slots and it was killed in 381 s, as `.ci/run` now runs it. That is
+  about 22,000 CPU seconds: at least 46 minutes on eight cores and 180 on two, at this load.
+  The Verilator builds take most of it (five instrumented top-level builds of about 85 MB of
+  C++ each, fifteen unit builds). The flow before (0535f59, eight cores): 95 minutes, lint,
+  elab and test 29, formal 12, coverage 38 (a second, instrumented build and run of every
+  test), mutants 22 (each copy built from scratch). The two-core run
   (`taskset -c 0,1 bash .ci/run`) was not made.
 - **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
   `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
