@@ -313,7 +313,9 @@ Figures
 -------
 
 ``make coverage`` as run by ``.ci/run`` on a clean clone of commit 0535f59 (29 minutes at six
-jobs on eight cores): the top-level suite (84 runs, all passing) and all twelve unit tests,
+jobs on eight cores, a build and run of its own then); ``make coverage`` over the data of
+``make test`` on commit 33adbde (same RTL and tests, 99 runs; the registers unit run
+repeated on e1e1662 after a dependency fix; under a minute) gives the same figures: the top-level suite (84 runs, all passing) and all twelve unit tests,
 passing. Lines 99.3%, branches 99.1% (merged per source point), cover points 107 of 107;
 branches per instance, printed for information, 81.6%. Files without a point (type-only
 packages) are not listed. The annotated source tree (``build/coverage/annotate``) stops at a

@@ -310,7 +310,8 @@ reports without failing `make test`.
   and two layout runs (load average 8 to 30 on its 8 cores), commit 33adbde (RTL and tests as
   0535f59; no job order table yet): `make -k -j8 lint elab test formal` 179 minutes wall and
   16,884 CPU seconds (user + system of all its jobs; simulator CPU 3,632 s of it for the 84
-  top-level runs, 205 s for the unit runs), `make coverage` under a minute, `make mutants
+  top-level runs, 205 s for the unit runs; the registers unit build failed on a dependency
+  path, fixed on e1e1662 and repeated: 207 CPU s), `make coverage` under a minute, `make mutants
   MUTANT_JOBS=6` 35 minutes and 3,560 CPU seconds for 29 mutants. The thirtieth, m25 in
   ilx_top, timed out at 1,500 s: a change there alters the top-level model's class header,
   so its copy recompiles all of its C++, and did so one file at a time; under `make -j6` its
