@@ -91,16 +91,16 @@ OpenROAD-flow-scripts (`/opt/orfs/flow/platforms/asap7`).
 make -j$(nproc) lint elab test   # the test command; .ci/run adds formal to it, then coverage, mutants
 make -j$(nproc) formal           # allocator, reclamation and scratch proofs (SymbiYosys)
 make coverage                    # lines and branches (fails under 90%), cover points: make test's data
-make mutants                     # deliberate one-line RTL faults, each on a copy, against its test
-make synth                  # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
-make pnr                    # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
-make gls                    # reduced netlist in Icarus: smoke test, and from X through reset (not in CI)
-make gls_rtl                # the same smoke test on the RTL (Verilator)
-make -C dv perf             # full-size table load and churn (long; not in CI)
+make -j$(nproc) mutants          # deliberate one-line RTL faults, each on a copy, against its test
+make synth                       # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
+make pnr                         # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
+make gls                         # reduced netlist in Icarus: smoke test, and from X through reset (not in CI)
+make gls_rtl                     # the same smoke test on the RTL (Verilator)
+make -C dv perf                  # full-size table load and churn (long; not in CI)
 ```
 
 `make test` runs every unit testbench and the top-level suite (`dv/Makefile`) with assertions on,
-random initial state and fixed seeds, and ends with an "N passed, M failed" line over the runs.
+random initial state (two exceptions under known issues) and fixed seeds, and ends with an "N passed, M failed" line over the runs.
 It is one job list for `make -jN` (`dv/test.mk`): every unit and top-level build, then every
 run, longest first by `dv/run_times.txt` (written by `make run-times` from the last run); with
 `formal` among the goals, the proofs join that list once the top-level builds are done. The
