@@ -93,16 +93,16 @@ OpenROAD-flow-scripts (`/opt/orfs/flow/platforms/asap7`).
 make -j$(nproc) lint elab test   # the test command; .ci/run adds formal to it, then coverage, mutants
 make -j$(nproc) formal           # allocator, reclamation and scratch proofs (SymbiYosys)
 make coverage                    # lines and branches (fails under 90%), cover points: make test's data
-make mutants                     # deliberate one-line RTL faults, each on a copy, against its test
-make synth                  # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
-make pnr                    # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
-make gls                    # reduced netlist in Icarus: smoke test, and from X through reset (not in CI)
-make gls_rtl                # the same smoke test on the RTL (Verilator)
-make -C dv perf             # full-size table load and churn (long; not in CI)
+make -j$(nproc) mutants          # deliberate one-line RTL faults, each on a copy, against its test
+make synth                       # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
+make pnr                         # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
+make gls                         # reduced netlist in Icarus: smoke test, and from X through reset (not in CI)
+make gls_rtl                     # the same smoke test on the RTL (Verilator)
+make -C dv perf                  # full-size table load and churn (long; not in CI)
 ```
 
 `make test` runs every unit testbench and the top-level suite (`dv/Makefile`) with assertions on,
-random initial state and fixed seeds, and ends with an "N passed, M failed" line over the runs.
+random initial state (two exceptions under known issues) and fixed seeds, and ends with an "N passed, M failed" line over the runs.
 It is one job list for `make -jN` (`dv/test.mk`): every unit and top-level build, then every
 run, longest first by `dv/run_times.txt` (written by `make run-times` from the last run); with
 `formal` among the goals, the proofs join that list once the top-level builds are done. The
@@ -156,7 +156,8 @@ FIFO and SECDED files 3, ilx_acl_pipe 2, ilx_commit 2, ilx_key 1; 15 in control 
 against its unit's own test, except the one in ilx_top, which has no unit test and runs
 `route_cases_v4`. Every unit's tests pass, so no unit's share is still to come. The runner prints
 the counts per unit and fails on a mutant that is neither killed nor waived, or on more than two
-waived.
+waived. A mutant's copy is built with the flags of `make test`'s build of its unit, so ccache
+serves every object that its one-line change leaves alone.
 
 Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 0535f59.
 The churn mix is that of
@@ -350,7 +351,24 @@ reports without failing `make test`.
 - **Branch coverage per instance** (printed, not gated) is 81.6%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time**: `.ci/run` on a clean clone of commit 0535f59 took 57 minutes on this machine's
-  eight cores, an OpenROAD layout run sharing them for its first half (lint, elab and test about
-  16, formal 8, coverage 29, mutants 11), against the half-hour aim; on two cores it would take
-  several times as long.
+- **CI time past the limits** (half an hour on eight cores, 100 minutes on two): no whole
+  `.ci/run` was timed on a clean clone. Its pieces on this machine, shared with other builds
+  and two layout runs (load average 8 to 30 on its 8 cores), commit 33adbde (RTL and tests as
+  0535f59; no job order table yet): `make -k -j8 lint elab test formal` 179 minutes wall and
+  16,884 CPU seconds (user + system of all its jobs; simulator CPU 3,632 s of it for the 84
+  top-level runs, 205 s for the unit runs; the registers unit build failed on a dependency
+  path, fixed on e1e1662 and repeated: 207 CPU s), `make coverage` under a minute, `make mutants
+  MUTANT_JOBS=6` 35 minutes and 3,560 CPU seconds for 29 mutants. The thirtieth, m25 in
+  ilx_top, timed out at 1,500 s: a change there alters the top-level model's class header,
+  so its copy recompiles all of its C++, and did so one file at a time; under `make -j6` its
+  build takes free job slots and it was killed in 381 s, as `.ci/run` now runs it. That is
+  about 22,000 CPU seconds: at least 46 minutes on eight cores and 180 on two, at this load.
+  The Verilator builds take most of it (five instrumented top-level builds of about 85 MB of
+  C++ each, fifteen unit builds). The flow before (0535f59, eight cores): 95 minutes, lint,
+  elab and test 29, formal 12, coverage 38 (a second, instrumented build and run of every
+  test), mutants 22 (each copy built from scratch). The two-core run
+  (`taskset -c 0,1 bash .ci/run`) was not made.
+- **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
+  `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
+  `dv/unit/secded` is built without the two X options (Verilator's defaults). Both are kept
+  as they were.
