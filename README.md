@@ -367,7 +367,11 @@ reports without failing `make test`.
   C++ each, fifteen unit builds). The flow before (0535f59, eight cores): 95 minutes, lint,
   elab and test 29, formal 12, coverage 38 (a second, instrumented build and run of every
   test), mutants 22 (each copy built from scratch). The two-core run
-  (`taskset -c 0,1 bash .ci/run`) was not made.
+  (`taskset -c 0,1 bash .ci/run`) was not made. A whole `.ci/run` on a clean clone of commit
+  3815983 (the current RTL and tests; the mutant and coverage scripts before their last fixes),
+  started under other work at load 9 to 18: lint and elab clean, all 20 builds, 15 unit runs,
+  84 of the 85 top-level runs and 11 proofs passed within 65 minutes; the last top-level run,
+  coverage and mutants had not finished when last read, so that run has no total time.
 - **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
   `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
   `dv/unit/secded` is built without the two X options (Verilator's defaults). Both are kept
