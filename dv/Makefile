@@ -67,10 +67,11 @@ BUILD_route_map_ecc := node2k
 # Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1, and
 # at -O2 in the full build (VOPT_<build> replaces VOPT_default). The reduced builds carry
 # line and user (test-plan cover point) coverage: each run writes <run>.dat beside its log,
-# which `make coverage` merges.
+# which `make coverage` merges. Every C++ file loads the model's precompiled header (about
+# 170 MB), so the testbench's several hundred small class files are compiled in groups.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
           --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-          -Wno-MULTITOP -Wno-SYMRSVDWORD \
+          -Wno-MULTITOP -Wno-SYMRSVDWORD --output-groups 24 \
           $(if $(JOBS),--build-jobs $(JOBS)) -MAKEFLAGS OPT_SLOW=-O0 -I$(TB_DIR) -I$(RTL_ROOT)/rtl \
           $(EXTRA_VFLAGS)
 COVERAGE_FLAGS := --coverage-line --coverage-user
