@@ -11,6 +11,7 @@
 #            XFLAGS      X handling (default: random initial values and X assignments)
 #            BUILDS      build names (default: main); PARAMS_<build> its extra options
 #            RUN_ARGS    simulator arguments (default: fixed seed, random reset values)
+#            CXX_OPT     C++ optimisation (default: none, as most unit runs take seconds)
 # Sources are named relative to the unit's directory, so that a copy of the repository
 # (a mutant) generates the same C++ and the compiler cache can serve it.
 
@@ -24,6 +25,9 @@ BUILDS ?= main
 XFLAGS ?= --x-initial unique --x-assign unique
 RUN_ARGS ?= +verilator+seed+$(SEED) +verilator+rand+reset+2
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
+# Unit runs take seconds, so their C++ is not optimised; the runtime library (OPT_GLOBAL)
+# is at -O0 in every build, the top level's too, so that ccache compiles it once.
+CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 rtl_file = $(if $(findstring *,$1),$(wildcard $(REPO_ROOT)/rtl/$1.sv),$(REPO_ROOT)/rtl/$1.sv)
 RTL_FILES := $(foreach f,$(RTL),$(call rtl_file,$f))
@@ -32,7 +36,8 @@ MODEL_FILES := $(if $(MODELS),$(FAULT_PKG) \
                  $(filter-out $(FAULT_PKG),$(wildcard $(addprefix $(REPO_ROOT)/dv/models/,$(MODELS)))))
 SOURCES := $(filter %_pkg.sv,$(RTL_FILES)) $(MODEL_FILES) $(filter-out %_pkg.sv,$(RTL_FILES)) $(TB)
 
-VFLAGS := --binary --timing --assert $(XFLAGS) $(COVERAGE_FLAGS) $(WARN) $(EXTRA_VFLAGS) \
+VFLAGS := --binary --timing --assert $(XFLAGS) $(COVERAGE_FLAGS) $(WARN) \
+          $(addprefix -MAKEFLAGS ,$(CXX_OPT)) $(EXTRA_VFLAGS) \
           $(if $(JOBS),-j $(JOBS) --build-jobs $(JOBS)) --top-module $(TOP)
 
 bin_of = $(BUILD_DIR)/$1/V$(TOP)

@@ -8,8 +8,6 @@ MODELS := *.sv
 TB := tb_acl_pipe.sv
 TB_DEPS := acl_tree_model.svh
 WARN := -Wno-fatal
-# Compile time dominates the run, so the model is built without optimization.
-EXTRA_VFLAGS := -CFLAGS -O0
 BUILDS := rpb8 rpb4
 PARAMS_rpb8 := -GRULES_PER_BUCKET=8
 PARAMS_rpb4 := -GRULES_PER_BUCKET=4

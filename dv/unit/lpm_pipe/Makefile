@@ -9,8 +9,8 @@ TB := lpm_model_pkg.sv tb_lpm_pipe.sv
 WARN := -Wno-fatal -Wno-lint -Wno-style
 BUILDS := small full
 PARAMS_small := -GVRF_COUNT=64 -GNODE_DEPTH=1024 -GRESULT_DEPTH=4096
-# The default-size build runs few keys, so its C++ is built unoptimised.
+# The default-size build runs few keys.
 PARAMS_full := -GVRF_COUNT=4096 -GNODE_DEPTH=16384 -GRESULT_DEPTH=98304 -GKEYS_PER_PHASE=1500 \
-               -GSMOKE=1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+               -GSMOKE=1
 RUN_ARGS = +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
 include ../unit.mk

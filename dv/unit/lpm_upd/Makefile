@@ -12,6 +12,8 @@ TB_DEPS := tb_lpm_upd_tests.svh
 WARN := -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
         -Wno-BLKSEQ -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-VARHIDDEN
 EXTRA_VFLAGS := --unroll-count 16
+# Its run is among the longest of the units (and runs again for each of its mutants).
+CXX_OPT := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-O0
 # Built and run without random initial values or X assignments.
 XFLAGS :=
 RUN_ARGS = +seed=$(SEED)

@@ -9,7 +9,5 @@ MODELS := fakeregfile_*.sv ilx_sram_1r1w_model.sv
 TB := tb_regs.sv $(CURDIR)/regs_hdr_dpi.c
 TB_DEPS = tb_regs_tests.svh $(REPO_ROOT)/sw/ilx_regs.h
 WARN := -Wno-fatal
-# The test reads and sets a few unit internals by hierarchical name. The simulation is
-# short, so the C++ is built with little optimization.
-EXTRA_VFLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+# The test reads and sets a few unit internals by hierarchical name.
 include ../unit.mk
