@@ -677,6 +677,10 @@ module tb_acl_pipe;
   int key_percent = 80;
   int probe_percent = 5;
   int unsigned keys_to_send = 0;
+  // Keys per lookup phase; +keys_per_phase=N shortens the run (the mutants' quick form)
+  // on the same compiled model as the full test.
+  int unsigned keys_per_phase = KEYS_PER_PHASE;
+  initial void'($value$plusargs("keys_per_phase=%d", keys_per_phase));
   ilx_root_wr_t root_wr_next;
   acl_table root_wr_table;
   bit root_wr_pending = 0;
@@ -925,12 +929,12 @@ module tb_acl_pipe;
     // Random lookups over all tables, mixed with empty and probe slots.
     checked_before = keys_checked;
     key_tables = '{0, 1, 2, 4, 5, 6, 7, 8, 20};
-    keys_to_send = KEYS_PER_PHASE;
-    run_until_done(10 * KEYS_PER_PHASE);
+    keys_to_send = keys_per_phase;
+    run_until_done(10 * keys_per_phase);
     drain();
     void'(events_match("lookup"));
     $display("lookups: %0d checked, %0d hits", keys_checked - checked_before, hits_seen);
-    check(hits_seen > KEYS_PER_PHASE / 4, "too few hits to mean anything");
+    check(hits_seen > keys_per_phase / 4, "too few hits to mean anything");
     check(level5_buckets > 0, "no key reached a bucket through a level-5 cut");
     finish_test("random_lookup");
 
@@ -939,14 +943,14 @@ module tb_acl_pipe;
     hits_seen = 0;
     level5_buckets = 0;
     key_tables = '{8};
-    keys_to_send = KEYS_PER_PHASE;
-    run_until_done(10 * KEYS_PER_PHASE);
+    keys_to_send = keys_per_phase;
+    run_until_done(10 * keys_per_phase);
     drain();
     void'(events_match("leading ones"));
     $display("leading ones: %0d checked, %0d hits, %0d through the level-5 cut",
              keys_checked - checked_before, hits_seen, level5_buckets);
-    check(hits_seen > KEYS_PER_PHASE / 2, "too few hits in the leading-ones table");
-    check(level5_buckets > KEYS_PER_PHASE / 20, "too few keys through the level-5 cut");
+    check(hits_seen > keys_per_phase / 2, "too few hits in the leading-ones table");
+    check(level5_buckets > keys_per_phase / 20, "too few keys through the level-5 cut");
     finish_test("level5_leading_ones");
 
     // Back-to-back keys: every slot a key, so writes wait for walks that end.
@@ -975,11 +979,11 @@ module tb_acl_pipe;
     $display("table 1 replaced: %0d rules, %0d leaves; %0d bucket rows used", tbl_a2.rules.size(),
              tbl_a2.leaf_row.size(), bucket_next);
     key_tables   = '{1, 2};
-    keys_to_send = KEYS_PER_PHASE;
+    keys_to_send = keys_per_phase;
     run_until_done(100000);
     check(!writes_pending(), "replacement writes still queued");
     flip_root(tbl_a2);
-    keys_to_send = KEYS_PER_PHASE / 2;
+    keys_to_send = keys_per_phase / 2;
     run_until_done(100000);
     drain();
     void'(events_match("replace"));
@@ -1001,8 +1005,8 @@ module tb_acl_pipe;
     end
     flip_bit(1, 0, int'(tbl_leaf.root.row), 3);
     key_tables   = '{2, 4};
-    keys_to_send = KEYS_PER_PHASE;
-    run_until_done(10 * KEYS_PER_PHASE);
+    keys_to_send = keys_per_phase;
+    run_until_done(10 * keys_per_phase);
     drain();
     check(events_match("single-bit"), "single-bit events");
     finish_test("ecc_single_bit");
@@ -1022,8 +1026,8 @@ module tb_acl_pipe;
     flip_bit(1, 0, int'(tbl_leaf.root.row), 200);
     checked_before = keys_checked;
     ecc_results = 0;
-    keys_to_send = KEYS_PER_PHASE;
-    run_until_done(10 * KEYS_PER_PHASE);
+    keys_to_send = keys_per_phase;
+    run_until_done(10 * keys_per_phase);
     drain();
     check(events_match("double-bit"), "double-bit events");
     $display("double-bit: %0d of %0d results with acl_ecc", ecc_results,
