@@ -1,5 +1,4 @@
 # Ilex-LPM: lint, elaboration check, tests and synthesis. `make -j$(nproc) lint elab test`.
-JOBS ?= 2
 BUILD ?= build
 PLATFORM_DIR ?= /opt/orfs/flow/platforms/asap7
 VERILATOR ?= verilator
@@ -183,9 +182,9 @@ $(GLS_DIR)/%.vvp: dv/gls/ilx_gls_%_tb.sv $(GLS_NETLIST) $(GLS_MODELS)
 gls_rtl:
 	@mkdir -p $(GLS_DIR)/rtl
 	@echo "gls smoke test on the RTL in Verilator (log $(GLS_DIR)/rtl/smoke.log)"
-	@$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps --top-module ilx_gls_smoke_tb \
+	+@$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps --top-module ilx_gls_smoke_tb \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl \
-	  --build-jobs $(JOBS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 \
+	  -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 \
 	  $(addprefix +define+,$(GLS_DEFINES)) --Mdir $(GLS_DIR)/rtl/obj -o ../Vsmoke \
 	  $(RTL) $(MODELS) dv/gls/ilx_gls_smoke_tb.sv > $(GLS_DIR)/rtl/build.log 2>&1 || \
 	  { tail -30 $(GLS_DIR)/rtl/build.log; exit 1; }
