@@ -77,7 +77,7 @@ review findings and the tests that cover them), `doc/table_model.rst` (synthetic
 | `rtl/` | RTL, `rtl/ilx.f` file list, `rtl/checkers/` bound assertion modules |
 | `dv/models/` | SRAM macro models with bit-flip control (`ilx_sram_fault_pkg`) |
 | `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, key intake credits, lookup pipe, route engine, allocator, commit and its slot-ratio clamp, ACL pipe, registers, command framer under queue stalls) |
-| `dv/mutants/` | deliberate test bugs: the table of one-line RTL faults, the script that drew their lines, the runner, quick builds of two unit tests |
+| `dv/mutants/` | deliberate test bugs: the table of one-line RTL faults, the script that drew their lines, the runner, the quick form of the ACL pipe unit test |
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
 | `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
 | `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` and its layout harness (`ilx_result_stage_fifo`: the result stage feeding the result FIFO) |
@@ -109,7 +109,14 @@ run, longest first by `dv/run_times.txt` (written by `make run-times` from the l
 builds carry line and user coverage, and each run writes its data beside its log, which
 `make coverage` merges without building or running anything. Verilator's C++ goes through
 ccache where it is installed, so a mutant's copy recompiles only the objects its one-line
-change touches. Every job count follows `make -j` (and `nproc` in `.ci/run`).
+change touches. Every job count follows `make -j` (and `nproc` in `.ci/run`). C++ levels:
+the top-level builds compile their per-cycle code at -O1 (-O2 in the full-size `make perf`
+build) and the testbench's several hundred small class files in 24 groups, as each C++ file
+loads the model's precompiled header (about 170 MB); unit builds are unoptimised, as their
+runs take seconds, except the route engine's (-Os); the runtime library is at -O0 in every
+build, so that ccache compiles it once. `.ci/run` runs `make -k -jN test formal lint elab`
+(the longest builds start first), then `make coverage` and `make -jN mutants`, and prints each
+step's wall and CPU seconds, the compiler cache's hits and misses and the ten slowest jobs.
 
 ## Measured results
 
@@ -372,6 +379,14 @@ reports without failing `make test`.
   started under other work at load 9 to 18: lint and elab clean, all 20 builds, 15 unit runs,
   84 of the 85 top-level runs and 11 proofs passed within 65 minutes; the last top-level run,
   coverage and mutants had not finished when last read, so that run has no total time.
+  Build costs measured since, beside other work (load 9 to 29, two to four jobs), in CPU
+  seconds (user + system): the reduced top-level build (`make -C dv build.small`) 1,842 as
+  528 C++ files (ccache empty) and 860 with the class files in 24 groups (no ccache); the
+  allocator unit build (`make -C dv/unit/alloc build.main`) 787 at -Os, 617 with its
+  per-cycle code at -O1 and 313 unoptimised, its run 8.5 at -Os and 48 unoptimised; the
+  runtime library 18 a build at -O0, 25 at -Os. A whole `.ci/run` of the flow with these
+  changes, on a clean clone at six jobs (commit 707316b), lost three of its five top-level
+  builds to the kernel's out-of-memory killer (a layout run held 13 GB) and has no result.
 - **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
   `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
   `dv/unit/secded` is built without the two X options (Verilator's defaults). Both are kept
