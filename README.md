@@ -386,7 +386,8 @@ reports without failing `make test`.
   per-cycle code at -O1 and 313 unoptimised, its run 8.5 at -Os and 48 unoptimised; the
   runtime library 18 a build at -O0, 25 at -Os. A whole `.ci/run` of the flow with these
   changes, on a clean clone at six jobs (commit 707316b), lost three of its five top-level
-  builds to the kernel's out-of-memory killer (a layout run held 13 GB) and has no result.
+  builds to the kernel's out-of-memory killer (a layout run held 13 GB) and was stopped
+  after 90 minutes with no result; the two-core run was not made.
 - **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
   `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
   `dv/unit/secded` is built without the two X options (Verilator's defaults). Both are kept
