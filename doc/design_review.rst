@@ -177,3 +177,59 @@ D4    minor     Pointer widths at NODE_DEPTH 16K vs 1K.       Struct fields are 
                                                               bits are zero. FREE_WORDS (18 bits) and the
                                                               ECC log address (17 bits) cover 32K.
 ====  ========  ============================================  ============================================  ============================================
+
+Exact-match block
+-----------------
+
+The exact-match plan (exact-match architecture) was reviewed the same way
+before design work; each fault was shown with its failing case and the plan
+fixed. X6 to X8 were found while writing the exact-match block interface and
+are fixed there. Test names are those of the exact-match microarchitecture's
+test plan; none of them has run yet (no RTL body exists).
+
+====  ========  ============================================  ============================================  ============================================
+id    severity  failing case                                  fix                                           covered by
+====  ========  ============================================  ============================================  ============================================
+X1    major     EM_FLUSH of 1,000 labels under saturating     A flush is one change: a (kind, table)        em_flush_lookups (keys of the table and of
+                lookups: each clear advanced the epoch in an  filter compared in the observation cycle      another looked up every cycle, one epoch,
+                order set by insert history, so no model      forces misses, the epoch advances once, rows  single-epoch answers); em_ecc_flush;
+                could give the set at a result's epoch; a     are cleared behind it. EM_CLEAR_ROW returns   em_ecc_probe (clear of an uncorrectable row,
+                lookup pause let the epoch pass 256 and       the entry it removed, or says the word was    state 2, re-insert)
+                alias. EM_CLEAR_ROW removed a key the model   uncorrectable or empty; completions carry
+                could not name.                               ``changed``.
+X2    critical  Insert x on x->R1[E1]->R2[E2]->R3[empty]: E2  An uncorrectable re-read after a copy first   em_ecc_midpath (after one copy and at the
+                is copied into R3, then R1's re-read is       clears the source of the entry copied last,   first re-read); em_ecc_drain (mid-path in a
+                uncorrectable; stopping left E2 in two rows   then completes ECC_ERROR; delete and replace  drain); upd checker (E2 at every probe);
+                for good: a later delete cleared one copy     act on every matching readable row.           SymbiYosys E1/E2 proof with uncorrectable
+                and E2 still hit; a replace changed one.                                                    re-reads
+X3    critical  A path that revisits a row (R4 = R1 at depth  The search drops a child equal to one of its  ilx_em_upd unit test (search order against
+                5, with a larger EM_SEARCH or in the small    ancestors; a re-read entry must be valid and  the model in the 3-way x 4-row build, where
+                proof build) moved E3 into a row that is not  hash to its new row; EM_SEARCH (16..256) and  revisits are common); em_table_full;
+                its candidate and overwrote it: E3 lost, a    a depth limit of 8 bound the search.          SymbiYosys E1/E2 proof
+                stale valid word left.
+X4    major     Both blocks with update work, each reserving  ilx_top gains ``slot_phase_o``; ilx_em_top    em_joint_ilx_top (joint acceptance >= 63/64
+                one cycle in 64 at its own phase: a parser    reserves in the cycles ``slot_phase_i``       in every window, both reserved in one
+                offering an IP key to both gets 62 of 64.     names; CONTROL.PHASE_EXT selects its own      cycle); em_params (own counter and phase
+                                                              counter for use alone. One ``ilx_slot_gen``   input); ilx_slot_gen unit test
+                                                              for both blocks.
+X5    minor     Memory 15.1 Mb, not 14.7; a drain's search    Corrected and stated in the interface: drain  em_rehash_fail (TABLE_FULL partway, nothing
+                about 32 slots, not 26; a drain cannot        limit, flush skips uncorrectable rows and     lost); em_ecc_flush; em_bad_command (seed
+                succeed above 80% fill, unstated; a flush     completes ECC_ERROR, seed 0 is BAD_COMMAND.   0); em_rehash_each_way (rehash time
+                meeting an uncorrectable word unspecified;                                                  reported)
+                seed 0 expands to a zero matrix.
+X6    major     ``slot_phase_i`` high in the slot cycle       The phase leads by one cycle: ilx_top's       em_joint_ilx_top; ilx_slot_gen unit test
+                itself: ilx_em_top must drop key_ready_o in   ``slot_phase_o`` is high in the cycle before  (reserved only in the cycle after a phase
+                that same cycle, a combinational path from    its slot cycle, from a flop; both blocks      pulse)
+                an input to an output across both blocks and  reserve from a flop in the slot cycle.
+                the parser; registering it reserves one
+                cycle late and both blocks lose 2 of 64
+                again.
+X7    minor     Fill at the first TABLE_FULL: the plan        None in the design: the figure is an aim and  em_load_targets (fill at the first
+                expects about 95% with EM_SEARCH 128; a       is reported; the microarchitecture states     TABLE_FULL reported)
+                Python model of the exact search gives 91 to  the model figures (96% at EM_SEARCH 256).
+                95% (92.8% at 16K rows).
+X8    minor     The flush cleared "one row per way per        Stated: a flush takes about EM_ROWS + the     em_flush_lookups (flush time reported)
+                update slot"; a scan read and a clear are     clears of the busiest way in update slots.
+                two accesses of one bank, so a slot cannot
+                do both.
+====  ========  ============================================  ============================================  ============================================
