@@ -1,0 +1,126 @@
+# Top-level simulation of ilx_em_top (Verilator): one binary per parameter build, one process
+# per test run. `make run` runs every test and ends with "N passed, M failed".
+REPO := $(patsubst ./%,%,$(dir $(lastword $(MAKEFILE_LIST)))../..)
+BUILD_DIR ?= $(abspath $(REPO))/build/dv_em
+VERILATOR ?= verilator
+JOBS ?= 2
+TEST_TIMEOUT ?= 1800
+RTL_ROOT ?= $(REPO)
+
+# RTL: the block's file list (paths from the repository root), and its bound checkers.
+RTL_F := $(RTL_ROOT)/rtl/ilx_em.f
+RTL_SRCS := $(addprefix $(RTL_ROOT)/,$(filter %.sv,$(shell sed 's|//.*||' $(RTL_F))))
+CHECKERS := $(filter-out $(RTL_SRCS),$(wildcard $(RTL_ROOT)/rtl/checkers/ilx_em_*.sv))
+RTL_DEPS := $(RTL_SRCS) $(CHECKERS) $(RTL_F)
+MODELS := $(REPO)/dv/models/ilx_sram_fault_pkg.sv \
+          $(filter-out %_pkg.sv,$(wildcard $(REPO)/dv/models/*.sv))
+
+TB_DIR := $(REPO)/dv/em/tb
+TB_SRCS := $(REPO)/dv/em/ilx_em_hash_model_pkg.sv $(REPO)/dv/em/ilx_em_keyset_pkg.sv \
+           $(TB_DIR)/ilx_em_tb_if.sv $(TB_DIR)/ilx_em_tb_pkg.sv
+TB_TOP := $(TB_DIR)/ilx_em_tb_tap.sv $(TB_DIR)/ilx_em_tb_tap_1r1w.sv $(TB_DIR)/ilx_em_tb_flop_hook.sv \
+          $(TB_DIR)/ilx_em_tb_top.sv
+TB_DEPS := $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh) $(REPO)/dv/em/ilx_em_hash_model_pkg.sv \
+           $(REPO)/dv/em/ilx_em_keyset_pkg.sv
+# em_params builds on other tests' classes: compiled last.
+TEST_SRCS := $(filter-out %/em_params.sv,$(wildcard $(REPO)/dv/em/tests/em_*.sv)) \
+             $(REPO)/dv/em/tests/em_params.sv
+
+# A run is <test> or <test>@<seed> (seed 1 when absent); BUILD_<test> picks its build.
+TESTS ?= em_model em_smoke em_latency em_insert_moves em_insert_moves@2 em_replace_delete \
+         em_table_full em_rehash_each_way em_rehash_fail em_flush_lookups em_bad_command \
+         em_ecc_lookup em_ecc_probe em_ecc_search em_ecc_midpath em_ecc_drain em_ecc_flush em_ecc_fifos \
+         em_reset_rehash em_matrix_race em_regs em_intake em_random@1 em_random@2 em_random@3 \
+         em_load_targets em_params_16k em_params_search16 em_params_search256 \
+         em_params_ratio16 em_params_ratio256 em_params_phase_ext em_collide
+
+# Builds: EM_ROWS, EM_SEARCH, SLOT_RATIO_RESET.
+BUILDS := small rows16k search16 search256 ratio16 ratio256
+DEFINES_small := ILX_EM_ROWS=1024 ILX_EM_SEARCH=128 ILX_EM_SLOT_RATIO=64
+DEFINES_rows16k := ILX_EM_ROWS=16384 ILX_EM_SEARCH=128 ILX_EM_SLOT_RATIO=64
+DEFINES_search16 := ILX_EM_ROWS=1024 ILX_EM_SEARCH=16 ILX_EM_SLOT_RATIO=64
+DEFINES_search256 := ILX_EM_ROWS=1024 ILX_EM_SEARCH=256 ILX_EM_SLOT_RATIO=64
+DEFINES_ratio16 := ILX_EM_ROWS=1024 ILX_EM_SEARCH=128 ILX_EM_SLOT_RATIO=16
+DEFINES_ratio256 := ILX_EM_ROWS=1024 ILX_EM_SEARCH=128 ILX_EM_SLOT_RATIO=256
+BUILD_em_params_16k := rows16k
+BUILD_em_params_search16 := search16
+BUILD_em_params_search256 := search256
+BUILD_em_params_ratio16 := ratio16
+BUILD_em_params_ratio256 := ratio256
+TIMEOUT_em_params_16k ?= 7200
+TIMEOUT_em_load_targets ?= 3600
+# Full-size targets (`make perf`, outside make test): the synthetic table, five rehashes, insert
+# time and the first TABLE_FULL at 16K rows, some 25M cycles.
+PERF_TESTS ?= em_perf
+BUILD_em_perf := rows16k
+TIMEOUT_em_perf ?= 43200
+
+# Assertions on, random initial state, line and test-plan (user) coverage (COVERAGE= leaves
+# the coverage code out, for a quicker build).
+COVERAGE ?= --coverage-line --coverage-user
+VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_em_tb \
+          --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+          -Wno-MULTITOP -Wno-SYMRSVDWORD $(COVERAGE) \
+          --build-jobs $(JOBS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 \
+          -MAKEFLAGS OPT_GLOBAL=-O0 -I$(TB_DIR) -I$(RTL_ROOT)/rtl $(EXTRA_VFLAGS)
+
+run_name = $(firstword $(subst @, ,$1))
+run_seed = $(or $(word 2,$(subst @, ,$1)),1)
+run_build = $(or $(BUILD_$(call run_name,$1)),small)
+runs_of = $(foreach t,$1,$(if $(findstring @,$t),$t,$t@1))
+RUNS = $(call runs_of,$(TESTS))
+LOG_DIR := $(BUILD_DIR)/logs
+bin_of = $(BUILD_DIR)/$1/Vilx_em_tb
+
+.PHONY: all build run perf clean runs
+all: run
+
+# Each build's flags are kept in a file that changes only when they do.
+USED_BUILDS = $(sort small $(foreach r,$(RUNS) $(call runs_of,$(PERF_TESTS)),$(call run_build,$r)))
+build_flags = $(DEFINES_$1) $(VFLAGS)
+$(foreach b,$(USED_BUILDS),$(shell mkdir -p $(BUILD_DIR)/$b && \
+  (echo '$(call build_flags,$b)' | cmp -s - $(BUILD_DIR)/$b/flags || \
+   echo '$(call build_flags,$b)' > $(BUILD_DIR)/$b/flags)))
+
+$(BUILD_DIR)/%/Vilx_em_tb: $(BUILD_DIR)/%/flags $(RTL_DEPS) $(TB_DEPS) $(TEST_SRCS) $(MODELS)
+	@mkdir -p $(BUILD_DIR)/$*
+	$(VERILATOR) $(VFLAGS) $(addprefix +define+,$(DEFINES_$*)) --Mdir $(BUILD_DIR)/$*/obj \
+	  $(RTL_SRCS) $(CHECKERS) $(MODELS) $(TB_SRCS) $(TEST_SRCS) $(TB_TOP) \
+	  -o ../Vilx_em_tb > $(BUILD_DIR)/$*/build.log 2>&1 || (tail -40 $(BUILD_DIR)/$*/build.log; exit 1)
+
+build: $(foreach b,$(USED_BUILDS),$(call bin_of,$b))
+build.%: $(BUILD_DIR)/%/Vilx_em_tb ;
+run.%: $(LOG_DIR)/%.res ;
+runs:
+	@echo $(foreach r,$(RUNS),$r:$(call run_build,$r))
+
+# One run: the log holds the simulator output, the .res file PASS or FAIL.
+.SECONDEXPANSION:
+$(LOG_DIR)/%.res: $$(call bin_of,$$(call run_build,$$*)) FORCE
+	@mkdir -p $(LOG_DIR)
+	@t=$(call run_name,$*); s=$(call run_seed,$*); \
+	timeout $(or $(TIMEOUT_$(call run_name,$*)),$(TEST_TIMEOUT)) $< +TEST=$$t +verilator+seed+$$s \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(LOG_DIR)/$*.dat $(ARGS) \
+	  > $(LOG_DIR)/$*.log 2>&1; \
+	if grep -q "^TEST $$t PASSED" $(LOG_DIR)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi; \
+	echo "$* $$(cat $@)"; grep -h "^METRIC" $(LOG_DIR)/$*.log || true
+
+run: $(foreach r,$(RUNS),$(LOG_DIR)/$r.res)
+	@pass=0; fail=0; \
+	for r in $(RUNS); do \
+	  if [ "$$(cat $(LOG_DIR)/$$r.res)" = PASS ]; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); echo "FAILED: $$r (log $(LOG_DIR)/$$r.log)"; fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+perf: $(foreach r,$(call runs_of,$(PERF_TESTS)),$(LOG_DIR)/$r.res)
+	@fail=0; for r in $(call runs_of,$(PERF_TESTS)); do \
+	  [ "$$(cat $(LOG_DIR)/$$r.res)" = PASS ] || { fail=1; echo "FAILED: $$r (log $(LOG_DIR)/$$r.log)"; }; \
+	done; [ $$fail -eq 0 ]
+
+.SECONDARY:
+.PHONY: FORCE
+FORCE:
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,206 @@
+// Joint test: route churn on ilx_top and exact-match inserts, deletes and a rehash together on
+// one key stream; keys taken per 64 cycles with the slot phase joined (target 63) and with the
+// exact-match block on its own counter (reported).
+package em_joint_pkg;
+  import ilx_pkg::*;
+  import ilx_em_pkg::EM_KIND_IPV4;
+  import ilx_em_pkg::EM_KIND_IPV6;
+  import ilx_tb_pkg::*;
+  import route_churn_pkg::route_churn_test;
+
+  class em_joint_test extends route_churn_test;
+    typedef struct {
+      logic [VRF_W-1:0] vrf;
+      bit af;
+      logic [127:0] dst;
+    } host_t;
+
+    ilx_em_tb_pkg::em_env em_env;
+    bit phase_ext;  // CONTROL.PHASE_EXT of the exact-match block
+    int unsigned n_hosts = 800;  // exact-match entries before the measured phase (16% at 1K)
+    host_t hosts[$];
+    bit churn_done;
+    // Joint intake: keys taken (both blocks took them) in each 64-cycle window in which a key
+    // was offered in every cycle and both outputs were ready.
+    bit measuring;
+    bit win_taken[64];
+    bit win_ok[64];
+    int unsigned win_pos;
+    int unsigned joint_min = 64;
+    longint unsigned joint_windows;
+    longint unsigned both_reserved, top_only, em_only;
+
+    function new(string name, bit phase_ext);
+      super.new(name, 64, 150, 0);
+      this.phase_ext = phase_ext;
+      max_cycles = 8_000_000;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      em_env.keys.enabled   = 0;  // the key stream is ilx_top's agents'
+      em_env.sink.stall_pct = 15;
+    endfunction
+
+    // The exact-match block's key valid is ilx_top's ready while a key is offered.
+    task watch_joint();
+      forever begin
+        @(posedge env.vif.clk);
+        if (!measuring) begin
+          foreach (win_ok[i]) win_ok[i] = 0;
+        end else begin
+          bit offered;
+          bit top_ready;
+          bit em_ready;
+          int unsigned sum;
+          bit full;
+          offered   = env.vif.key_valid === 1'b1;
+          top_ready = em_env.vif.key_valid === 1'b1;
+          em_ready  = em_env.vif.key_ready === 1'b1;
+          if (offered && !top_ready && !em_ready) both_reserved++;
+          else if (offered && !top_ready) top_only++;
+          else if (offered && !em_ready) em_only++;
+          win_taken[win_pos] = offered && top_ready && em_ready;
+          win_ok[win_pos] = offered && env.vif.result_ready === 1'b1 &&
+              em_env.vif.result_ready === 1'b1;
+          win_pos = (win_pos + 1) % 64;
+          sum = 0;
+          full = 1;
+          for (int i = 0; i < 64; i++) begin
+            sum += win_taken[i];
+            full &= win_ok[i];
+          end
+          if (full) begin
+            joint_windows++;
+            if (sum < joint_min) joint_min = sum;
+          end
+        end
+      end
+    endtask
+
+    // A host of the key stream's VRFs: IPv4 hosts are also ilx_top key targets (keys at that
+    // address hit); IPv6 hosts get two keys at their full address.
+    function ilx_em_tb_pkg::em_cmd em_insert_host();
+      host_t h;
+      logic [63:0] a;
+      h.vrf = vrfs[tb_rand(0, vrfs.size()-1)];
+      h.af = tb_chance(25);
+      a = pick_prefix(h.af, h.af ? 64 : 32);
+      if (!h.af) begin
+        h.dst = {a[63:32], 96'h0};
+        env.keys.gen.add_target(h.vrf, 0, 32, a);
+      end else begin
+        h.dst = {a, tb_rand64()};
+        repeat (2) begin
+          ilx_key_t k;
+          k = ilx_key_gen::make_key(h.vrf, 1, a);
+          env.keys.gen.fill_acl(k);
+          k.dst = h.dst;
+          env.keys.gen.directed.push_back(k);
+        end
+      end
+      hosts.push_back(h);
+      return em_env.host.insert(
+          h.af ? EM_KIND_IPV6 : EM_KIND_IPV4,
+          12'(h.vrf),
+          h.dst,
+          20'(tb_rand(
+              1, 20'hFFFFF
+          )),
+          12'(tb_rand(
+              0, 12'hFFF))
+      );
+    endfunction
+
+    function ilx_em_tb_pkg::em_cmd em_delete_host();
+      int unsigned i;
+      host_t h;
+      i = tb_rand(0, hosts.size() - 1);
+      h = hosts[i];
+      hosts.delete(i);
+      return em_env.host.delete_key(h.af ? EM_KIND_IPV6 : EM_KIND_IPV4, 12'(h.vrf), h.dst);
+    endfunction
+
+    // Exact-match commands one after another while the route churn runs: inserts and deletes,
+    // and an EM_REHASH of a random way after the twentieth.
+    task em_updates();
+      int unsigned n;
+      n = 0;
+      while (!churn_done && !tb_stop_request && !ilx_em_tb_pkg::tb_stop_request) begin
+        ilx_em_tb_pkg::em_cmd c;
+        if (n == 20) c = em_env.host.rehash(tb_rand(0, 4), tb_rand64() | 64'h1);
+        else if (tb_chance(60) || hosts.size() < 16) c = em_insert_host();
+        else c = em_delete_host();
+        em_env.wait_done(c, 4_000_000);
+        if (n == 20) tb_metric("joint_em_rehash_cycles", c.duration(), "info");
+        n++;
+      end
+      tb_metric("joint_em_commands", n, "info");
+    endtask
+
+    virtual task run();
+      ilx_cmd c;
+      ilx_em_tb_pkg::em_cmd pending[$];
+      string sfx;
+      sfx = phase_ext ? "_phase_ext" : "_own_phase";
+      // ilx_top: the route table of route_churn.
+      env.keys.gen.vrfs = vrfs;
+      env.keys.gap_pct = 60;
+      load_table(240, 80, vrfs);
+      set_slot_ratio(64);
+      // Exact-match block: slot phase from ilx_top or its own counter, SLOT_RATIO 64; hosts.
+      em_env.apb.wr(ilx_em_tb_pkg::REG_CONTROL, {15'h0, phase_ext, 7'h0, 9'd64});
+      em_env.check_phase = phase_ext;
+      for (int unsigned i = 0; i < n_hosts && !tb_stop_request; i++) begin
+        pending.push_back(em_insert_host());
+        if (pending.size() >= 8) em_env.wait_done(pending.pop_front());
+      end
+      em_env.wait_idle();
+      // Measured: saturating keys, both outputs ready, update work on both blocks.
+      env.keys.gap_pct = 0;
+      env.sink.stall_pct = 0;
+      em_env.sink.stall_pct = 0;
+      settle(200);
+      fork
+        watch_joint();
+      join_none
+      measuring = 1;
+      env.keys.start_measure();
+      clear_times();
+      churn_done = 0;
+      fork
+        begin
+          for (int i = 0; i < n_measured && !tb_stop_request; i++) begin
+            c = churn_cmd();
+            env.host.wait_done(c);
+            note_time(c);
+          end
+          churn_done = 1;
+        end
+        em_updates();
+      join
+      measuring = 0;
+      env.keys.stop_measure();
+      report_intake(sfx, phase_ext ? ">=63" : "info");
+      report_cmd_times(sfx, 0);
+      if (joint_windows == 0) tb_error("joint intake: no 64-cycle window was measured");
+      tb_metric({"joint_keys_per_64_min", sfx}, joint_min, phase_ext ? ">=63" : "info");
+      tb_metric({"joint_both_reserved_cycles", sfx}, both_reserved, "info");
+      tb_metric({"joint_top_only_reserved_cycles", sfx}, top_only, "info");
+      tb_metric({"joint_em_only_reserved_cycles", sfx}, em_only, "info");
+      if (phase_ext && both_reserved == 0)
+        tb_error("cover point both_reserved_same_cycle not reached with the phase joined");
+      // Then random output backpressure on both, with a few more commands of each.
+      env.sink.stall_pct = 20;
+      em_env.sink.stall_pct = 20;
+      for (int i = 0; i < 10 && !tb_stop_request; i++) begin
+        ilx_em_tb_pkg::em_cmd ec;
+        c  = churn_cmd();
+        ec = tb_chance(50) ? em_insert_host() : em_delete_host();
+        env.host.wait_done(c);
+        em_env.wait_done(ec);
+      end
+      settle(300);
+    endtask
+  endclass
+endpackage

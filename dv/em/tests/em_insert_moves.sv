@@ -1,0 +1,66 @@
+// Inserts whose displacement paths move keys that are looked up every cycle: the table is
+// filled to 90%, then inserts that need 1 to 4 moves run with their path keys (the moved
+// entries and the new key) as the saturating key stream; placement equals the model's.
+package em_insert_moves_pkg;
+  import ilx_pkg::*;
+  import ilx_em_pkg::*;
+  import ilx_em_tb_pkg::*;
+
+  class em_insert_moves_test extends em_test;
+    function new();
+      super.new("em_insert_moves");
+      required = '{
+          "move_depth_1",
+          "move_depth_2",
+          "move_depth_3",
+          "placement_equal_90",
+          "placement_equal"
+      };
+      max_cycles = 3_000_000;
+    endfunction
+
+    virtual task run();
+      em_cmd c;
+      int unsigned capacity = EM_WAYS * TB_EM_ROWS;
+      int unsigned per_depth[8];
+      env.sink.stall_pct = 10;
+      env.keys.enabled   = 1;
+      env.keys.gap_pct   = 40;  // free cycles make the fill quick
+      env.fill(capacity * 90 / 100, -1, -1, 4, 0);
+      if (env.compare_rows("at 90% fill") == 0) tb_cover("placement_equal_90");
+      env.keys.gap_pct = 0;
+      env.sink.stall_pct = 0;
+      env.keys.target_pct = 90;
+      for (int want = 4; want >= 1; want--) begin
+        int unsigned done = 0;
+        for (int attempt = 0; attempt < 8 && done < 3; attempt++) begin
+          ilx_em_hkey_t k;
+          em_node_t path[$], nodes[$];
+          ilx_em_hkey_t keys[$];
+          if (!env.find_mover(want, want, want >= 3 ? 20000 : 3000, k, path, nodes)) break;
+          env.path_keys(path, k, keys);
+          env.keys.targets = keys;
+          env.wait_cycles(20);
+          env.insert(k, 20'(tb_rand(1, 20'hFFFFF)), 12'(tb_rand(0, 12'hFFF)), c);
+          env.wait_cycles(40);
+          if (c.status() == EM_ST_OK) begin
+            per_depth[c.data() [23:20]]++;
+            tb_cover($sformatf("move_depth_%0d", c.data() [23:20]));
+            foreach (path[i])
+            if (i > 0 && path[i].way == path[0].way) tb_cover("path_through_own_way");
+          end
+          done++;
+        end
+      end
+      env.keys.targets.delete();
+      env.keys.target_pct = 30;
+      env.keys.refresh();
+      env.drain();
+      if (env.compare_rows("after the directed inserts") == 0) tb_cover("placement_equal");
+      foreach (per_depth[d])
+        if (d > 0) tb_metric($sformatf("em_insert_moves_depth_%0d", d), per_depth[d], "info");
+    endtask
+  endclass
+
+  em_insert_moves_test em_insert_moves_inst = new();
+endpackage

@@ -1,0 +1,48 @@
+// Load targets: the fixed-seed synthetic table (IPv4, IPv6 hosts and labels in the ratio
+// 32 : 12 : 10) to 67.5% of the rows under saturating keys with the output ready: no
+// TABLE_FULL, insert time mean <= 500 and worst <= 4,000 cycles; then random keys to the
+// first TABLE_FULL, whose fill is reported.
+package em_load_targets_pkg;
+  import ilx_pkg::*;
+  import ilx_em_pkg::*;
+  import ilx_em_tb_pkg::*;
+
+  class em_load_targets_test extends em_test;
+    function new(string name = "em_load_targets");
+      super.new(name);
+      max_cycles = 40_000_000;
+    endfunction
+
+    virtual task run();
+      em_cmd cmds[$], c;
+      int unsigned target = EM_WAYS * TB_EM_ROWS * 675 / 1000;
+      int unsigned fulls = 0;
+      env.keys.enabled = 1;
+      env.keys.present_pct = 80;
+      while (env.model.set_size() < target && !tb_stop_request) begin
+        int pick = tb_rand(0, 53);
+        ilx_em_hkey_t k = em_key_source::random_hkey(
+            pick < 32 ? 0 : pick < 44 ? 1 : 2, tb_rand(0, 15)
+        );
+        if (env.model.present_now(k)) continue;
+        c = env.host.insert(k.kind, k.table_id, k.value, 20'(tb_rand(1, 20'hFFFFF)),
+                            12'(tb_rand(0, 4095)));
+        if (c.exp.status == EM_ST_TABLE_FULL) fulls++;
+        cmds.push_back(c);
+        while (env.host.outstanding.size() > 0) env.wait_cycles(1);  // one at a time: its own time
+        if (cmds.size() % 512 == 0) env.keys.refresh();
+      end
+      env.wait_idle();
+      tb_metric("em_load_table_full", fulls, "0");
+      env.metric_insert_time("em_insert_time", cmds, "<=500", "<=4000");
+      // To the first TABLE_FULL, with free cycles.
+      env.keys.gap_pct = 40;
+      env.fill(EM_WAYS * TB_EM_ROWS, -1, -1, 2, 1);
+      tb_metric("em_first_full_fill_pct", 100.0 * env.model.set_size() / (EM_WAYS * TB_EM_ROWS),
+                "info");
+      env.drain();
+    endtask
+  endclass
+
+  em_load_targets_test em_load_targets_inst = new();
+endpackage

@@ -1,0 +1,94 @@
+// Parameter range: the 16K-row build (load to 67.5% with insert times, one rehash),
+// EM_SEARCH at its ends (first TABLE_FULL and its read count), SLOT_RATIO 16 and 256
+// (acceptance), and the slot phase input (PHASE_EXT 1) against the own counter.
+package em_params_pkg;
+  import ilx_pkg::*;
+  import ilx_em_pkg::*;
+  import ilx_em_tb_pkg::*;
+  import em_table_full_pkg::*;
+  import em_intake_pkg::*;
+  import em_load_targets_pkg::*;
+
+  class em_params_16k_test extends em_load_targets_test;
+    function new();
+      super.new("em_params_16k");
+      max_cycles = 60_000_000;
+    endfunction
+
+    virtual task run();
+      em_cmd c;
+      int unsigned held;
+      tb_cover("rows_16k");
+      super.run();
+      // One rehash at the first-full fill is bound to fail; back to 67.5%, then way 0.
+      begin
+        ilx_em_hkey_t keys[$];
+        env.model.current_keys(keys);
+        keys.shuffle();
+        env.keys.gap_pct = 40;
+        env.keys.enabled = 1;
+        while (env.model.set_size() > EM_WAYS * TB_EM_ROWS * 675 / 1000) begin
+          ilx_em_hkey_t k = keys.pop_back();
+          void'(env.host.delete_key(k.kind, k.table_id, k.value));
+          while (env.host.outstanding.size() > 4) env.wait_cycles(1);
+        end
+        env.wait_idle();
+        env.keys.refresh();
+      end
+      held = env.model.valid_rows(0);
+      c = env.host.rehash(0, 64'h1357_9BDF_2468_ACE0);
+      env.wait_done(c, 30_000_000);
+      tb_metric("em_rehash_16k_cycles", c.duration(), "info");
+      tb_metric("em_rehash_16k_moved", held, "info");
+      env.drain();
+    endtask
+  endclass
+
+  class em_params_search_test extends em_table_full_test;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual task run();
+      tb_cover($sformatf("search_%0d", TB_EM_SEARCH));
+      super.run();
+    endtask
+  endclass
+
+  class em_params_ratio_test extends em_intake_test;
+    function new(string name);
+      super.new(name);
+    endfunction
+
+    virtual task run();
+      tb_cover($sformatf("ratio_%0d", TB_SLOT_RATIO));
+      super.run();
+    endtask
+  endclass
+
+  // PHASE_EXT 1: slot cycles follow slot_phase_i (a pulse every 64 cycles here, at a phase
+  // unrelated to the own counter); key_ready drops only in a cycle after a pulse.
+  class em_params_phase_ext_test extends em_intake_test;
+    function new();
+      super.new("em_params_phase_ext");
+    endfunction
+
+    virtual task run();
+      env.drive_phase = 1;
+      env.phase_ratio = 64;
+      env.phase_count = 17;
+      env.apb.wr(REG_CONTROL, 32'(1 << 16) | 32'(TB_SLOT_RATIO));
+      env.expect_reg(REG_CONTROL, 32'(1 << 16) | 32'(TB_SLOT_RATIO), "CONTROL with PHASE_EXT");
+      env.check_phase = 1;
+      tb_cover("phase_ext");
+      super.run();
+    endtask
+  endclass
+
+  em_params_16k_test em_params_16k_inst = new();
+  em_params_search_test em_params_search16_inst = new("em_params_search16");
+  em_params_search_test em_params_search256_inst = new("em_params_search256");
+  em_params_ratio_test em_params_ratio16_inst = new("em_params_ratio16");
+  em_params_ratio_test em_params_ratio256_inst = new("em_params_ratio256");
+  em_params_phase_ext_test em_params_phase_ext_inst = new();
+endpackage

@@ -1,0 +1,61 @@
+// Reset in mid-drain and around the seed load of a rehash, under traffic: after init the
+// table is empty, the seeds are the reset seeds, and the block works again.
+package em_reset_rehash_pkg;
+  import ilx_pkg::*;
+  import ilx_em_pkg::*;
+  import ilx_em_tb_pkg::*;
+
+  class em_reset_rehash_test extends em_test;
+    function new();
+      super.new("em_reset_rehash");
+      required   = '{"reset_mid_drain", "reset_near_seed_load", "empty_after_reset"};
+      max_cycles = 3_000_000;
+    endfunction
+
+    task after_reset(string where);
+      env.wait_init();
+      env.keys.refresh();
+      env.expect_seeds(where);
+      env.expect_reg(REG_EPOCH, 32'h0, {where, ": EPOCH"});
+      for (int k = 0; k < int'(EM_NUM_KINDS); k++)
+        env.expect_reg(REG_ENTRIES0 + 12'(4 * k), 32'h0, $sformatf("%s: ENTRIES[%0d]", where, k));
+      if (env.compare_rows(where) == 0) tb_cover("empty_after_reset");
+    endtask
+
+    virtual task run();
+      em_cmd c;
+      env.keys.enabled   = 1;
+      env.keys.gap_pct   = 40;
+      env.sink.stall_pct = 20;
+      env.fill(EM_WAYS * TB_EM_ROWS / 2, -1, -1, 4, 0);
+      env.wait_idle();
+      env.keys.gap_pct = 0;
+      c = env.host.rehash(0, 64'h1111_2222_3333_4444);
+      env.wait_cycles(TB_SLOT_RATIO * 300);  // in mid-drain
+      if (c.done) tb_error("rehash done before the reset meant to interrupt it");
+      env.reset();
+      tb_cover("reset_mid_drain");
+      after_reset("after a reset in mid-drain");
+      // An empty way: the drain scans every row, then loads the seed. With no keys offered
+      // every cycle is an update slot: reset near the end of the scan.
+      env.keys.enabled = 0;
+      env.wait_cycles(50);
+      for (int offset = -40; offset <= 40; offset += 40) begin
+        c = env.host.rehash(2, 64'h5555_6666_7777_8888);
+        env.wait_cycles(TB_EM_ROWS + 20 + offset);
+        env.reset();
+        tb_cover("reset_near_seed_load");
+        after_reset($sformatf("after a reset near the seed load (offset %0d)", offset));
+      end
+      env.keys.enabled = 1;
+      env.fill(300, -1, -1, 4, 0);
+      c = env.host.rehash(2, 64'h5555_6666_7777_8888);
+      env.wait_done(c, 1_000_000);
+      env.expect_seeds("after a full rehash");
+      env.drain();
+      void'(env.compare_rows("at the end"));
+    endtask
+  endclass
+
+  em_reset_rehash_test em_reset_rehash_inst = new();
+endpackage
