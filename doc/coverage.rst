@@ -312,12 +312,10 @@ when those files changed; their new lines are not excluded, so they count as mis
 Figures
 -------
 
-``make coverage`` as run by ``.ci/run`` on a clean clone of commit 0535f59 (29 minutes at six
-jobs on eight cores, a build and run of its own then); ``make coverage`` over the data of
-``make test`` on commit 33adbde (same RTL and tests, 99 runs; the registers unit run
-repeated on e1e1662 after a dependency fix; under a minute) gives the same figures: the top-level suite (84 runs, all passing) and all twelve unit tests,
-passing. Lines 99.3%, branches 99.1% (merged per source point), cover points 107 of 107;
-branches per instance, printed for information, 81.6%. Files without a point (type-only
+``make coverage`` as run by ``.ci/run`` on a clean clone of commit 4f601fe, over the data of
+that run's ``make test`` (the top-level suite, 85 runs, and the fifteen unit-test runs, all
+passing; 16 s): lines 99.4%, branches 99.1% (merged per source point), cover points 107 of 107;
+branches per instance, printed for information, 84.7%. Files without a point (type-only
 packages) are not listed. The annotated source tree (``build/coverage/annotate``) stops at a
 unit testbench include that ``verilator_coverage`` cannot find (``alloc_model.svh``), so it is
 incomplete; the figures come from the lcov file, not from it.
@@ -325,20 +323,23 @@ incomplete; the figures come from the lcov file, not from it.
 ==========================  =============  =======  ===============  =======
 file                        lines          %        branches         %
 ==========================  =============  =======  ===============  =======
-ilx_acl_bucket.sv           81/81          100.0%   39/39            100.0%
+ilx_acl_bucket.sv           99/99          100.0%   52/52            100.0%
 ilx_acl_cut_stage.sv        79/79          100.0%   24/24            100.0%
 ilx_acl_pipe.sv             59/59          100.0%   24/24            100.0%
 ilx_acl_prio_sel.sv         8/8            100.0%   6/6              100.0%
 ilx_alloc.sv                45/50          90.0%    23/29            79.3%
 ilx_alloc_dfl.sv            17/17          100.0%   13/13            100.0%
-ilx_alloc_pool.sv           400/401        99.8%    154/154          100.0%
-ilx_commit.sv               173/181        95.6%    62/62            100.0%
+ilx_alloc_pool.sv           231/232        99.6%    86/86            100.0%
+ilx_alloc_pool_sb.sv        172/172        100.0%   70/70            100.0%
+ilx_commit.sv               173/181        95.6%    65/65            100.0%
+ilx_commit_rule_stage.sv    84/84          100.0%   40/40            100.0%
 ilx_commit_stage.sv         19/19          100.0%   18/18            100.0%
+ilx_ecc_evt_reg.sv          12/12          100.0%   4/4              100.0%
 ilx_fifo.sv                 49/49          100.0%   38/38            100.0%
 ilx_key.sv                  52/52          100.0%   12/12            100.0%
-ilx_lpm_node_stage.sv       119/119        100.0%   39/39            100.0%
+ilx_lpm_node_stage.sv       107/107        100.0%   32/32            100.0%
 ilx_lpm_pipe.sv             7/7            100.0%   2/2              100.0%
-ilx_lpm_result_stage.sv     84/84          100.0%   25/25            100.0%
+ilx_lpm_result_stage.sv     72/72          100.0%   21/21            100.0%
 ilx_lpm_upd.sv              73/73          100.0%   26/26            100.0%
 ilx_lpm_upd_ctrl.sv         298/299        99.7%    181/182          99.5%
 ilx_lpm_upd_node_copy.sv    56/56          100.0%   38/38            100.0%
@@ -346,7 +347,7 @@ ilx_lpm_upd_plan.sv         228/229        99.6%    72/72            100.0%
 ilx_lpm_upd_result_copy.sv  74/74          100.0%   41/41            100.0%
 ilx_lpm_upd_scratch.sv      13/13          100.0%   7/7              100.0%
 ilx_lpm_upd_walk.sv         131/131        100.0%   89/89            100.0%
-ilx_lpm_vrf_stage.sv        83/83          100.0%   22/22            100.0%
+ilx_lpm_vrf_stage.sv        71/71          100.0%   18/18            100.0%
 ilx_pkg.sv                  10/10          100.0%   0/0              100.0%
 ilx_ram_1r1w.sv             6/6            100.0%   6/6              100.0%
 ilx_ram_sp_ecc.sv           6/6            100.0%   6/6              100.0%
@@ -354,7 +355,7 @@ ilx_regs.sv                 9/9            100.0%   0/0              100.0%
 ilx_regs_apb.sv             110/110        100.0%   20/20            100.0%
 ilx_regs_counters.sv        31/31          100.0%   14/14            100.0%
 ilx_regs_cpl_merge.sv       8/8            100.0%   2/2              100.0%
-ilx_regs_ecc_log.sv         115/115        100.0%   44/44            100.0%
+ilx_regs_ecc_log.sv         126/126        100.0%   50/50            100.0%
 ilx_regs_framer.sv          149/151        98.7%    36/37            97.3%
 ilx_regs_queue.sv           11/11          100.0%   14/16            87.5%
 ilx_regs_rr_arb.sv          22/22          100.0%   4/4              100.0%
@@ -363,5 +364,5 @@ ilx_secded_cor.sv           3/3            100.0%   0/0              100.0%
 ilx_secded_enc.sv           3/3            100.0%   0/0              100.0%
 ilx_secded_syn.sv           3/3            100.0%   0/0              100.0%
 ilx_top.sv                  25/25          100.0%   2/2              100.0%
-total                       2662/2680      99.3%    1105/1115        99.1%
+total                       2754/2772      99.4%    1158/1168        99.1%
 ==========================  =============  =======  ===============  =======

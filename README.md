@@ -83,6 +83,7 @@ review findings and the tests that cover them), `doc/table_model.rst` (synthetic
 | `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` and its layout harness (`ilx_result_stage_fifo`: the result stage feeding the result FIFO) |
 | `dv/gls/` | Icarus testbenches of the synthesized netlist: a smoke test at the ports, and from X through reset |
 | `sw/ilx_regs.h` | register header |
+| `doc/em_*.rst`, `rtl/em/ilx_em_pkg.sv`, `sw/ilx_em_regs.h`, `dv/em/`, `dv/unit/em_hash/` | the exact-match companion block: interface and microarchitecture (with test plan), its type package, register header, reference model, testbench and tests; its RTL is not in this repository yet (known issues) |
 
 ## Build and test
 
@@ -151,7 +152,7 @@ misses it (`tb_metric`).
 | same, latency accept → result, IPv4 / IPv6, output ready | 40 / 40 | ≤ 48 | `make -C dv perf`: `route_perf` |
 | same, route command time, churn mix on the loaded table: mean / worst | 259 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf`: `route_perf` |
 | same, bank fill after the load (FREE_WORDS), fullest node bank (bank 5) / result bank | 76.4% / 76.9% | ≤ 85% every bank | `make -C dv perf`: `route_perf` |
-| RTL line / branch coverage (branches merged over instances) | 99.3% / 99.1% | ≥ 90% | `make coverage` |
+| RTL line / branch coverage (branches merged over instances) | 99.4% / 99.1% | ≥ 90% | `make coverage` |
 | test-plan cover points hit | 107 of 107 | all | `make coverage` |
 | deliberate one-line RTL faults killed | 28 of 30 (m05, m30 waived) | 30, at most 2 waived | `make mutants` |
 | allocator, reclamation and scratch proofs | 11 of 11 pass (5 unbounded, 4 bounded, 2 cover) | all | `make formal` |
@@ -166,7 +167,7 @@ the counts per unit and fails on a mutant that is neither killed nor waived, or 
 waived. A mutant's copy is built with the flags of `make test`'s build of its unit, so ccache
 serves every object that its one-line change leaves alone.
 
-Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 0535f59.
+Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 4f601fe.
 The churn mix is that of
 `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
 flushes on a loaded reduced table). The route command time is from the command's first beat
@@ -176,26 +177,43 @@ accepted to its completion accepted. Per-bank fit of the synthetic table (layout
 
 Synthesis and timing (`make synth`: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept
 and each unit mapped by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC
-and BC corners with 500 ps port delays, ideal clock, no wires), run on commit 7acc492: 69 minutes
-of Yosys (3.1 GB peak) and 19 of OpenROAD timing (7.2 GB peak) on a shared machine. The later
-commits (the route engine's same-next-hop read, the ACL pools' claim decision, ilx_regs' ECC
-logs and completion FIFO in five register-file macros, the rule staging of `ilx_commit` in a register
-file) were not synthesized at full size. `ilx_commit` alone at the default sizes (`make synth
+and BC corners with 500 ps port delays, ideal clock, no wires), run on commit 13fd9b5, whose
+ilx_top RTL is that of this commit: 87 minutes of Yosys (3.0 GB peak) on a shared machine; its
+OpenROAD timing step was stopped once for memory and run again alone on the same netlist (the
+command of the synth target's timing step). `ilx_commit` alone at the default sizes (`make synth
 SYNTH_TOP=ilx_commit`) went from 71,674 cells with its rule staging queues in flops to 34,527
 with them in one register file (8 macros); setup slack at WC after hold repair +876 ps.
 
 | figure (full-size default build) | measured | target | run |
 |---|---|---|---|
-| cells / SRAM macros | 1,094,940 / 1,032 | reported | `make synth` |
-| area, cells and macros (before buffering) | 2,829,340 µm² | reported | `make synth` |
-| worst setup slack WC / BC, after gain buffering and hold repair | +725 / +1,446 ps | ≥ 0 | `make synth` |
-| worst hold slack WC / BC, after hold repair | +54 / +0.5 ps | ≥ 0 | `make synth` |
-| worst setup slack WC, as mapped (high-fanout nets unbuffered) | −4,681 ps | reported | `make synth` |
+| cells / SRAM macros | 1,049,692 / 1,045 | reported | `make synth` |
+| area, cells and macros (before buffering) | 2,825,097 µm² | reported | `make synth` |
+| worst setup slack WC / BC, after gain buffering | +727.5 / +1,442.6 ps | ≥ 0 | `make synth` |
+| worst hold slack WC / BC, after gain buffering | +54.4 / +0.5 ps | ≥ 0 | `make synth` |
+| worst setup slack WC / BC, after hold repair | +727.5 / +1,442.6 ps | ≥ 0 | `make synth` |
+| worst hold slack WC / BC, after hold repair | +54.4 / +0.5 ps | ≥ 0 | `make synth` |
+| worst setup slack WC / BC, as mapped (high-fanout nets unbuffered) | −4,677.3 / −38.8 ps | reported | `make synth` |
+| worst hold slack WC / BC, as mapped | +49.1 / −1.2 ps | ≥ 0 after repair | `make synth` |
 
-Gain buffering put 227,761 buffers on 158,232 nets; hold repair found nothing to fix. The worst
-setup path at WC runs from the ACL command queue in ilx_regs through ilx_commit's command decode
-and an ACL pool's request arbitration back into ilx_commit's next state; the worst hold path is
-the result stage's flop straight into the result FIFO's register-file write data. Earlier runs
+Where the cells go (`make synth`, commit 13fd9b5, cells of each top-level unit with everything
+below it, from the hierarchy section of `build/synth/stat.txt`; area with its SRAM macros):
+
+| unit | instances | cells | of which | area µm² |
+|---|---|---|---|---|
+| `ilx_lpm_pipe` | VRF stage, 11 node stages, result stage | 403,156 | node stages 388,518; result stage 10,443; VRF stage 1,775 | 2,440,000 |
+| `ilx_alloc` | 19 buddy pools, 2 deferred-free lists | 373,661 | pools 333,740; their map RAM wrappers 23,588; lists 15,104 | 84,800 |
+| `ilx_acl_pipe` | 6 cut stages, bucket with 8 rule banks | 127,441 | bucket 77,190; cut stages 38,051 | 274,000 |
+| `ilx_lpm_upd` | control, walk, node and result copy, scratch | 71,721 | control 20,596; walk 9,418 | 9,730 |
+| `ilx_regs` | APB, queues, framer, ECC logs, counters | 35,888 | ECC logs 16,226; queues 6,951 | 6,440 |
+| `ilx_commit` | slot arbiter, ACL staging, root flips | 34,523 | rule staging 23,965; stage queues 8,568 | 5,510 |
+| result FIFO | 48 entries, register file | 1,819 | | 723 |
+| `ilx_key` | intake, credits, epochs | 1,410 | | 222 |
+
+Gain buffering put 227,887 buffers on 161,039 nets; hold repair found nothing to fix (31 minutes
+of OpenROAD timing, beside other builds). The worst hold path is again the result stage's flop
+into the result FIFO's register-file write data. On commit 7acc492 the worst
+setup path at WC ran from the ACL command queue in ilx_regs through ilx_commit's command decode
+and an ACL pool's request arbitration back into ilx_commit's next state. Earlier runs
 and their worst paths: commit f2b72e7 missed setup by 239 ps (flush/reclaim walk state through
 the allocator port into the walk's claim-word sum, which now starts from registered claim
 responses); 4d72b8e met it at +717 ps; 4e1df5b missed it by 545 ps (walk request through the
@@ -238,6 +256,17 @@ current commit; units without a row have no passing run on a recent commit (know
 | `ilx_lpm_upd_node_copy` | f7c346f | 2,393 | +1,328 / +1,689 ps | +98 / +43 ps | 0 | 0 |
 | `ilx_lpm_upd_result_copy` | f7c346f | 2,334 | +1,073 / +1,554 ps | +97 / +43 ps | 0 | 0 |
 
+Runs on commit 13fd9b5 (whose ilx_top RTL is that of this commit), two at a time on a machine
+shared with other builds that held its memory (load 15 to 27 on 8 cores): none reached the end of
+detailed routing. Their figures after global route (estimated parasitics, from
+`5_global_route.rpt`):
+
+| unit | cells after synthesis | setup WNS WC | hold WNS WC / BC | how the run ended |
+|---|---|---|---|---|
+| `ilx_regs` (reduced, 20% utilization) | 34,742 | +773 ps | +107 / +33 ps | CTS hold repair fixed 20 endpoints with 32 buffers; detailed routing stopped in its first iteration (70%, 4,523 violations, 14.3 GB, 80 minutes) to free the machine |
+| `ilx_lpm_upd_ctrl` (18% utilization) | 23,024 | +448 ps | +277 / +41 ps | pins placed at 18%; detailed routing killed by the kernel's out-of-memory killer at 10 GB (first iteration, 50%, 1,447 violations) |
+| `ilx_commit` (reduced) | 22,928 | +445 ps | +181 / +38 ps | detailed routing stopped at its start to free memory |
+
 Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak while Icarus
 compiles the netlist): the reduced netlist (648,451 cells) in Icarus with zero-delay cell models
 and the SRAM macro models without bit flips; both checks pass. Its synthesis (the first step of
@@ -264,7 +293,7 @@ run at gate level; `make gls_rtl` passes on them.
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **Hold at BC has 0.5 ps of margin before placement** (`make synth`, commit 7acc492): the result
+- **Hold at BC has 0.5 ps of margin before placement** (`make synth`, commits 7acc492 and 13fd9b5): the result
   stage's flop drives the result FIFO's register-file write data directly, against the macro's
   50 ps hold time. This is closed in layout, not in the RTL: with an ideal clock the margin is
   the flop's clock-to-Q less the macro's hold time, and after placement it is set by the clock
@@ -281,10 +310,16 @@ reports without failing `make test`.
   time on 989 register-to-macro write-data endpoints (−77 ps at the start), and the run had not
   finished when last read), `ilx_lpm_upd_ctrl` (22,355 cells; its first run stopped at pin
   placement, 5,084 pins for 4,084 places at 30% utilization, and it was not rerun at 18%),
-  `ilx_commit` and `ilx_regs` (whole at the reduced sizes, never run), the harness
+  `ilx_commit` and `ilx_regs` (whole at the reduced sizes), the harness
   `ilx_result_stage_fifo` (never run), and `ilx_lpm_vrf_stage` (its last pass was on a commit
   whose build was lost). The VRF, node and result stages changed after their runs (their ECC
   record is now the shared `ilx_ecc_evt_reg`, the same flops). A whole `make pnr` was never run.
+  On commit 13fd9b5 (the current ilx_top RTL), `ilx_regs`, `ilx_lpm_upd_ctrl` (at 18%) and
+  `ilx_commit` met setup and hold after global route but none finished detailed routing: the
+  machine ran out of memory (the router held 10 to 14 GB for `ilx_regs` and `ilx_lpm_upd_ctrl`,
+  beside other builds) and the runs were stopped or killed (the table after the layout
+  table). Units not started on 13fd9b5: the bucket, cut, VRF, node and result stages, the
+  harness, `ilx_key`, the two copy engines and the allocator's pool and lists.
   Going by sub-units leaves each parent's own glue logic out of layout, and one instance (level
   0, pool 0) stands for its copies. The detailed router needs up to 8 GB for one unit (node
   stage); two runs at once under other builds took 10 to 90 minutes each for units of 2,300 to
@@ -299,10 +334,24 @@ reports without failing `make test`.
 - **`rtl/ilx_lpm_upd_ctrl.sv` has 628 lines of logic**, past the split at about 600.
 - **The harness `syn/ilx_result_stage_fifo.sv` repeats ilx_top's 12-line result merge**; a change
   there must be made in both.
-- **The exact-match companion block (`ilx_em_top`) is not in this repository's build.**
-- **Full-size `make synth` and `make gls` not run on the current RTL**: the figures above are
-  from commits 7acc492 and 9969059; the registered rule-bank access, the split pool, the shared
-  ECC record, the register-file staging and logs came later.
+- **The exact-match companion block (`ilx_em_top`) has no RTL here yet**: the repository holds
+  its interface and microarchitecture (`doc/em_interface.rst`, `doc/em_microarchitecture.rst`,
+  plan review rows X1 to X8), its type package `rtl/em/ilx_em_pkg.sv` (no module of the block),
+  its register header, and its reference model, testbench and tests (`dv/em/`, the hash unit
+  test `dv/unit/em_hash/`, the joint test with ilx_top `dv/em/joint/`). The tests build only
+  with the block's RTL, so `make test` leaves them out (`dv/test.mk`) and none has run in this
+  repository. Known faults in the tests themselves: `em_ecc_fifos` goes on when the command it
+  damages was held outside the command FIFO's RAM (it should stop), and `em_table_full`
+  requires a cover point that its 40 extra inserts need not reach; `em_ecc_midpath`'s expected
+  outcome (ECC_ERROR with nothing written for a re-read made uncorrectable after its first
+  read) is unconfirmed. The joint test needs `slot_phase_o` on ilx_top, which it does not have
+  yet. The interface also leaves open: which way and row an ECC_ERROR names when several
+  candidates are uncorrectable, the fields a row command returns for an empty row, whether a
+  drain's count includes the entry it was moving when an ECC stop came, and the ENTRIES counts
+  after clearing an uncorrectable row.
+- **`make gls` not run on the current RTL**: its figures are from commit 9969059; the
+  registered rule-bank access, the split pool, the shared ECC record, the register-file staging
+  and logs came later. A run on 13fd9b5 was stopped in its synthesis to free memory for layout.
 - **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
   (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
   Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
@@ -355,39 +404,20 @@ reports without failing `make test`.
   gives each reason): m05 (a scratch-busy reset value) is equivalent only in the whole block,
   where the in-flight counts are zero out of reset, so a proof on the unit's own ports cannot
   hold; m30 (a probe slot's epoch) writes a field that nothing reads.
-- **Branch coverage per instance** (printed, not gated) is 81.6%, below 90%: allocator pools of the ACL
+- **Branch coverage per instance** (printed, not gated) is 84.7%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time past the limits** (half an hour on eight cores, 100 minutes on two): no whole
-  `.ci/run` was timed on a clean clone. Its pieces on this machine, shared with other builds
-  and two layout runs (load average 8 to 30 on its 8 cores), commit 33adbde (RTL and tests as
-  0535f59; no job order table yet): `make -k -j8 lint elab test formal` 179 minutes wall and
-  16,884 CPU seconds (user + system of all its jobs; simulator CPU 3,632 s of it for the 84
-  top-level runs, 205 s for the unit runs; the registers unit build failed on a dependency
-  path, fixed on e1e1662 and repeated: 207 CPU s), `make coverage` under a minute, `make mutants
-  MUTANT_JOBS=6` 35 minutes and 3,560 CPU seconds for 29 mutants. The thirtieth, m25 in
-  ilx_top, timed out at 1,500 s: a change there alters the top-level model's class header,
-  so its copy recompiles all of its C++, and did so one file at a time; under `make -j6` its
-  build takes free job slots and it was killed in 381 s, as `.ci/run` now runs it. That is
-  about 22,000 CPU seconds: at least 46 minutes on eight cores and 180 on two, at this load.
-  The Verilator builds take most of it (five instrumented top-level builds of about 85 MB of
-  C++ each, fifteen unit builds). The flow before (0535f59, eight cores): 95 minutes, lint,
-  elab and test 29, formal 12, coverage 38 (a second, instrumented build and run of every
-  test), mutants 22 (each copy built from scratch). The two-core run
-  (`taskset -c 0,1 bash .ci/run`) was not made. A whole `.ci/run` on a clean clone of commit
-  3815983 (the current RTL and tests; the mutant and coverage scripts before their last fixes),
-  started under other work at load 9 to 18: lint and elab clean, all 20 builds, 15 unit runs,
-  84 of the 85 top-level runs and 11 proofs passed within 65 minutes; the last top-level run,
-  coverage and mutants had not finished when last read, so that run has no total time.
-  Build costs measured since, beside other work (load 9 to 29, two to four jobs), in CPU
-  seconds (user + system): the reduced top-level build (`make -C dv build.small`) 1,842 as
-  528 C++ files (ccache empty) and 860 with the class files in 24 groups (no ccache); the
-  allocator unit build (`make -C dv/unit/alloc build.main`) 787 at -Os, 617 with its
-  per-cycle code at -O1 and 313 unoptimised, its run 8.5 at -Os and 48 unoptimised; the
-  runtime library 18 a build at -O0, 25 at -Os. A whole `.ci/run` of the flow with these
-  changes, on a clean clone at six jobs (commit 707316b), lost three of its five top-level
-  builds to the kernel's out-of-memory killer (a layout run held 13 GB) and was stopped
-  after 90 minutes with no result; the two-core run was not made.
+- **CI time past the limits** (half an hour on eight cores, 100 minutes on two): `.ci/run` on a
+  clean clone of commit 4f601fe on this 8-core machine passed in 2,624 s (44 minutes; one
+  OpenROAD timing run shared the machine for its first 12): `make -k -j8 test formal lint elab`
+  2,059 s wall and 13,231 CPU s (user + system; five top-level builds 4,884, fifteen unit builds
+  1,877, 85 top-level runs 3,863, unit runs 306, eleven proofs 2,051), `make coverage` 16 s,
+  `make mutants` 543 s and 3,319 CPU s (ccache: 1,252 hits, 507 misses). The test step's
+  critical path is the `node16k` build (1,057 s) and its `param_fill_half_node16k` run
+  (632 s); the longest proof (`alloc_pool.count`, 670 s) waits for the top-level builds. At
+  about 16,600 CPU s in all, two cores need at least 138 minutes: the two-core run
+  (`taskset -c 0,1 bash .ci/run`) was not made. The flow before the C++ changes above took
+  3,213 s on eight cores (commit 13fd9b5).
 - **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
   `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
   `dv/unit/secded` is built without the two X options (Verilator's defaults). Both are kept
