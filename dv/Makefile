@@ -65,21 +65,26 @@ DEFINES_node2k := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=2048 ILX_RESULT_DEPTH=2048 \
 BUILD_route_map_ecc := node2k
 
 # Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1, and
-# at -O2 in the full build (VOPT_<build> replaces VOPT_default). The reduced builds carry
-# line and user (test-plan cover point) coverage: each run writes <run>.dat beside its log,
-# which `make coverage` merges. Every C++ file loads the model's precompiled header (about
-# 170 MB), so the testbench's several hundred small class files are compiled in groups.
+# at -O2 in the full build (VOPT_<build> replaces VOPT_default); the runtime library at -O2
+# (assertion control is called on every assertion: 15% of a run's time at -O0), the same in
+# every build so that the compiler cache compiles it once. GCC's value numbering spends most
+# of its time on Verilator's long functions in alias queries: capped at 100 a memory access,
+# a per-cycle file compiles in a third of the time to the same code size, and runs as fast.
+# The reduced builds carry line and user (test-plan cover point) coverage: each run writes
+# <run>.dat beside its log, which `make coverage` merges. Every C++ file loads the model's
+# precompiled header (about 170 MB), so the testbench's several hundred small class files
+# are compiled in groups.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
           --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
           -Wno-MULTITOP -Wno-SYMRSVDWORD --output-groups 24 \
-          $(if $(JOBS),--build-jobs $(JOBS)) -MAKEFLAGS OPT_SLOW=-O0 -I$(TB_DIR) -I$(RTL_ROOT)/rtl \
+          $(if $(JOBS),--build-jobs $(JOBS)) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
+          -CFLAGS --param=sccvn-max-alias-queries-per-access=100 -I$(TB_DIR) -I$(RTL_ROOT)/rtl \
           $(EXTRA_VFLAGS)
 COVERAGE_FLAGS := --coverage-line --coverage-user
-VOPT_default := --x-assign unique -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O0 $(COVERAGE_FLAGS)
-# The full-size run is bound by simulator time per cycle: optimised per-cycle code and
-# runtime library (assertion control is called on every assertion), X assignments left to
-# the optimiser (the reduced builds keep them random).
-VOPT_full := --x-assign fast -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
+VOPT_default := --x-assign unique -MAKEFLAGS OPT_FAST=-O1 $(COVERAGE_FLAGS)
+# The full-size run is bound by simulator time per cycle: optimised per-cycle code, X
+# assignments left to the optimiser (the reduced builds keep them random).
+VOPT_full := --x-assign fast -MAKEFLAGS OPT_FAST=-O2
 vopt = $(or $(VOPT_$1),$(VOPT_default))
 
 run_name = $(firstword $(subst @, ,$1))
