@@ -237,13 +237,12 @@ COVERAGE_MIN := 90
 coverage: $(filter test,$(MAKECMDGOALS))
 	@dv/coverage/coverage.sh $(TEST_DIR) $(BUILD)/coverage $(COVERAGE_MIN)
 
-# --- mutants: deliberate one-line RTL faults (dv/mutants/mutants.tsv), each on a copy --
-# MUTANT_JOBS copies at a time; under make -jN their builds also take free job slots (a
-# mutant of a shared file rebuilds the whole top level).
-MUTANT_JOBS ?= $(shell nproc)
+# --- mutants: deliberate one-line RTL faults (dv/mutants/mutants.tsv), each on a copy, as
+# jobs of make test's list behind the unmutated runs of their tests (dv/test.mk); alone,
+# `make -jN mutants` runs those unmutated tests first --
 .PHONY: mutants
-mutants:
-	+@MUTANT_BUILD=$(abspath $(BUILD))/mutants MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run_all.sh
+mutants: $(MUTANT_IDS:%=$(JOB_DIR)/mutant.%.rc)
+	@MUTANT_BUILD=$(MUTANT_BUILD) dv/mutants/run_all.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -19,7 +19,7 @@ dot_word = $(word $2,$(subst ., ,$1))
 
 # The job lists ask each directory for its builds and runs (which also writes each
 # build's option file before any job starts); only for the goals that need them.
-ifneq ($(filter all test formal run-times,$(or $(MAKECMDGOALS),all)),)
+ifneq ($(filter all test formal mutants run-times,$(or $(MAKECMDGOALS),all)),)
 UNIT_RUNS := $(foreach u,$(TEST_UNITS),$(addprefix unit.$u.,\
                $(shell $(query) -C dv/unit/$u builds BUILD_DIR=$(TEST_DIR)/unit/$u)))
 DV_RUN_BUILDS := $(if $(filter dv,$(TEST_DIRS)),$(shell $(query) -C dv runs BUILD_DIR=$(TEST_DIR)/dv))
@@ -74,6 +74,30 @@ $(JOB_DIR)/formal.%.rc: FORCE
 ifneq ($(filter test,$(MAKECMDGOALS)),)
 $(PROOF_JOBS:%=$(JOB_DIR)/%.rc): | $(DV_BUILDS:%=$(JOB_DIR)/%.rc)
 endif
+
+# Mutants (dv/mutants/mutants.tsv, deliberate test bugs, each on a copy): with `mutants` among
+# the goals each one is a job behind the unmutated runs of its test (unit:<u> and
+# mutants:<u>_short: every run of dv/unit/<u>; top:<t>: dv.<t>@1), so it starts once those
+# pass, with the compiler cache warm, in the slots that the longest runs leave free. A mutant
+# whose unmutated test failed is not run, and counts as not killed.
+MUTANT_BUILD := $(abspath $(BUILD))/mutants
+ifneq ($(filter mutants,$(MAKECMDGOALS)),)
+MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1 "=" $$7}' dv/mutants/mutants.tsv)
+endif
+MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(firstword $(subst =, ,$r)))
+unmutated_runs = $(if $(filter top:%,$1),dv.$(patsubst top:%,%,$1)@1,\
+  $(filter unit.$(patsubst %_short,%,$(lastword $(subst :, ,$1))).%,$(UNIT_RUNS)))
+$(foreach r,$(MUTANT_ROWS),$(eval $(JOB_DIR)/mutant.$(firstword $(subst =, ,$r)).rc: \
+  $(addprefix $(JOB_DIR)/,$(addsuffix .rc,$(call unmutated_runs,$(lastword $(subst =, ,$r)))))))
+$(JOB_DIR)/mutant.%.rc: FORCE
+	+@mkdir -p $(JOB_DIR) $(MUTANT_BUILD)/$*; start=$$(date +%s); \
+	if cat $(filter %.rc,$^) /dev/null | grep -qv '^0$$' || [ -z "$(filter %.rc,$^)" ]; then \
+	  echo "$* NOT_RUN (its unmutated test failed or has no run)" | tee $(MUTANT_BUILD)/$*/result \
+	    > $(JOB_DIR)/mutant.$*.log; echo 1 > $@; \
+	else \
+	  $(call time_job,mutant.$*) env MUTANT_BUILD=$(MUTANT_BUILD) dv/mutants/run_mutant.sh $* \
+	    > $(JOB_DIR)/mutant.$*.log 2>&1; echo $$? > $@; \
+	fi; echo $$(( $$(date +%s) - start )) > $(JOB_DIR)/mutant.$*.time; cat $(JOB_DIR)/mutant.$*.log
 
 # A unit run passes on exit code 0 with its "N passed, 0 failed" lines; a top-level run on
 # its PASSED line (dv/Makefile), unless dv/known_failures.txt lists the test. runs.txt

@@ -1,16 +1,14 @@
 #!/bin/bash
-# Runs every mutant of mutants.tsv (MUTANT_JOBS at a time), prints the counts per unit and in all,
-# and fails unless each mutant is killed or waived with a reason in the table.
+# Counts the outcomes of the mutants of mutants.tsv (each run by `make mutants` as a job of the
+# test list, dv/test.mk), per unit and in all, and fails unless each mutant is killed or waived
+# with a reason in the table.
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 table=$repo/dv/mutants/mutants.tsv
 units=$repo/dv/mutants/units.tsv
 export MUTANT_BUILD=${MUTANT_BUILD:-$repo/build/mutants}
 mkdir -p "$MUTANT_BUILD"
-start=$(date +%s)
-# top-level tests first: their builds take longest, so they should not start last
-awk -F'\t' '$1 ~ /^m[0-9]+$/ {print ($7 ~ /^top:/ ? 0 : 1), $1}' "$table" | sort -s -n -k1,1 |
-  cut -d' ' -f2 | xargs -P "${MUTANT_JOBS:-$(nproc)}" -n 1 "$repo/dv/mutants/run_mutant.sh" > "$MUTANT_BUILD/results.txt"
-sort -o "$MUTANT_BUILD/results.txt" "$MUTANT_BUILD/results.txt"
+# every mutant's last line of outcome; a mutant without one has NO_RESULT below
+cat "$MUTANT_BUILD"/m*/result 2> /dev/null | sort > "$MUTANT_BUILD/results.txt"
 
 # one line per drawn mutant: id, unit, outcome (KILLED, WAIVED or what the runner said, NO_RESULT)
 awk -F'\t' -v results="$MUTANT_BUILD/results.txt" -v units="$units" '
@@ -40,7 +38,7 @@ killed=$(awk '$3 == "KILLED"' "$MUTANT_BUILD/outcomes.txt" | wc -l)
 waived=$(awk '$3 == "WAIVED"' "$MUTANT_BUILD/outcomes.txt" | wc -l)
 missed=$(awk '$3 != "KILLED" && $3 != "WAIVED"' "$MUTANT_BUILD/outcomes.txt" | wc -l)
 unknown=$(awk '$2 == "?"' "$MUTANT_BUILD/outcomes.txt" | wc -l)
-echo "mutants: $killed killed, $waived waived, $missed not killed, $(( $(date +%s) - start )) s"
+echo "mutants: $killed killed, $waived waived, $missed not killed"
 [ "$unknown" = 0 ] || echo "mutants: $unknown in a file of no unit in units.tsv"
 [ "$waived" -le 2 ] || echo "mutants: $waived waived, more than the two allowed"
 [ "$missed" = 0 ] && [ "$unknown" = 0 ] && [ "$waived" -le 2 ]

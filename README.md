@@ -91,10 +91,10 @@ Needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, OpenROAD and the AS
 OpenROAD-flow-scripts (`/opt/orfs/flow/platforms/asap7`).
 
 ```
-make -j$(nproc) lint elab test   # the test command; .ci/run adds formal to it, then coverage, mutants
+make -j$(nproc) lint elab test   # the test command; .ci/run adds formal and mutants to it, then coverage
 make -j$(nproc) formal           # allocator, reclamation and scratch proofs (SymbiYosys)
 make coverage                    # lines and branches (fails under 90%), cover points: make test's data
-make -j$(nproc) mutants          # deliberate one-line RTL faults, each on a copy, against its test
+make -j$(nproc) mutants          # deliberate one-line RTL faults, each on a copy, behind its unmutated test
 make synth                       # full-size synthesis (hierarchical) and OpenROAD timing at WC and BC
 make pnr                         # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
 make gls                         # reduced netlist in Icarus: smoke test, and from X through reset (not in CI)
@@ -106,17 +106,22 @@ make -C dv perf                  # full-size table load and churn (long; not in 
 random initial state (two exceptions under known issues) and fixed seeds, and ends with an "N passed, M failed" line over the runs.
 It is one job list for `make -jN` (`dv/test.mk`): every unit and top-level build, then every
 run, longest first by `dv/run_times.txt` (written by `make run-times` from the last run); with
-`formal` among the goals, the proofs join that list once the top-level builds are done. The
+`formal` among the goals, the proofs join that list once the top-level builds are done, and
+with `mutants`, each mutant joins it behind the unmutated runs of its test. The
 builds carry line and user coverage, and each run writes its data beside its log, which
 `make coverage` merges without building or running anything. Verilator's C++ goes through
 ccache where it is installed, so a mutant's copy recompiles only the objects its one-line
 change touches. Every job count follows `make -j` (and `nproc` in `.ci/run`). C++ levels:
 the top-level builds compile their per-cycle code at -O1 (-O2 in the full-size `make perf`
-build) and the testbench's several hundred small class files in 24 groups, as each C++ file
-loads the model's precompiled header (about 170 MB); unit builds are unoptimised, as their
-runs take seconds, except the route engine's (-Os); the runtime library is at -O0 in every
-build, so that ccache compiles it once. `.ci/run` runs `make -k -jN test formal lint elab`
-(the longest builds start first), then `make coverage` and `make -jN mutants`, and prints each
+build) with GCC's alias queries in value numbering capped at 100 an access (without the cap,
+those queries take most of the compile time on Verilator's long functions; with it a
+per-cycle file compiles in a third of the time, to the same code size and run time), and the
+testbench's several hundred small class files in 24 groups, as each C++ file loads the
+model's precompiled header (about 170 MB); unit builds are unoptimised, as their runs take
+seconds, except the route engine's (-Os); the runtime library is at -O2 in the top-level
+builds (its assertion control is called on every assertion: 15% of `route_exhaust`'s time at
+-O0), the same in each so that ccache compiles it once. `.ci/run` runs `make -k -jN test
+formal lint elab mutants` (the longest builds start first), then `make coverage`, and prints each
 step's wall and CPU seconds, the compiler cache's hits and misses and the ten slowest jobs.
 
 ## Measured results
