@@ -5,7 +5,7 @@
 # done, so they take the job slots that the simulations leave free.
 # A job leaves <id>.log, <id>.rc and <id>.time (wall seconds) in $(JOB_DIR); a run whose
 # build failed fails. Job ids: build.unit.<unit>.<build>, unit.<unit>.<build>,
-# build.dv.<build>, dv.<test>@<seed>, formal.<proof>.
+# build.dv.<build>, dv.<test>@<seed>, formal.<proof>, mutant.<id>.
 TEST_DIR := $(abspath $(BUILD))/test
 JOB_DIR := $(TEST_DIR)/jobs
 RUN_TIMES := dv/run_times.txt
