@@ -50,9 +50,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.60
 # Narrow units are pin-bound: the die edge needs about two pin slots (0.1 um) per port bit.
+# The detailed router's memory grows with the die's area (about 14 GB for ilx_regs at 20%),
+# so a unit takes the highest utilization whose edge still holds its pins with a margin
+# (ilx_regs: 4,130 port bits, 7,500 slots at 20%, about 5,700 at 35%).
 ILX_CORE_UTILIZATION_ilx_key = 15
 ILX_CORE_UTILIZATION_ilx_commit = 30
-ILX_CORE_UTILIZATION_ilx_regs = 20
+ILX_CORE_UTILIZATION_ilx_regs = 35
 ILX_CORE_UTILIZATION_ilx_lpm_upd_ctrl = 18
 ILX_CORE_UTILIZATION_ilx_lpm_upd_node_copy = 15
 ILX_CORE_UTILIZATION_ilx_lpm_upd_result_copy = 15
