@@ -7,11 +7,13 @@
 #                        but packages first among themselves
 #            MODELS      SRAM models under dv/models/ (globs); the fault package comes first
 #            TB, TB_DEPS testbench sources and includes in the unit's directory
-#            WARN        warning options, each waiver with its reason
+#            WARN        warning options, each waiver with its reason (EXTRA_WARN: more of
+#                        them from the command line, as the mutant runs make warnings non-fatal)
 #            XFLAGS      X handling (default: random initial values and X assignments)
 #            BUILDS      build names (default: main); PARAMS_<build> its extra options
 #            RUN_ARGS    simulator arguments (default: fixed seed, random reset values)
 #            CXX_OPT     C++ optimisation (default: none, as most unit runs take seconds)
+#            UNROLL      Verilator's loop unroll limit, passes (default: Verilator's, 64)
 # Sources are named relative to the unit's directory, so that a copy of the repository
 # (a mutant) generates the same C++ and the compiler cache can serve it.
 
@@ -36,8 +38,8 @@ MODEL_FILES := $(if $(MODELS),$(FAULT_PKG) \
                  $(filter-out $(FAULT_PKG),$(wildcard $(addprefix $(REPO_ROOT)/dv/models/,$(MODELS)))))
 SOURCES := $(filter %_pkg.sv,$(RTL_FILES)) $(MODEL_FILES) $(filter-out %_pkg.sv,$(RTL_FILES)) $(TB)
 
-VFLAGS := --binary --timing --assert $(XFLAGS) $(COVERAGE_FLAGS) $(WARN) \
-          $(addprefix -MAKEFLAGS ,$(CXX_OPT)) $(EXTRA_VFLAGS) \
+VFLAGS := --binary --timing --assert $(XFLAGS) $(COVERAGE_FLAGS) $(WARN) $(EXTRA_WARN) \
+          $(if $(UNROLL),--unroll-count $(UNROLL)) $(addprefix -MAKEFLAGS ,$(CXX_OPT)) $(EXTRA_VFLAGS) \
           $(if $(JOBS),-j $(JOBS) --build-jobs $(JOBS)) --top-module $(TOP)
 
 bin_of = $(BUILD_DIR)/$1/V$(TOP)

@@ -11,4 +11,7 @@ WARN := -Wno-fatal
 BUILDS := rpb8 rpb4
 PARAMS_rpb8 := -GRULES_PER_BUCKET=8
 PARAMS_rpb4 := -GRULES_PER_BUCKET=4
+# Loops of more than 8 passes stay rolled (the testbench's table builders): an eighth less
+# build CPU, the same run time.
+UNROLL := 8
 include ../unit.mk

@@ -10,4 +10,7 @@ TB_DEPS := alloc_model.svh alloc_tests.svh
 # leaves signals unread (UNUSEDSIGNAL); one file holds several modules (DECLFILENAME);
 # ilx_pkg constants go partly unused (UNUSEDPARAM).
 WARN := -Wall -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-WIDTHEXPAND
+# Loops of more than 8 passes stay rolled (64-word map loops in the allocator functions): a
+# third less build CPU for a third more run time.
+UNROLL := 8
 include ../unit.mk

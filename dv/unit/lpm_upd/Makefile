@@ -8,10 +8,10 @@ TB_DEPS := tb_lpm_upd_tests.svh
 # Waivers: the models leave fields unread, use plain blocking code and narrow or widen
 # integer arithmetic; ilx_pkg constants go partly unused; several modules in one file;
 # assertions sample the asynchronous reset in their disable clause. Other warnings are
-# fatal. The model loops over whole banks are kept rolled (--unroll-count) to compile fast.
+# fatal. The model loops over whole banks are kept rolled (UNROLL) to compile fast.
 WARN := -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
         -Wno-BLKSEQ -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-VARHIDDEN
-EXTRA_VFLAGS := --unroll-count 16
+UNROLL := 16
 # Its run is among the longest of the units (and runs again for each of its mutants).
 CXX_OPT := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-O0
 # Built and run without random initial values or X assignments.
