@@ -32,25 +32,44 @@ mv "$out/mutated" "$out/src/$file"
 diff <(cd "$repo" && git show "HEAD:$file") "$out/src/$file" > "$out/diff.txt"
 
 # Built as make test builds (no job count: a count makes Verilator merge its C++ into that
-# many files), so ccache serves every object that the mutation leaves alone.
+# many files), so ccache serves every object that the mutation leaves alone. Warnings are
+# not fatal (the generated C++ is the same): a mutant that only trips a -Wall unit build
+# still runs its test, as a build error is no kill.
 case $test in
-  unit:*) cmd=(make -C "$out/src/dv/unit/${test#unit:}" run JOBS= BUILD_DIR="$out/build") ;;
-  mutants:*) cmd=(make -C "$out/src/dv/mutants/${test#mutants:}" run JOBS= BUILD_DIR="$out/build") ;;
+  unit:*) cmd=(make -C "$out/src/dv/unit/${test#unit:}" run JOBS= BUILD_DIR="$out/build" EXTRA_WARN=-Wno-fatal) ;;
+  mutants:*) cmd=(make -C "$out/src/dv/mutants/${test#mutants:}" run JOBS= BUILD_DIR="$out/build" EXTRA_WARN=-Wno-fatal) ;;
   top:*) cmd=(make -C "$out/src/dv" run JOBS= TESTS="${test#top:}" EXTRA_TESTS= BUILD_DIR="$out/build") ;;
   *) echo "$id BAD_MUTANT (test '$test')"; exit 2 ;;
 esac
-timeout "$limit" "${cmd[@]}" > "$out/test.log" 2>&1
+# The test's own failure reports: a unit test prints each failing check as a line starting
+# (after any time stamp) with ERROR or FAIL and ends with "N passed, M failed"; a checker
+# assertion or $fatal stops the simulator; make prints "<run> FAIL" for a top-level run.
+# Every such line fails the run it is in, so the first one is the kill and the run stops
+# there. A build error is never a kill.
+fail_report='^ *([0-9]+ +)?(FAIL|ERROR)([ :[]|$)|^\[[0-9]+\] %(Error|Fatal): .*Assertion failed|[0-9]+ passed, [1-9][0-9]* failed|^[a-z_0-9]+@[0-9]+ FAIL$'
+build_error='Exiting due to [0-9]+ (error|warning)|^[^ ]*\.(cpp|h):[0-9]+:[0-9]+: error:|collect2: error|undefined reference to'
+# Line-buffered so that a report reaches the log when printed; timeout leads its own process
+# group and passes a TERM on to all of it.
+timeout "$limit" stdbuf -oL -eL "${cmd[@]}" > "$out/test.log" 2>&1 &
+pid=$!
+stopped=0
+while kill -0 "$pid" 2> /dev/null; do
+  if grep -qE "$fail_report" "$out/test.log" && ! grep -qE "$build_error" "$out/test.log"; then
+    kill -TERM "$pid"
+    stopped=1
+    break
+  fi
+  sleep 1
+done
+wait "$pid"
 rc=$?
+[ $stopped = 0 ] || echo "run_mutant: stopped at the test's first failure report" >> "$out/test.log"
 
-# A kill is a failing check: the test ran and reported a failure. A compile error is not.
-if [ $rc = 124 ]; then
+if [ $stopped = 0 ] && [ $rc = 124 ]; then
   result=TIMEOUT
-elif grep -qE "Exiting due to [0-9]+ error|^[^ ]*\.(cpp|h):[0-9]+:[0-9]+: error:" "$out/test.log"; then
+elif grep -qE "$build_error" "$out/test.log"; then
   result=BUILD_ERROR
-elif [ $rc != 0 ] && grep -qiE "fail|assert|error|mismatch|watchdog|fatal" "$out/test.log"; then
-  result=KILLED
-elif grep -qE "[0-9]+ passed, [1-9][0-9]* failed" "$out/test.log"; then
-  # a failed-test summary counts even where the test's run exits 0 (as `make test` does)
+elif grep -qE "$fail_report" "$out/test.log"; then
   result=KILLED
 else
   result=SURVIVED
