@@ -13,6 +13,7 @@
 #            BUILDS      build names (default: main); PARAMS_<build> its extra options
 #            RUN_ARGS    simulator arguments (default: fixed seed, random reset values)
 #            CXX_OPT     C++ optimisation (default: none, as most unit runs take seconds)
+#            CXX_FLAGS   further C++ options for every file
 #            UNROLL      Verilator's loop unroll limit, passes (default: Verilator's, 64)
 # Sources are named relative to the unit's directory, so that a copy of the repository
 # (a mutant) generates the same C++ and the compiler cache can serve it.
@@ -39,7 +40,8 @@ MODEL_FILES := $(if $(MODELS),$(FAULT_PKG) \
 SOURCES := $(filter %_pkg.sv,$(RTL_FILES)) $(MODEL_FILES) $(filter-out %_pkg.sv,$(RTL_FILES)) $(TB)
 
 VFLAGS := --binary --timing --assert $(XFLAGS) $(COVERAGE_FLAGS) $(WARN) $(EXTRA_WARN) \
-          $(if $(UNROLL),--unroll-count $(UNROLL)) $(addprefix -MAKEFLAGS ,$(CXX_OPT)) $(EXTRA_VFLAGS) \
+          $(if $(UNROLL),--unroll-count $(UNROLL)) $(addprefix -MAKEFLAGS ,$(CXX_OPT)) \
+          $(addprefix -CFLAGS ,$(CXX_FLAGS)) $(EXTRA_VFLAGS) \
           $(if $(JOBS),-j $(JOBS) --build-jobs $(JOBS)) --top-module $(TOP)
 
 bin_of = $(BUILD_DIR)/$1/V$(TOP)

@@ -14,6 +14,9 @@ WARN := -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYN
 UNROLL := 16
 # Its run is among the longest of the units (and runs again for each of its mutants).
 CXX_OPT := OPT_FAST=-Os OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# At -Os, gcc's RTL global CSE and code hoisting took a third of the compile of the largest
+# per-cycle files; the binary runs about as fast without them.
+CXX_FLAGS := -fno-gcse
 # Built and run without random initial values or X assignments.
 XFLAGS :=
 RUN_ARGS = +seed=$(SEED)
