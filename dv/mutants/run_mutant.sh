@@ -43,10 +43,10 @@ case $test in
 esac
 # The test's own failure reports: a unit test prints each failing check as a line starting
 # (after any time stamp) with ERROR or FAIL and ends with "N passed, M failed"; a checker
-# assertion or $fatal stops the simulator; make prints "<run> FAIL" for a top-level run.
-# Every such line fails the run it is in, so the first one is the kill and the run stops
-# there. A build error is never a kill.
-fail_report='^ *([0-9]+ +)?(FAIL|ERROR)([ :[]|$)|^\[[0-9]+\] %(Error|Fatal): .*Assertion failed|[0-9]+ passed, [1-9][0-9]* failed|^[a-z_0-9]+@[0-9]+ FAIL$'
+# assertion or $fatal stops the simulator; a top-level run ends with make's summary (where
+# a known failure counts as neither). Every such line fails the run it is in, so the first
+# one is the kill and the run stops there. A build error is never a kill.
+fail_report='^ *([0-9]+ +)?(FAIL|ERROR)([ :[]|$)|^\[[0-9]+\] %(Error|Fatal): .*Assertion failed|[0-9]+ passed, [1-9][0-9]* failed'
 build_error='Exiting due to [0-9]+ (error|warning)|^[^ ]*\.(cpp|h):[0-9]+:[0-9]+: error:|collect2: error|undefined reference to'
 # Line-buffered so that a report reaches the log when printed; timeout leads its own process
 # group and passes a TERM on to all of it.
