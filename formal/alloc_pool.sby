@@ -11,9 +11,9 @@
 # claim, a claim reading an unreadable word, a claim into a superblock already
 # left out and an end returning part of a superblock (cover, 60 cycles).
 [tasks]
-scratch induction
-noscratch induction
-count
+scratch bitwuzla
+noscratch bitwuzla
+count bitwuzla
 count_errors
 cover
 acl
@@ -35,11 +35,11 @@ acl: depth 20
 acl_cover: mode cover
 acl_cover: depth 60
 
-# bitwuzla takes about 60% less CPU than yices on the induction steps, yices less on the
-# bounded runs and covers.
+# Solvers by measured CPU: bitwuzla takes less than half of yices' on the two inductions
+# and the 24-cycle count, yices about a tenth less on count_errors and acl.
 [engines]
-induction: smtbmc bitwuzla
-~induction: smtbmc yices
+bitwuzla: smtbmc bitwuzla
+~bitwuzla: smtbmc yices
 
 [script]
 scratch: read_slang -D FORMAL --top alloc_pool_fv -G DEPTH=128 -G SCRATCH_EN=1 -G SCRATCH_BASE=96 -G SCRATCH_ORDER=5 ilx_pkg.sv ilx_secded_pkg.sv ilx_alloc_pkg.sv ilx_secded_cor.sv ilx_alloc_pool_sb.sv ilx_alloc_pool.sv alloc_pool_fv.sv
