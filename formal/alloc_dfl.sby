@@ -15,9 +15,9 @@ progress4: mode bmc
 progress4: depth 28
 
 [engines]
-safety4: smtbmc yices
-safety32: smtbmc yices
-progress4: smtbmc yices
+safety4: smtbmc bitwuzla
+safety32: smtbmc bitwuzla
+progress4: smtbmc bitwuzla
 
 [script]
 safety4: read_slang -D FORMAL --top alloc_dfl_fv -G DEPTH=4 ilx_pkg.sv ilx_alloc_dfl.sv alloc_dfl_fv.sv

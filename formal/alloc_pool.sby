@@ -36,7 +36,8 @@ acl_cover: mode cover
 acl_cover: depth 60
 
 # Solvers by measured CPU: bitwuzla takes less than half of yices' on the two inductions
-# and the 24-cycle count, yices about a tenth less on count_errors and acl.
+# and the 24-cycle count, yices about a tenth less on count_errors and acl; on the covers
+# bitwuzla stalls writing the traces.
 [engines]
 bitwuzla: smtbmc bitwuzla
 ~bitwuzla: smtbmc yices

@@ -8,7 +8,7 @@ prove4: mode prove
 prove4: depth 8
 
 [engines]
-prove4: smtbmc yices
+prove4: smtbmc bitwuzla
 
 [script]
 prove4: read_slang -D FORMAL --top upd_scratch_fv -G POOLS=4 ilx_pkg.sv ilx_lpm_upd_scratch.sv upd_scratch_fv.sv
