@@ -1,8 +1,7 @@
 # `make test` (included by the top Makefile): every unit-test and top-level build and run as
 # one list of jobs for make -jN. Builds come first, each ahead of the others by its own time
 # plus that of its longest run; then the runs, longest first (dv/run_times.txt). With
-# `formal` among the goals the proofs join the runs' list once the top-level builds are
-# done, so they take the job slots that the simulations leave free.
+# `formal` among the goals the proofs join the runs' list, ordered by time with them.
 # A job leaves <id>.log, <id>.rc and <id>.time (wall seconds) in $(JOB_DIR); a run whose
 # build failed fails. Job ids: build.unit.<unit>.<build>, unit.<unit>.<build>,
 # build.dv.<build>, dv.<test>@<seed>, formal.<proof>, mutant.<id>.
@@ -26,7 +25,6 @@ DV_RUN_BUILDS := $(if $(filter dv,$(TEST_DIRS)),$(shell $(query) -C dv runs BUIL
 PROOFS := $(shell $(query) -C formal proofs)
 endif
 DV_RUNS := $(foreach rb,$(DV_RUN_BUILDS),dv.$(firstword $(subst :, ,$(rb))))
-DV_BUILDS := $(sort $(foreach rb,$(DV_RUN_BUILDS),build.dv.$(lastword $(subst :, ,$(rb)))))
 TEST_RUNS := $(UNIT_RUNS) $(DV_RUNS)
 PROOF_JOBS := $(addprefix formal.,$(PROOFS))
 # Builds by own time plus longest run, then runs and proofs by time (60 s for a job that the
@@ -70,10 +68,6 @@ $(foreach rb,$(DV_RUN_BUILDS),$(eval build_of.dv.$(firstword $(subst :, ,$(rb)))
 $(foreach r,$(DV_RUNS),$(eval $(JOB_DIR)/$r.rc: $(JOB_DIR)/$(build_of.$r).rc))
 $(JOB_DIR)/formal.%.rc: FORCE
 	+@$(call job,formal.$*,$(sub_make) -C formal $* BUILD_DIR=$(abspath $(BUILD))/formal)
-# Proofs wait for the top-level builds when the tests run too.
-ifneq ($(filter test,$(MAKECMDGOALS)),)
-$(PROOF_JOBS:%=$(JOB_DIR)/%.rc): | $(DV_BUILDS:%=$(JOB_DIR)/%.rc)
-endif
 
 # Mutants (dv/mutants/mutants.tsv, deliberate test bugs, each on a copy): with `mutants` among
 # the goals each one is a job behind the unmutated runs of its test (unit:<u> and

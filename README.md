@@ -106,7 +106,7 @@ make -C dv perf                  # full-size table load and churn (long; not in 
 random initial state (two exceptions under known issues) and fixed seeds, and ends with an "N passed, M failed" line over the runs.
 It is one job list for `make -jN` (`dv/test.mk`): every unit and top-level build, then every
 run, longest first by `dv/run_times.txt` (written by `make run-times` from the last run); with
-`formal` among the goals, the proofs join that list once the top-level builds are done, and
+`formal` among the goals, the proofs join the runs in that list, by time with them, and
 with `mutants`, each mutant joins it behind the unmutated runs of its test. The
 builds carry line and user coverage, and each run writes its data beside its log, which
 `make coverage` merges without building or running anything. Verilator's C++ goes through
