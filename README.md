@@ -87,7 +87,8 @@ review findings and the tests that cover them), `doc/table_model.rst` (synthetic
 
 ## Build and test
 
-Needs Verilator 5, slang, Yosys with read_slang, SymbiYosys, OpenROAD and the ASAP7 platform of
+Needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with the yices and bitwuzla solvers,
+OpenROAD and the ASAP7 platform of
 OpenROAD-flow-scripts (`/opt/orfs/flow/platforms/asap7`).
 
 ```
@@ -246,7 +247,23 @@ the stage's flops drive directly. The route engine control runs at 18% core util
 that its 5,084 pins fit the die edge, the result stage and the harness at 30% so that the
 166.6 µm result-bank macros fit the core.
 
-Each row below is one run, alone, on the commit named. `ilx_pkg` has changed since every one of
+Runs that stand for this commit: `make pnr PNR_UNITS=<unit>` on commit 02e45e7, whose RTL and
+layout settings for these units are this commit's (the RTL is unchanged since 13fd9b5; since
+02e45e7 only `ilx_regs`' utilization changed in `syn/config.mk`), two units at a time on a
+machine shared with other builds:
+
+| unit (`make pnr PNR_UNITS=...`) | cells | setup WNS WC / BC | hold WNS WC / BC | router DRC | unrouted nets | run time |
+|---|---|---|---|---|---|---|
+| `ilx_key` | 2,115 | +1,221.3 / +1,372.9 ps | +85.4 / +38.1 ps | 0 | 0 | 10 min |
+| `ilx_alloc_dfl` | 11,578 | +479.7 / +1,241.0 ps | +111.3 / +51.1 ps | 0 | 0 | 109 min |
+| `ilx_lpm_upd_result_copy` | 2,334 | +1,073.2 / +1,553.6 ps | +97.3 / +42.5 ps | 0 | 0 | 43 min |
+NODE_COPY_ROW
+
+`ilx_alloc_dfl`'s flow lost its parent make during detailed routing (the router went on); the
+flow's remaining stages ran from the routed database by the flow's own Makefile (its `finish`
+goal), and `syn/pnr_check.sh` checked them as `make pnr` does.
+
+Earlier runs: each row below is one run, alone, on the commit named. `ilx_pkg` has changed since every one of
 them (RAM ids 49 to 51 of the rule staging and ECC log RAMs), so none of them stands for the
 current commit; units without a row have no passing run on a recent commit (known issues).
 
@@ -271,6 +288,11 @@ detailed routing. Their figures after global route (estimated parasitics, from
 | `ilx_regs` (reduced, 20% utilization) | 34,742 | +773 ps | +107 / +33 ps | CTS hold repair fixed 20 endpoints with 32 buffers; detailed routing stopped in its first iteration (70%, 4,523 violations, 14.3 GB, 80 minutes) to free the machine |
 | `ilx_lpm_upd_ctrl` (18% utilization) | 23,024 | +448 ps | +277 / +41 ps | pins placed at 18%; detailed routing killed by the kernel's out-of-memory killer at 10 GB (first iteration, 50%, 1,447 violations) |
 | `ilx_commit` (reduced) | 22,928 | +445 ps | +181 / +38 ps | detailed routing stopped at its start to free memory |
+
+A third run of `ilx_lpm_upd_ctrl` (18%, commit 02e45e7) met setup and hold after global route
+again; its detailed routing ended iteration 0 with 7,103 violations after 82 minutes (11.1 GB),
+and was stopped at 40% of iteration 1 (5,577 violations, 11.7 GB) for the session's time: on
+the shared machine the router got about one core of its four.
 
 Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak while Icarus
 compiles the netlist): the reduced netlist (648,451 cells) in Icarus with zero-delay cell models
@@ -308,27 +330,24 @@ reports without failing `make test`.
   `syn/ilx_result_stage_fifo.sv` joins the result stage to the result FIFO as ilx_top does
   (`make pnr PNR_UNITS=ilx_result_stage_fifo`, in `PNR_UNITS`). It was not run, so the path has
   no layout figure, and the full-size design is not taken through layout.
-- **make pnr is not closed on the current commit**: no unit's layout stands for it, since
-  `ilx_pkg` changed after every run in the layout table, and these units have no passing run on
-  a recent commit: `ilx_acl_bucket` (rule-bank access now registered between the ports and the
-  macros; its run on cf3e416 got past global routing, then CTS hold repair spent most of its
-  time on 989 register-to-macro write-data endpoints (−77 ps at the start), and the run had not
-  finished when last read), `ilx_lpm_upd_ctrl` (22,355 cells; its first run stopped at pin
-  placement, 5,084 pins for 4,084 places at 30% utilization, and it was not rerun at 18%),
-  `ilx_commit` and `ilx_regs` (whole at the reduced sizes), the harness
-  `ilx_result_stage_fifo` (never run), and `ilx_lpm_vrf_stage` (its last pass was on a commit
-  whose build was lost). The VRF, node and result stages changed after their runs (their ECC
-  record is now the shared `ilx_ecc_evt_reg`, the same flops). A whole `make pnr` was never run.
-  On commit 13fd9b5 (the current ilx_top RTL), `ilx_regs`, `ilx_lpm_upd_ctrl` (at 18%) and
-  `ilx_commit` met setup and hold after global route but none finished detailed routing: the
-  machine ran out of memory (the router held 10 to 14 GB for `ilx_regs` and `ilx_lpm_upd_ctrl`,
-  beside other builds) and the runs were stopped or killed (the table after the layout
-  table). Units not started on 13fd9b5: the bucket, cut, VRF, node and result stages, the
-  harness, `ilx_key`, the two copy engines and the allocator's pool and lists.
-  Going by sub-units leaves each parent's own glue logic out of layout, and one instance (level
-  0, pool 0) stands for its copies. The detailed router needs up to 8 GB for one unit (node
-  stage); two runs at once under other builds took 10 to 90 minutes each for units of 2,300 to
-  11,600 cells.
+- **make pnr is not closed on the current commit**: of the 14 units of `PNR_UNITS`, `ilx_key`,
+  `ilx_alloc_dfl` and `ilx_lpm_upd_result_copy` pass on this commit's RTL (layout table);
+  NODE_COPY_KNOWN the others have no passing run on it. `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells) has had three
+  runs: the first stopped at pin placement at 30% (5,084 pins for 4,084 places), the second
+  was killed by the out-of-memory killer in detailed routing, the third met setup and hold
+  after global route and was stopped in the router's second iteration (7,103 violations after
+  the first) for time; its best figures are those after global route (setup +448 ps WC, hold
+  +277 / +41 ps). `ilx_regs` (34,742 cells) and `ilx_commit` (22,928) met setup and hold after
+  global route on 13fd9b5 but did not finish routing; `ilx_regs` now runs at 35% utilization
+  instead of 20% (its router held 14.3 GB on the larger die) and has not been run at it. Not
+  run on this RTL: the ACL bucket and cut stages, the VRF, node and result stages, the harness
+  `ilx_result_stage_fifo` (the BC hold path into the result FIFO), the allocator pool. The
+  bucket's earlier run (cf3e416, before its rule-bank access was registered) spent most of its
+  time in CTS hold repair on 989 register-to-macro write-data endpoints (−77 ps). Going by
+  sub-units leaves each parent's own glue logic out of layout, and one instance (level 0,
+  pool 0) stands for its copies. The detailed router needs 5 to 14 GB for units of 11,000 to
+  35,000 cells at these low utilizations (its memory grows with the die), and about 1 to 2
+  hours of four cores for the larger ones, so the remaining units take more than one session.
 - **Completion FIFO write data may miss hold in layout** (`ilx_regs`, not run): like the ACL
   bucket's rule writes before they were registered, it passes only the completion merge and the
   ECC encoder between a flop and the register-file macros.
