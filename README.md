@@ -247,17 +247,26 @@ the stage's flops drive directly. The route engine control runs at 18% core util
 that its 5,084 pins fit the die edge, the result stage and the harness at 30% so that the
 166.6 µm result-bank macros fit the core.
 
-Runs that stand for this commit: `make pnr PNR_UNITS=<unit>` on commit 02e45e7, whose RTL and
-layout settings for these units are this commit's (the RTL is unchanged since 13fd9b5; since
-02e45e7 only `ilx_regs`' utilization changed in `syn/config.mk`), two units at a time on a
-machine shared with other builds:
+Runs that stand for this commit: `make pnr PNR_UNITS=<unit>` on commit 02e45e7 (`ilx_key`,
+`ilx_alloc_dfl`) or b512e5a (the others), whose RTL and layout settings for these units are this
+commit's (the RTL is unchanged since 13fd9b5; since 02e45e7 only `ilx_regs`' utilization
+changed in `syn/config.mk`), two units at a time on a machine shared with other builds:
 
 | unit (`make pnr PNR_UNITS=...`) | cells | setup WNS WC / BC | hold WNS WC / BC | router DRC | unrouted nets | run time |
 |---|---|---|---|---|---|---|
 | `ilx_key` | 2,115 | +1,221.3 / +1,372.9 ps | +85.4 / +38.1 ps | 0 | 0 | 10 min |
 | `ilx_alloc_dfl` | 11,578 | +479.7 / +1,241.0 ps | +111.3 / +51.1 ps | 0 | 0 | 109 min |
 | `ilx_lpm_upd_result_copy` | 2,334 | +1,073.2 / +1,553.6 ps | +97.3 / +42.5 ps | 0 | 0 | 43 min |
-NODE_COPY_ROW
+| `ilx_lpm_upd_node_copy` | 2,393 | +1,327.6 / +1,688.8 ps | +97.9 / +42.9 ps | 0 | 0 | 16 min |
+| `ilx_lpm_vrf_stage` (64 VRFs, 1 macro) | 2,173 | +1,181.2 / +1,353.6 ps | +54.8 / +24.7 ps | 0 | 0 | 15 min |
+| `ilx_result_stage_fifo` (harness: result stage, RESULT_DEPTH 2048, into the result FIFO; 5 macros) | 4,911 | +1,024.3 / +1,379.8 ps | +57.5 / +22.9 ps | 0 | 0 | 47 min |
+MORE_ROWS
+
+The harness `ilx_result_stage_fifo` holds the path with the least hold margin before placement
+(`make synth`: +0.5 ps at BC, the result stage's flop into the result FIFO's register-file write
+data, against the macro's 50 ps hold time). After layout, with the propagated clock and the
+flow's hold repair, every path of the harness meets hold at BC by at least +22.9 ps (its worst,
+`res_c2` to `res_o` inside the stage, `6_ilx_worst_hold_BC.rpt`), so that path does too.
 
 `ilx_alloc_dfl`'s flow lost its parent make during detailed routing (the router went on); the
 flow's remaining stages ran from the routed database by the flow's own Makefile (its `finish`
@@ -320,19 +329,8 @@ run at gate level; `make gls_rtl` passes on them.
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **Hold at BC has 0.5 ps of margin before placement** (`make synth`, commits 7acc492 and 13fd9b5): the result
-  stage's flop drives the result FIFO's register-file write data directly, against the macro's
-  50 ps hold time. This is closed in layout, not in the RTL: with an ideal clock the margin is
-  the flop's clock-to-Q less the macro's hold time, and after placement it is set by the clock
-  tree's skew and closed by the flow's hold repair (delay buffers after clock-tree synthesis);
-  an RTL fix would be logic added only for its delay. The path lies across ilx_lpm_pipe and
-  ilx_top, so no sub-unit of `make pnr` holds it; the layout harness
-  `syn/ilx_result_stage_fifo.sv` joins the result stage to the result FIFO as ilx_top does
-  (`make pnr PNR_UNITS=ilx_result_stage_fifo`, in `PNR_UNITS`). It was not run, so the path has
-  no layout figure, and the full-size design is not taken through layout.
-- **make pnr is not closed on the current commit**: of the 14 units of `PNR_UNITS`, `ilx_key`,
-  `ilx_alloc_dfl` and `ilx_lpm_upd_result_copy` pass on this commit's RTL (layout table);
-  NODE_COPY_KNOWN the others have no passing run on it. `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells) has had three
+- **make pnr is not closed on the current commit**: of the 14 units of `PNR_UNITS`, PASSED_UNITS
+  pass on this commit's RTL (layout table); the others have no passing run on it. `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells) has had three
   runs: the first stopped at pin placement at 30% (5,084 pins for 4,084 places), the second
   was killed by the out-of-memory killer in detailed routing, the third met setup and hold
   after global route and was stopped in the router's second iteration (7,103 violations after
