@@ -173,7 +173,8 @@ the counts per unit and fails on a mutant that is neither killed nor waived, or 
 waived. A mutant's copy is built with the flags of `make test`'s build of its unit, so ccache
 serves every object that its one-line change leaves alone.
 
-Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 4f601fe.
+Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 2561f2f,
+held to two cores (`taskset -c 0,1 bash .ci/run`).
 The churn mix is that of
 `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
 flushes on a loaded reduced table). The route command time is from the command's first beat
@@ -260,7 +261,8 @@ changed in `syn/config.mk`), two units at a time on a machine shared with other 
 | `ilx_lpm_upd_node_copy` | 2,393 | +1,327.6 / +1,688.8 ps | +97.9 / +42.9 ps | 0 | 0 | 16 min |
 | `ilx_lpm_vrf_stage` (64 VRFs, 1 macro) | 2,173 | +1,181.2 / +1,353.6 ps | +54.8 / +24.7 ps | 0 | 0 | 15 min |
 | `ilx_result_stage_fifo` (harness: result stage, RESULT_DEPTH 2048, into the result FIFO; 5 macros) | 4,911 | +1,024.3 / +1,379.8 ps | +57.5 / +22.9 ps | 0 | 0 | 47 min |
-MORE_ROWS
+| `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | 7,098 | +1,189.2 / +1,379.2 ps | +70.9 / +32.5 ps | 0 | 0 | 36 min |
+| `ilx_lpm_result_stage` (RESULT_DEPTH 2048, 3 macros) | 2,602 | +1,063.3 / +1,366.2 ps | +60.7 / +25.1 ps | 0 | 0 | 36 min |
 
 The harness `ilx_result_stage_fifo` holds the path with the least hold margin before placement
 (`make synth`: +0.5 ps at BC, the result stage's flop into the result FIFO's register-file write
@@ -329,8 +331,9 @@ run at gate level; `make gls_rtl` passes on them.
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **make pnr is not closed on the current commit**: of the 14 units of `PNR_UNITS`, PASSED_UNITS
-  pass on this commit's RTL (layout table); the others have no passing run on it. `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells) has had three
+- **make pnr is not closed on the current commit**: 8 of the 14 units of `PNR_UNITS` pass on
+  this commit's RTL (layout table); `ilx_lpm_upd_ctrl`, `ilx_regs`, `ilx_commit`,
+  `ilx_acl_bucket`, `ilx_lpm_node_stage` and `ilx_alloc_pool` have no passing run on it. `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells) has had three
   runs: the first stopped at pin placement at 30% (5,084 pins for 4,084 places), the second
   was killed by the out-of-memory killer in detailed routing, the third met setup and hold
   after global route and was stopped in the router's second iteration (7,103 violations after
@@ -338,8 +341,7 @@ reports without failing `make test`.
   +277 / +41 ps). `ilx_regs` (34,742 cells) and `ilx_commit` (22,928) met setup and hold after
   global route on 13fd9b5 but did not finish routing; `ilx_regs` now runs at 35% utilization
   instead of 20% (its router held 14.3 GB on the larger die) and has not been run at it. Not
-  run on this RTL: the ACL bucket and cut stages, the VRF, node and result stages, the harness
-  `ilx_result_stage_fifo` (the BC hold path into the result FIFO), the allocator pool. The
+  run on this RTL: the ACL bucket, the node stage and the allocator pool. The
   bucket's earlier run (cf3e416, before its rule-bank access was registered) spent most of its
   time in CTS hold repair on 989 register-to-macro write-data endpoints (−77 ps). Going by
   sub-units leaves each parent's own glue logic out of layout, and one instance (level 0,
@@ -429,17 +431,17 @@ reports without failing `make test`.
 - **Branch coverage per instance** (printed, not gated) is 84.7%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time past the limits** (half an hour on eight cores, 100 minutes on two): `.ci/run` on a
-  clean clone of commit 4f601fe on this 8-core machine passed in 2,624 s (44 minutes; one
-  OpenROAD timing run shared the machine for its first 12): `make -k -j8 test formal lint elab`
-  2,059 s wall and 13,231 CPU s (user + system; five top-level builds 4,884, fifteen unit builds
-  1,877, 85 top-level runs 3,863, unit runs 306, eleven proofs 2,051), `make coverage` 16 s,
-  `make mutants` 543 s and 3,319 CPU s (ccache: 1,252 hits, 507 misses). The test step's
-  critical path is the `node16k` build (1,057 s) and its `param_fill_half_node16k` run
-  (632 s); the longest proof (`alloc_pool.count`, 670 s) waits for the top-level builds. At
-  about 16,600 CPU s in all, two cores need at least 138 minutes: the two-core run
-  (`taskset -c 0,1 bash .ci/run`) was not made. The flow before the C++ changes above took
-  3,213 s on eight cores (commit 13fd9b5).
+- **CI time past the two-core limit, and not measured on eight cores for this commit**: `.ci/run` on a clean clone of
+  commit 2561f2f held to two cores (`taskset -c 0,1 bash .ci/run`; the other six cores ran
+  layout and other builds) took 6,261 s (104 minutes, passed; limit 100 minutes, CI's own limit 120): `make -k -j2 test formal lint elab mutants` 6,236 s wall and 11,753 CPU s, `make coverage` 20 s. The
+  eight-core limit (half an hour) was last measured on commit 4f601fe, before the changes
+  below: 2,624 s. Since then: top-level builds compile their per-cycle code with GCC's alias
+  queries capped and the runtime library at -O2, unit builds keep long loops rolled, most
+  proofs run on bitwuzla, the proofs no longer wait for the top-level builds, and the mutants
+  run in the test list with each mutant's test stopped at its first failure report. By kind
+  of job on the two-core run: five top-level builds 3,611 CPU s (4,884 on 4f601fe), fifteen
+  unit builds 1,358 (1,877), 85 top-level runs 3,247 (3,863), unit runs 314 (306), eleven
+  proofs 1,246 (2,051), 30 mutants 1,774 (3,319).
 - **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
   `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
   `dv/unit/secded` is built without the two X options (Verilator's defaults). Both are kept
