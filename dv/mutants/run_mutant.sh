@@ -75,4 +75,7 @@ else
   result=SURVIVED
 fi
 echo "$id $result $(( $(date +%s) - start ))s" | tee "$out/result"
+# The build (up to 0.5 GB a mutant) goes once the outcome is written: thirty of them would
+# hold more disk than the unmutated builds. The mutated sources, diff and log stay.
+rm -rf "$out/build"
 [ $result = KILLED ]
