@@ -37,7 +37,7 @@ RTL_FILES := $(foreach f,$(RTL),$(call rtl_file,$f))
 FAULT_PKG := $(REPO_ROOT)/dv/models/ilx_sram_fault_pkg.sv
 MODEL_FILES := $(if $(MODELS),$(FAULT_PKG) \
                  $(filter-out $(FAULT_PKG),$(wildcard $(addprefix $(REPO_ROOT)/dv/models/,$(MODELS)))))
-SOURCES := $(filter %_pkg.sv,$(RTL_FILES)) $(MODEL_FILES) $(filter-out %_pkg.sv,$(RTL_FILES)) $(TB)
+SOURCES := ../coverage_off.vlt $(filter %_pkg.sv,$(RTL_FILES)) $(MODEL_FILES) $(filter-out %_pkg.sv,$(RTL_FILES)) $(TB)
 
 VFLAGS := --binary --timing --assert $(XFLAGS) $(COVERAGE_FLAGS) $(WARN) $(EXTRA_WARN) \
           $(if $(UNROLL),--unroll-count $(UNROLL)) $(addprefix -MAKEFLAGS ,$(CXX_OPT)) \
