@@ -701,7 +701,7 @@ module tb_acl_pipe;
     int ram_id;
     ilx_sram_fault_pkg::flip(bank_path(is_rule, index), addr, bit_index);
     @(negedge clk);
-    drive_cycle();
+    step_cycle();
     ram_id = is_rule ? RAM_ID_RULE0 + index : RAM_ID_CUT0 + index;
     if (!fault_mask.exists(ram_key(ram_id, addr))) fault_mask[ram_key(ram_id, addr)] = '0;
     fault_mask[ram_key(ram_id, addr)][bit_index] ^= 1'b1;
@@ -804,10 +804,25 @@ module tb_acl_pipe;
     end
   endtask
 
+  // Every cycle is driven by this one process, so drive_cycle has one call site: Verilator
+  // inlines a task at each call, and the phase tasks' copies were most of the C++.
+  event cycle_start;
+  event cycle_done;
+  always @(cycle_start) begin
+    drive_cycle();
+    ->cycle_done;
+  end
+
+  // At a falling edge: drive the cycle, back once the inputs are applied.
+  task automatic step_cycle();
+    ->cycle_start;
+    @(cycle_done);
+  endtask
+
   task automatic run_cycles(input int n);
     repeat (n) begin
       @(negedge clk);
-      drive_cycle();
+      step_cycle();
     end
   endtask
 
@@ -816,7 +831,7 @@ module tb_acl_pipe;
     int n = 0;
     while ((keys_to_send > 0 || writes_pending()) && n < limit) begin
       @(negedge clk);
-      drive_cycle();
+      step_cycle();
       n++;
     end
     check(n < limit, "traffic or writes did not finish");
@@ -837,7 +852,7 @@ module tb_acl_pipe;
     root_wr_next.root = tbl.root;
     root_wr_table = tbl;
     root_wr_pending = 1;
-    drive_cycle();
+    step_cycle();
   endtask
 
   function automatic bit events_match(input string phase);
