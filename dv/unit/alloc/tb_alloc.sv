@@ -254,6 +254,7 @@ module tb_alloc;
     int unsigned cycles;
     bit          uncorr_before;
     int unsigned events_before;
+    string       found[$];
     outstanding++;
     @(negedge clk);
     req[p] = '{op: op, order: ORDER_W'(order), base: BLOCK_PTR_W'(base)};
@@ -287,83 +288,98 @@ module tb_alloc;
     end
     status = rsp[p].status;
     rsp_base = rsp[p].base;
-    check_rsp(p, op, order, base, status, rsp_base, uncorr_events[p] != events_before);
+    rsp_check::check_rsp(model[p], pending[p].size(), pending[p].exists(base), allow_ecc[p], p,
+                         op, order, base, status, rsp_base, uncorr_events[p] != events_before,
+                         found);
+    foreach (found[i]) error(found[i]);
   endtask
 
-  // Expected answer of a free or claim from the model: ALLOC_ECC when the
-  // block's superblock is out of use (also when this operation found it so).
-  function automatic ilx_alloc_status_e expect_status(int unsigned p, ilx_alloc_op_e op,
-                                                      int unsigned order, int unsigned base);
-    if (!model[p].valid_block(base, order)) return ALLOC_BAD_BLOCK;
-    // ACL pools claim only under an open repair, into a superblock under rebuild;
-    // one out of use and left out of the repair answers ALLOC_ECC
-    if (op == ALLOC_OP_CLAIM && p >= NUM_LPM_POOLS) begin
-      if (!model[p].rb_open) return ALLOC_BAD_BLOCK;
-      if (model[p].dead_sb[base/64] && !model[p].rb_sb[base/64]) return ALLOC_ECC;
-      if (!model[p].rb_sb[base/64]) return ALLOC_BAD_BLOCK;
-      return model[p].block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
-    end
-    if (model[p].dead_sb[base/64]) return ALLOC_ECC;
-    if (op == ALLOC_OP_CLAIM) return model[p].block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
-    return (model[p].is_block(base, order) && !pending[p].exists(base)) ? ALLOC_OK :
-        ALLOC_BAD_BLOCK;
-  endfunction
+  // Response checks against a pool's model, in a class so that Verilator keeps them out of
+  // line: inlined into each of the pool_op calls, they were a large part of the C++.
+  class rsp_check;
+    // Expected answer of a free or claim from the model: ALLOC_ECC when the
+    // block's superblock is out of use (also when this operation found it so).
+    static function ilx_alloc_status_e expect_status(alloc_pool_model pool_model, bit queued,
+                                                        int unsigned p, ilx_alloc_op_e op,
+                                                        int unsigned order, int unsigned base);
+      if (!pool_model.valid_block(base, order)) return ALLOC_BAD_BLOCK;
+      // ACL pools claim only under an open repair, into a superblock under rebuild;
+      // one out of use and left out of the repair answers ALLOC_ECC
+      if (op == ALLOC_OP_CLAIM && p >= NUM_LPM_POOLS) begin
+        if (!pool_model.rb_open) return ALLOC_BAD_BLOCK;
+        if (pool_model.dead_sb[base/64] && !pool_model.rb_sb[base/64]) return ALLOC_ECC;
+        if (!pool_model.rb_sb[base/64]) return ALLOC_BAD_BLOCK;
+        return pool_model.block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
+      end
+      if (pool_model.dead_sb[base/64]) return ALLOC_ECC;
+      if (op == ALLOC_OP_CLAIM)
+        return pool_model.block_free(base, order) ? ALLOC_OK : ALLOC_BAD_BLOCK;
+      return (pool_model.is_block(base, order) && !queued) ? ALLOC_OK : ALLOC_BAD_BLOCK;
+    endfunction
 
-  function automatic void check_rsp(int unsigned p, ilx_alloc_op_e op, int unsigned order,
-                                    int unsigned base, ilx_alloc_status_e status,
-                                    int unsigned rsp_base, bit uncorr_now);
-    string msg;
-    ilx_alloc_status_e expect_st;
-    if (op == ALLOC_OP_ALLOC) begin
-      if (status == ALLOC_OK) begin
-        msg = model[p].take(rsp_base, order);
-        if (msg != "") error($sformatf("pool %0d alloc order %0d: %s", p, order, msg));
-      end else if (status == ALLOC_OOM) begin
-        // an unreadable map word makes the alloc pick again, so no exemption
-        if (model[p].has_fit(order))
-          error($sformatf("pool %0d alloc order %0d: OOM with a free block", p, order));
-        if (pending[p].size() != 0 && order <= 6)
-          error($sformatf("pool %0d alloc order %0d: OOM with %0d deferred blocks queued", p,
-                          order, pending[p].size()));
+    // One response against the pool's model, which it updates; the failures come back in found.
+    static function void check_rsp(alloc_pool_model pool_model, int unsigned queued_count,
+                                      bit base_queued, bit ecc_allowed, int unsigned p,
+                                      ilx_alloc_op_e op, int unsigned order, int unsigned base,
+                                      ilx_alloc_status_e status, int unsigned rsp_base,
+                                      bit uncorr_now, output string found[$]);
+      string msg;
+      ilx_alloc_status_e expect_st;
+      if (op == ALLOC_OP_ALLOC) begin
+        if (status == ALLOC_OK) begin
+          msg = pool_model.take(rsp_base, order);
+          if (msg != "") found.push_back($sformatf("pool %0d alloc order %0d: %s", p, order, msg));
+        end else if (status == ALLOC_OOM) begin
+          // an unreadable map word makes the alloc pick again, so no exemption
+          if (pool_model.has_fit(order))
+            found.push_back($sformatf("pool %0d alloc order %0d: OOM with a free block", p, order));
+          if (queued_count != 0 && order <= 6)
+            found.push_back($sformatf(
+                "pool %0d alloc order %0d: OOM with %0d deferred blocks queued", p, order,
+                queued_count));
+        end else begin
+          found.push_back($sformatf("pool %0d alloc: status %s", p, status.name()));
+        end
+      end else if (op == ALLOC_OP_RB_OPEN || op == ALLOC_OP_RB_END) begin
+        if (p < NUM_LPM_POOLS || pool_model.rb_open != (op == ALLOC_OP_RB_END)) begin
+          if (status != ALLOC_BAD_BLOCK)
+            found.push_back($sformatf("pool %0d %s: %s, expected ALLOC_BAD_BLOCK", p, op.name(),
+                                      status.name()));
+        end else if (status != ALLOC_OK) begin
+          found.push_back($sformatf("pool %0d %s: %s", p, op.name(), status.name()));
+        end else if (op == ALLOC_OP_RB_OPEN) begin
+          if (queued_count != 0)
+            found.push_back($sformatf("pool %0d repair opened with %0d deferred frees queued", p,
+                                      queued_count));
+          expect_st = ALLOC_OK;
+          if (rsp_base != pool_model.repair_open())
+            found.push_back($sformatf("pool %0d repair open: %0d superblocks taken", p, rsp_base));
+        end else begin
+          if (rsp_base != pool_model.repair_end())
+            found.push_back($sformatf("pool %0d repair end: %0d free words returned", p, rsp_base));
+        end
+      end else if (op == ALLOC_OP_CLAIM && p >= NUM_LPM_POOLS && uncorr_now) begin
+        // the claim read its rebuilt map word back unreadable: left out
+        if (status != ALLOC_ECC || pool_model.rb_sb[base/64])
+          found.push_back($sformatf("pool %0d claim %0d/%0d reading an unreadable word: %s", p,
+                                    base, order, status.name()));
       end else begin
-        error($sformatf("pool %0d alloc: status %s", p, status.name()));
+        expect_st = expect_status(pool_model, base_queued, p, op, order, base);
+        if (status != expect_st) begin
+          found.push_back($sformatf("pool %0d %s %0d/%0d: %s, expected %s", p, op.name(), base,
+                                    order, status.name(), expect_st.name()));
+        end else if (status == ALLOC_OK && op == ALLOC_OP_CLAIM) begin
+          msg = (p >= NUM_LPM_POOLS) ? pool_model.claim(base, order) : pool_model.take(base, order);
+          if (msg != "")
+            found.push_back($sformatf("pool %0d claim %0d/%0d: %s", p, base, order, msg));
+        end else if (status == ALLOC_OK) begin
+          pool_model.release_block(base, order);
+        end
       end
-    end else if (op == ALLOC_OP_RB_OPEN || op == ALLOC_OP_RB_END) begin
-      if (p < NUM_LPM_POOLS || model[p].rb_open != (op == ALLOC_OP_RB_END)) begin
-        if (status != ALLOC_BAD_BLOCK)
-          error($sformatf("pool %0d %s: %s, expected ALLOC_BAD_BLOCK", p, op.name(), status.name()));
-      end else if (status != ALLOC_OK) begin
-        error($sformatf("pool %0d %s: %s", p, op.name(), status.name()));
-      end else if (op == ALLOC_OP_RB_OPEN) begin
-        if (pending[p].size() != 0)
-          error($sformatf("pool %0d repair opened with %0d deferred frees queued", p,
-                          pending[p].size()));
-        expect_st = ALLOC_OK;
-        if (rsp_base != model[p].repair_open())
-          error($sformatf("pool %0d repair open: %0d superblocks taken", p, rsp_base));
-      end else begin
-        if (rsp_base != model[p].repair_end())
-          error($sformatf("pool %0d repair end: %0d free words returned", p, rsp_base));
-      end
-    end else if (op == ALLOC_OP_CLAIM && p >= NUM_LPM_POOLS && uncorr_now) begin
-      // the claim read its rebuilt map word back unreadable: left out
-      if (status != ALLOC_ECC || model[p].rb_sb[base/64])
-        error($sformatf("pool %0d claim %0d/%0d reading an unreadable word: %s", p, base, order,
-                        status.name()));
-    end else begin
-      expect_st = expect_status(p, op, order, base);
-      if (status != expect_st) begin
-        error($sformatf("pool %0d %s %0d/%0d: %s, expected %s", p, op.name(), base, order,
-                        status.name(), expect_st.name()));
-      end else if (status == ALLOC_OK && op == ALLOC_OP_CLAIM) begin
-        msg = (p >= NUM_LPM_POOLS) ? model[p].claim(base, order) : model[p].take(base, order);
-        if (msg != "") error($sformatf("pool %0d claim %0d/%0d: %s", p, base, order, msg));
-      end else if (status == ALLOC_OK) begin
-        model[p].release_block(base, order);
-      end
-    end
-    if (uncorr_now && !allow_ecc[p]) error($sformatf("pool %0d: unexpected uncorrectable read", p));
-  endfunction
+      if (uncorr_now && !ecc_allowed)
+        found.push_back($sformatf("pool %0d: unexpected uncorrectable read", p));
+    endfunction
+  endclass
 
   task automatic lpm_defer(input int unsigned p, input int unsigned base, input int unsigned order);
     int unsigned cycles;
@@ -406,7 +422,7 @@ module tb_alloc;
     expect_ok = p >= POOL_CUT0 && p <= POOL_RULE && model[p].is_block(base, order) &&
         !pending[p].exists(base) && !model[p].dead_sb[base/64];
     expect_st = !(p >= POOL_CUT0 && p <= POOL_RULE) ? ALLOC_BAD_BLOCK :
-        expect_status(p, ALLOC_OP_FREE, order, base);
+        rsp_check::expect_status(model[p], pending[p].exists(base), p, ALLOC_OP_FREE, order, base);
     if (expect_ok) pending[p][base] = 1'b1;
     cycles = 0;
     while (!abort_traffic) begin
