@@ -96,24 +96,34 @@ module tb_commit
 
   int unsigned tests_passed = 0;
   int unsigned tests_failed = 0;
-  int unsigned errors = 0;
+
+  // Errors of the running test. A class, as Verilator keeps class methods out of line and
+  // check has several hundred call sites.
+  class error_log;
+    int unsigned count = 0;
+    function void check(input bit cond, input string what, input time at);
+      if (!cond) begin
+        count++;
+        if (count <= 20) $display("%0t ERROR: %s", at, what);
+      end
+    endfunction
+  endclass
+
+  error_log errors = new;
 
   function automatic void check(input bit cond, input string what);
-    if (!cond) begin
-      errors++;
-      if (errors <= 20) $display("%0t ERROR: %s", $time, what);
-    end
+    errors.check(cond, what, $time);
   endfunction
 
   task automatic finish_test(input string name);
-    if (errors == 0) begin
+    if (errors.count == 0) begin
       tests_passed++;
       $display("PASS %s", name);
     end else begin
       tests_failed++;
-      $display("FAIL %s (%0d errors)", name, errors);
+      $display("FAIL %s (%0d errors)", name, errors.count);
     end
-    errors = 0;
+    errors.count = 0;
   endtask
 
   task automatic reset_dut();
@@ -349,6 +359,7 @@ module tb_commit
 
   // Expected range check, from the command table of the interface spec.
   function automatic bit cmd_is_bad(input ilx_acl_cmd_t acl_cmd);
+    /*verilator no_inline_task*/  // pure; one C++ function rather than a copy per call
     case (acl_cmd.opcode)
       OP_ACL_ALLOC: return acl_cmd.pool > 6 || acl_cmd.order > 6;
       OP_ACL_REBUILD: return acl_cmd.pool > 6;
