@@ -51,6 +51,7 @@ package ilx_acl_pkg;
   endfunction
 
   function automatic logic [127:0] top_mask(int unsigned width, int unsigned len);
+    /*verilator no_inline_task*/  // called at many sites: one copy
     logic [127:0] ones;
     ones = (width == 128) ? '1 : ((128'd1 << width) - 1);
     if (len == 0) return '0;

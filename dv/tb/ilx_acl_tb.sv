@@ -57,6 +57,7 @@ package ilx_acl_tb_pkg;
   // Command encoding (interface specification, Commands)
   // ---------------------------------------------------------------------------
   function automatic logic [AXIS_W-1:0] acl_header(ilx_opcode_e code, int unsigned nbeats);
+    /*verilator no_inline_task*/  // called at many sites: one copy
     ilx_cmd_hdr_t h;
     h = '0;
     h.code = code;
@@ -65,6 +66,7 @@ package ilx_acl_tb_pkg;
   endfunction
 
   function automatic logic [AXIS_W-1:0] alloc_beat(int unsigned pool, int unsigned order);
+    /*verilator no_inline_task*/  // called at many sites: one copy
     ilx_cmd_alloc_body_t b;
     b = '0;
     b.pool = 3'(pool);
@@ -74,6 +76,7 @@ package ilx_acl_tb_pkg;
 
   function automatic logic [AXIS_W-1:0] free_beat(int unsigned pool, int unsigned base,
                                                   int unsigned order);
+    /*verilator no_inline_task*/  // called at many sites: one copy
     ilx_cmd_free_body_t b;
     b = '0;
     b.pool = 3'(pool);
@@ -84,6 +87,7 @@ package ilx_acl_tb_pkg;
 
   function automatic logic [AXIS_W-1:0] node_beat(int unsigned level, int unsigned row,
                                                   ilx_cut_node_t node);
+    /*verilator no_inline_task*/  // called at many sites: one copy
     ilx_cmd_node_body_t b;
     b = '0;
     b.level = 3'(level);
@@ -95,6 +99,7 @@ package ilx_acl_tb_pkg;
   function automatic void rule_beats(int unsigned bank, int unsigned row, ilx_rule_t rule,
                                      output logic [AXIS_W-1:0] beat0,
                                      output logic [AXIS_W-1:0] beat1);
+    /*verilator no_inline_task*/  // called at many sites: one copy
     ilx_cmd_rule_body_t b;
     ilx_cmd_rule_beat1_t b1;
     logic [RULE_DATA_W-1:0] bits;
@@ -110,6 +115,7 @@ package ilx_acl_tb_pkg;
   endfunction
 
   function automatic logic [AXIS_W-1:0] flip_beat(int unsigned table_id, ilx_acl_root_t root);
+    /*verilator no_inline_task*/  // called at many sites: one copy
     ilx_cmd_flip_body_t b;
     b = '0;
     b.table_id = ACL_TABLE_W'(table_id);
@@ -119,6 +125,7 @@ package ilx_acl_tb_pkg;
 
   // ACL_REBUILD: phase [32] (0 start, 1 end), pool [37:35].
   function automatic logic [AXIS_W-1:0] rebuild_beat(int unsigned pool, bit phase_end);
+    /*verilator no_inline_task*/  // called at many sites: one copy
     logic [AXIS_W-1:0] b;
     b = acl_header(OP_ACL_REBUILD_CODE, 1);
     b[32] = phase_end;
@@ -129,6 +136,7 @@ package ilx_acl_tb_pkg;
   // ACL_CLAIM: order [34:32], base [46:35], pool [49:47] (as ACL_FREE).
   function automatic logic [AXIS_W-1:0] claim_beat(int unsigned pool, int unsigned base,
                                                    int unsigned order);
+    /*verilator no_inline_task*/  // called at many sites: one copy
     logic [AXIS_W-1:0] b;
     b = acl_header(OP_ACL_CLAIM_CODE, 1);
     b[34:32] = 3'(order);

@@ -63,6 +63,7 @@ endfunction
 function automatic int unsigned route_pool_depth(int unsigned pool,
                                                  int unsigned node_depth = TB_NODE_DEPTH,
                                                  int unsigned result_depth = TB_RESULT_DEPTH);
+  /*verilator no_inline_task*/  // called at many sites: one copy
   return (pool == POOL_RESULT) ? result_depth : tb_node_bank_depth(node_depth, pool);
 endfunction
 
@@ -109,7 +110,8 @@ endfunction
 
 // One measured figure per line: "METRIC name value target". A target ">=N", "<=N" or "N"
 // is checked, and a miss fails the run; "info" and other words are printed only.
-function automatic void tb_metric(string name, real value, string target);
+function automatic string metric_line(string name, real value, string target);
+  /*verilator no_inline_task*/  // called at many sites: one copy
   string op = target.len() > 2 ? target.substr(0, 1) : "";
   bit is_bound = op == ">=" || op == "<=";
   bit is_exact = target.len() > 0 && target[0] >= 8'h30 && target[0] <= 8'h39;  // a digit
@@ -118,7 +120,13 @@ function automatic void tb_metric(string name, real value, string target);
   else $display("METRIC %s %0.2f %s", name, value, target);
   if ((op == ">=" && value < bound) || (op == "<=" && value > bound) ||
       (!is_bound && is_exact && value != bound))
-    tb_error($sformatf("target missed: %s is %0g, target %s", name, value, target));
+    return $sformatf("target missed: %s is %0g, target %s", name, value, target);
+  return "";
+endfunction
+
+function automatic void tb_metric(string name, real value, string target);
+  string miss = metric_line(name, value, target);  // prints the METRIC line
+  if (miss != "") tb_error(miss);
 endfunction
 
 // Uniform integer in [lo, hi] from the simulator's seeded generator.
@@ -136,6 +144,7 @@ endfunction
 
 // Top len bits of a 64-bit MSB-aligned value, the rest cleared.
 function automatic logic [63:0] prefix_mask(logic [63:0] value, int unsigned len);
+  /*verilator no_inline_task*/  // called at many sites: one copy
   if (len == 0) return '0;
   if (len >= 64) return value;
   return value & ~(64'hFFFF_FFFF_FFFF_FFFF >> len);
