@@ -1,5 +1,5 @@
 // Test-plan cover points (coverage notes, Test plan): a monitor of the ilx_top ports, bound
-// into the testbench top, one `cover property` per point; counted with --coverage-user.
+// into the testbench top, one `cover` per point; counted with --coverage-user.
 `timescale 1ps / 1ps
 `include "ilx_tb_defs.svh"
 
@@ -75,7 +75,7 @@ module ilx_tb_cover
     logic [AXIS_W-1:0] beat0;
   } cmd_rec_t;
 
-  // One pulse per observed event; each has a cover property below.
+  // One pulse per observed event; each has a cover point below.
   typedef struct packed {
     // corner cases of the requirements
     logic delete_output_stalled;
@@ -734,228 +734,127 @@ module ilx_tb_cover
   // ---------------------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------------------
-  cp_delete_output_stalled :
-  cover property (@(posedge clk) ev.delete_output_stalled);
-  cp_grow64_looked_up :
-  cover property (@(posedge clk) ev.grow64_looked_up);
-  cp_delete_last_prefix :
-  cover property (@(posedge clk) ev.delete_last_prefix);
-  cp_acl_oom_partway :
-  cover property (@(posedge clk) ev.acl_oom_partway);
-  cp_acl_oom_freed :
-  cover property (@(posedge clk) ev.acl_oom_freed);
-  cp_node_ue_lookup :
-  cover property (@(posedge clk) ev.node_ue_lookup);
-  cp_node_ue_logged :
-  cover property (@(posedge clk) ev.node_ue_logged);
+  // Immediate covers in one clocked block: ev changes only by NBA, so each reads the value
+  // a concurrent cover would sample, and the block checks assertion control once a cycle,
+  // not once a point.
+  always @(posedge clk) begin
+    cp_delete_output_stalled : cover (ev.delete_output_stalled);
+    cp_grow64_looked_up : cover (ev.grow64_looked_up);
+    cp_delete_last_prefix : cover (ev.delete_last_prefix);
+    cp_acl_oom_partway : cover (ev.acl_oom_partway);
+    cp_acl_oom_freed : cover (ev.acl_oom_freed);
+    cp_node_ue_lookup : cover (ev.node_ue_lookup);
+    cp_node_ue_logged : cover (ev.node_ue_logged);
 
-  cp_cmd_route_insert :
-  cover property (@(posedge clk) ev.cmd_code[OP_ROUTE_INSERT]);
-  cp_cmd_route_delete :
-  cover property (@(posedge clk) ev.cmd_code[OP_ROUTE_DELETE]);
-  cp_cmd_route_flush :
-  cover property (@(posedge clk) ev.cmd_code[OP_ROUTE_FLUSH]);
-  cp_cmd_acl_alloc :
-  cover property (@(posedge clk) ev.cmd_code[OP_ACL_ALLOC]);
-  cp_cmd_acl_free :
-  cover property (@(posedge clk) ev.cmd_code[OP_ACL_FREE]);
-  cp_cmd_acl_write_node :
-  cover property (@(posedge clk) ev.cmd_code[OP_ACL_WRITE_NODE]);
-  cp_cmd_acl_write_rule :
-  cover property (@(posedge clk) ev.cmd_code[OP_ACL_WRITE_RULE]);
-  cp_cmd_acl_flip :
-  cover property (@(posedge clk) ev.cmd_code[OP_ACL_FLIP]);
-  cp_cmd_route_reclaim :
-  cover property (@(posedge clk) ev.cmd_code[OP_ROUTE_RECLAIM]);
-  cp_cmd_unknown_code :
-  cover property (@(posedge clk) ev.cmd_code[0] || (|ev.cmd_code[14:12]));
-  cp_cmd_acl_rebuild :
-  cover property (@(posedge clk) ev.cmd_code[CODE_ACL_REBUILD]);
-  cp_cmd_acl_claim :
-  cover property (@(posedge clk) ev.cmd_code[CODE_ACL_CLAIM]);
-  cp_cmd_stray_continuation :
-  cover property (@(posedge clk) ev.cmd_code[OP_CONT]);
+    cp_cmd_route_insert : cover (ev.cmd_code[OP_ROUTE_INSERT]);
+    cp_cmd_route_delete : cover (ev.cmd_code[OP_ROUTE_DELETE]);
+    cp_cmd_route_flush : cover (ev.cmd_code[OP_ROUTE_FLUSH]);
+    cp_cmd_acl_alloc : cover (ev.cmd_code[OP_ACL_ALLOC]);
+    cp_cmd_acl_free : cover (ev.cmd_code[OP_ACL_FREE]);
+    cp_cmd_acl_write_node : cover (ev.cmd_code[OP_ACL_WRITE_NODE]);
+    cp_cmd_acl_write_rule : cover (ev.cmd_code[OP_ACL_WRITE_RULE]);
+    cp_cmd_acl_flip : cover (ev.cmd_code[OP_ACL_FLIP]);
+    cp_cmd_route_reclaim : cover (ev.cmd_code[OP_ROUTE_RECLAIM]);
+    cp_cmd_unknown_code : cover (ev.cmd_code[0] || (|ev.cmd_code[14:12]));
+    cp_cmd_acl_rebuild : cover (ev.cmd_code[CODE_ACL_REBUILD]);
+    cp_cmd_acl_claim : cover (ev.cmd_code[CODE_ACL_CLAIM]);
+    cp_cmd_stray_continuation : cover (ev.cmd_code[OP_CONT]);
 
-  cp_cpl_ok :
-  cover property (@(posedge clk) ev.cpl_status[ST_OK]);
-  cp_cpl_replaced :
-  cover property (@(posedge clk) ev.cpl_status[ST_REPLACED]);
-  cp_cpl_not_found :
-  cover property (@(posedge clk) ev.cpl_status[ST_NOT_FOUND]);
-  cp_cpl_out_of_memory :
-  cover property (@(posedge clk) ev.cpl_status[ST_OUT_OF_MEMORY]);
-  cp_cpl_bad_length :
-  cover property (@(posedge clk) ev.cpl_status[ST_BAD_LENGTH]);
-  cp_cpl_bad_vrf :
-  cover property (@(posedge clk) ev.cpl_status[ST_BAD_VRF]);
-  cp_cpl_bad_command :
-  cover property (@(posedge clk) ev.cpl_status[ST_BAD_COMMAND]);
-  cp_cpl_ecc_error :
-  cover property (@(posedge clk) ev.cpl_status[ST_ECC_ERROR]);
-  cp_cpl_bad_block :
-  cover property (@(posedge clk) ev.cpl_status[ST_BAD_BLOCK]);
+    cp_cpl_ok : cover (ev.cpl_status[ST_OK]);
+    cp_cpl_replaced : cover (ev.cpl_status[ST_REPLACED]);
+    cp_cpl_not_found : cover (ev.cpl_status[ST_NOT_FOUND]);
+    cp_cpl_out_of_memory : cover (ev.cpl_status[ST_OUT_OF_MEMORY]);
+    cp_cpl_bad_length : cover (ev.cpl_status[ST_BAD_LENGTH]);
+    cp_cpl_bad_vrf : cover (ev.cpl_status[ST_BAD_VRF]);
+    cp_cpl_bad_command : cover (ev.cpl_status[ST_BAD_COMMAND]);
+    cp_cpl_ecc_error : cover (ev.cpl_status[ST_ECC_ERROR]);
+    cp_cpl_bad_block : cover (ev.cpl_status[ST_BAD_BLOCK]);
 
-  cp_insert_ok :
-  cover property (@(posedge clk) ev.insert_ok);
-  cp_insert_replaced :
-  cover property (@(posedge clk) ev.insert_replaced);
-  cp_insert_oom :
-  cover property (@(posedge clk) ev.insert_oom);
-  cp_insert_bad_length :
-  cover property (@(posedge clk) ev.insert_bad_length);
-  cp_insert_bad_vrf :
-  cover property (@(posedge clk) ev.insert_bad_vrf);
-  cp_insert_ecc_error :
-  cover property (@(posedge clk) ev.insert_ecc_error);
-  cp_delete_ok :
-  cover property (@(posedge clk) ev.delete_ok);
-  cp_delete_not_found :
-  cover property (@(posedge clk) ev.delete_not_found);
-  cp_delete_ecc_error :
-  cover property (@(posedge clk) ev.delete_ecc_error);
-  cp_default_insert :
-  cover property (@(posedge clk) ev.default_insert);
-  cp_flush_ok :
-  cover property (@(posedge clk) ev.flush_ok);
-  cp_acl_alloc_ok :
-  cover property (@(posedge clk) ev.acl_alloc_ok);
-  cp_acl_alloc_oom :
-  cover property (@(posedge clk) ev.acl_alloc_oom);
-  cp_acl_free_ok :
-  cover property (@(posedge clk) ev.acl_free_ok);
-  cp_acl_free_bad_block :
-  cover property (@(posedge clk) ev.acl_free_bad_block);
-  cp_acl_free_ecc_error :
-  cover property (@(posedge clk) ev.acl_free_ecc_error);
-  cp_acl_node_bad_command :
-  cover property (@(posedge clk) ev.acl_node_bad_command);
-  cp_acl_flip_ok :
-  cover property (@(posedge clk) ev.acl_flip_ok);
-  cp_bad_command_framing :
-  cover property (@(posedge clk) ev.bad_command_framing);
+    cp_insert_ok : cover (ev.insert_ok);
+    cp_insert_replaced : cover (ev.insert_replaced);
+    cp_insert_oom : cover (ev.insert_oom);
+    cp_insert_bad_length : cover (ev.insert_bad_length);
+    cp_insert_bad_vrf : cover (ev.insert_bad_vrf);
+    cp_insert_ecc_error : cover (ev.insert_ecc_error);
+    cp_delete_ok : cover (ev.delete_ok);
+    cp_delete_not_found : cover (ev.delete_not_found);
+    cp_delete_ecc_error : cover (ev.delete_ecc_error);
+    cp_default_insert : cover (ev.default_insert);
+    cp_flush_ok : cover (ev.flush_ok);
+    cp_acl_alloc_ok : cover (ev.acl_alloc_ok);
+    cp_acl_alloc_oom : cover (ev.acl_alloc_oom);
+    cp_acl_free_ok : cover (ev.acl_free_ok);
+    cp_acl_free_bad_block : cover (ev.acl_free_bad_block);
+    cp_acl_free_ecc_error : cover (ev.acl_free_ecc_error);
+    cp_acl_node_bad_command : cover (ev.acl_node_bad_command);
+    cp_acl_flip_ok : cover (ev.acl_flip_ok);
+    cp_bad_command_framing : cover (ev.bad_command_framing);
 
-  cp_reclaim_ok :
-  cover property (@(posedge clk) ev.reclaim_ok);
-  cp_key_during_reclaim :
-  cover property (@(posedge clk) ev.key_during_reclaim);
-  cp_full_rate_reclaim :
-  cover property (@(posedge clk) ev.full_rate_reclaim);
-  cp_reclaim_after_route_ue :
-  cover property (@(posedge clk) ev.reclaim_after_route_ue);
-  cp_reclaim_returns_words :
-  cover property (@(posedge clk) ev.reclaim_returns_words);
-  cp_reclaim_after_map_ue :
-  cover property (@(posedge clk) ev.reclaim_after_map_ue);
-  cp_insert_after_map_ue :
-  cover property (@(posedge clk) ev.insert_after_map_ue);
-  cp_map_ue_route_logged :
-  cover property (@(posedge clk) ev.map_ue_route_logged);
-  cp_map_ue_acl_logged :
-  cover property (@(posedge clk) ev.map_ue_acl_logged);
-  cp_delete_scratch :
-  cover property (@(posedge clk) ev.delete_scratch);
-  cp_delete_scratch_again :
-  cover property (@(posedge clk) ev.delete_scratch_again);
-  cp_acl_level5_cut_written :
-  cover property (@(posedge clk) ev.acl_level5_cut_written);
-  cp_acl_level5_hit :
-  cover property (@(posedge clk) ev.acl_level5_hit);
+    cp_reclaim_ok : cover (ev.reclaim_ok);
+    cp_key_during_reclaim : cover (ev.key_during_reclaim);
+    cp_full_rate_reclaim : cover (ev.full_rate_reclaim);
+    cp_reclaim_after_route_ue : cover (ev.reclaim_after_route_ue);
+    cp_reclaim_returns_words : cover (ev.reclaim_returns_words);
+    cp_reclaim_after_map_ue : cover (ev.reclaim_after_map_ue);
+    cp_insert_after_map_ue : cover (ev.insert_after_map_ue);
+    cp_map_ue_route_logged : cover (ev.map_ue_route_logged);
+    cp_map_ue_acl_logged : cover (ev.map_ue_acl_logged);
+    cp_delete_scratch : cover (ev.delete_scratch);
+    cp_delete_scratch_again : cover (ev.delete_scratch_again);
+    cp_acl_level5_cut_written : cover (ev.acl_level5_cut_written);
+    cp_acl_level5_hit : cover (ev.acl_level5_hit);
 
-  cp_acl_rebuild_start_ok :
-  cover property (@(posedge clk) ev.acl_rebuild_start_ok);
-  cp_acl_rebuild_end_ok :
-  cover property (@(posedge clk) ev.acl_rebuild_end_ok);
-  cp_acl_rebuild_bad_command :
-  cover property (@(posedge clk) ev.acl_rebuild_bad_command);
-  cp_acl_claim_ok :
-  cover property (@(posedge clk) ev.acl_claim_ok);
-  cp_acl_claim_bad_block :
-  cover property (@(posedge clk) ev.acl_claim_bad_block);
-  cp_acl_claim_ecc_error :
-  cover property (@(posedge clk) ev.acl_claim_ecc_error);
-  cp_result_fifo_marked :
-  cover property (@(posedge clk) ev.result_fifo_marked);
-  cp_cmd_fifo_ue_packet :
-  cover property (@(posedge clk) ev.cmd_fifo_ue_packet);
-  cp_cpl_fifo_ecc :
-  cover property (@(posedge clk) ev.cpl_fifo_ecc);
-  cp_fifo_ue_logged :
-  cover property (@(posedge clk) ev.fifo_ue_logged);
+    cp_acl_rebuild_start_ok : cover (ev.acl_rebuild_start_ok);
+    cp_acl_rebuild_end_ok : cover (ev.acl_rebuild_end_ok);
+    cp_acl_rebuild_bad_command : cover (ev.acl_rebuild_bad_command);
+    cp_acl_claim_ok : cover (ev.acl_claim_ok);
+    cp_acl_claim_bad_block : cover (ev.acl_claim_bad_block);
+    cp_acl_claim_ecc_error : cover (ev.acl_claim_ecc_error);
+    cp_result_fifo_marked : cover (ev.result_fifo_marked);
+    cp_cmd_fifo_ue_packet : cover (ev.cmd_fifo_ue_packet);
+    cp_cpl_fifo_ecc : cover (ev.cpl_fifo_ecc);
+    cp_fifo_ue_logged : cover (ev.fifo_ue_logged);
 
-  cp_ce_log_nonempty :
-  cover property (@(posedge clk) ev.ce_log_nonempty);
-  cp_ce_log_overflow :
-  cover property (@(posedge clk) ev.ce_log_overflow);
-  cp_ue_log_nonempty :
-  cover property (@(posedge clk) ev.ue_log_nonempty);
-  cp_ue_log_overflow :
-  cover property (@(posedge clk) ev.ue_log_overflow);
-  cp_ce_repeat_filtered :
-  cover property (@(posedge clk) ev.ce_repeat_filtered);
-  cp_ue_repeat_filtered :
-  cover property (@(posedge clk) ev.ue_repeat_filtered);
-  cp_ce_relogged_after_clear :
-  cover property (@(posedge clk) ev.ce_relogged_after_clear);
-  cp_ecc_ctx_route :
-  cover property (@(posedge clk) ev.ecc_ctx_route);
-  cp_ecc_ctx_v6 :
-  cover property (@(posedge clk) ev.ecc_ctx_v6);
-  cp_ecc_ctx_none :
-  cover property (@(posedge clk) ev.ecc_ctx_none);
+    cp_ce_log_nonempty : cover (ev.ce_log_nonempty);
+    cp_ce_log_overflow : cover (ev.ce_log_overflow);
+    cp_ue_log_nonempty : cover (ev.ue_log_nonempty);
+    cp_ue_log_overflow : cover (ev.ue_log_overflow);
+    cp_ce_repeat_filtered : cover (ev.ce_repeat_filtered);
+    cp_ue_repeat_filtered : cover (ev.ue_repeat_filtered);
+    cp_ce_relogged_after_clear : cover (ev.ce_relogged_after_clear);
+    cp_ecc_ctx_route : cover (ev.ecc_ctx_route);
+    cp_ecc_ctx_v6 : cover (ev.ecc_ctx_v6);
+    cp_ecc_ctx_none : cover (ev.ecc_ctx_none);
 
-  cp_key_during_route_cmd :
-  cover property (@(posedge clk) ev.key_during_route_cmd);
-  cp_full_rate_route_churn :
-  cover property (@(posedge clk) ev.full_rate_route_churn);
-  cp_key_during_acl_flip :
-  cover property (@(posedge clk) ev.key_during_acl_flip);
-  cp_full_rate_acl_flip :
-  cover property (@(posedge clk) ev.full_rate_acl_flip);
-  cp_no_credit_stall :
-  cover property (@(posedge clk) ev.no_credit_stall);
-  cp_reset_keys_in_flight :
-  cover property (@(posedge clk) ev.reset_keys_in_flight);
-  cp_reset_cmd_outstanding :
-  cover property (@(posedge clk) ev.reset_cmd_outstanding);
-  cp_slot_ratio_16 :
-  cover property (@(posedge clk) ev.ratio16);
-  cp_slot_ratio_64 :
-  cover property (@(posedge clk) ev.ratio64);
-  cp_slot_ratio_256 :
-  cover property (@(posedge clk) ev.ratio256);
+    cp_key_during_route_cmd : cover (ev.key_during_route_cmd);
+    cp_full_rate_route_churn : cover (ev.full_rate_route_churn);
+    cp_key_during_acl_flip : cover (ev.key_during_acl_flip);
+    cp_full_rate_acl_flip : cover (ev.full_rate_acl_flip);
+    cp_no_credit_stall : cover (ev.no_credit_stall);
+    cp_reset_keys_in_flight : cover (ev.reset_keys_in_flight);
+    cp_reset_cmd_outstanding : cover (ev.reset_cmd_outstanding);
+    cp_slot_ratio_16 : cover (ev.ratio16);
+    cp_slot_ratio_64 : cover (ev.ratio64);
+    cp_slot_ratio_256 : cover (ev.ratio256);
 
-  cp_v4_hit :
-  cover property (@(posedge clk) ev.v4_hit);
-  cp_v6_hit :
-  cover property (@(posedge clk) ev.v6_hit);
-  cp_v4_hit_32 :
-  cover property (@(posedge clk) ev.v4_hit_32);
-  cp_v6_hit_deep :
-  cover property (@(posedge clk) ev.v6_hit_deep);
-  cp_vpn_hit :
-  cover property (@(posedge clk) ev.vpn_hit);
-  cp_default_hit :
-  cover property (@(posedge clk) ev.default_hit);
-  cp_route_miss :
-  cover property (@(posedge clk) ev.route_miss);
-  cp_acl_hit :
-  cover property (@(posedge clk) ev.acl_hit);
-  cp_acl_miss :
-  cover property (@(posedge clk) ev.acl_miss);
-  cp_acl_hit_rpb4 :
-  cover property (@(posedge clk) ev.acl_hit_rpb4);
-  cp_lpm_ecc :
-  cover property (@(posedge clk) ev.lpm_ecc);
-  cp_acl_ecc :
-  cover property (@(posedge clk) ev.acl_ecc);
-  cp_bad_vrf :
-  cover property (@(posedge clk) ev.bad_vrf);
-  cp_bad_acl_table :
-  cover property (@(posedge clk) ev.bad_acl_table);
-  cp_apb_error :
-  cover property (@(posedge clk) ev.apb_error);
-  cp_irq_high :
-  cover property (@(posedge clk) ev.irq_high);
+    cp_v4_hit : cover (ev.v4_hit);
+    cp_v6_hit : cover (ev.v6_hit);
+    cp_v4_hit_32 : cover (ev.v4_hit_32);
+    cp_v6_hit_deep : cover (ev.v6_hit_deep);
+    cp_vpn_hit : cover (ev.vpn_hit);
+    cp_default_hit : cover (ev.default_hit);
+    cp_route_miss : cover (ev.route_miss);
+    cp_acl_hit : cover (ev.acl_hit);
+    cp_acl_miss : cover (ev.acl_miss);
+    cp_acl_hit_rpb4 : cover (ev.acl_hit_rpb4);
+    cp_lpm_ecc : cover (ev.lpm_ecc);
+    cp_acl_ecc : cover (ev.acl_ecc);
+    cp_bad_vrf : cover (ev.bad_vrf);
+    cp_bad_acl_table : cover (ev.bad_acl_table);
+    cp_apb_error : cover (ev.apb_error);
+    cp_irq_high : cover (ev.irq_high);
+  end
+
 endmodule
 
 // Into the testbench top, on the ilx_top ports.
