@@ -26,7 +26,7 @@ How
   per-instance figure is printed too but not gated.
 - Exclusions: ``dv/coverage/exclusions.txt``, one ``file:line`` each with its reason. The
   script drops every point on an excluded line.
-- Cover points: the ``cover property`` statements of ``dv/tb/ilx_tb_cover.sv`` (user
+- Cover points: the ``cover`` statements of ``dv/tb/ilx_tb_cover.sv`` (user
   points, ``--coverage-user``), summed over every top-level run. The script lists hit /
   total and each miss; a miss fails the target unless ``dv/coverage/cover_known_misses.txt``
   names it with a reason.
