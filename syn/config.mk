@@ -65,5 +65,16 @@ ILX_CORE_UTILIZATION_ilx_lpm_result_stage = 30
 ILX_CORE_UTILIZATION_ilx_result_stage_fifo = 30
 export CORE_UTILIZATION = $(or $(ILX_CORE_UTILIZATION_$(ILX_UNIT)),40)
 
+# The ACL bucket's rule-bank macros take their clock from one leaf buffer over about 170 ps of
+# wire at BC (placement estimate), so each direct write-data bit needs hold buffers past the
+# macros' 50 ps hold time; global routing adds up to 70 ps more on 989 of them, which the
+# flow's repair after global route takes hours to buffer. Hold is repaired after CTS with a
+# 60 ps margin instead (setup on those paths has over 700 ps).
+ILX_CTS_HOLD_MARGIN_ilx_acl_bucket = 60
+ifneq ($(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT)),)
+export ILX_CTS_HOLD_MARGIN = $(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT))
+export POST_CTS_TCL = $(ILX_SYN_DIR)pnr_post_cts_hold.tcl
+endif
+
 # Per-corner slack, unrouted nets and cell figures for make pnr, after the final report.
 export POST_FINAL_REPORT_TCL = $(ILX_SYN_DIR)pnr_report.tcl
