@@ -109,8 +109,11 @@ It is one job list for `make -jN` (`dv/test.mk`): every unit and top-level build
 run, longest first by `dv/run_times.txt` (written by `make run-times` from the last run); with
 `formal` among the goals, the proofs join the runs in that list, by time with them, and
 with `mutants`, each mutant joins it behind the unmutated runs of its test. The
-builds carry line and user coverage, and each run writes its data beside its log, which
-`make coverage` merges without building or running anything. Verilator's C++ goes through
+builds carry line and user coverage (in the unit builds for `rtl/*.sv` only,
+`dv/unit/coverage_off.vlt`, as only those lines count), and each run writes its data beside its
+log, which `make coverage` merges without building or running anything. Testbench checks called
+from many places are class methods or functions kept out of line, since Verilator otherwise
+copies a module task into every call site. Verilator's C++ goes through
 ccache where it is installed, so a mutant's copy recompiles only the objects its one-line
 change touches. Every job count follows `make -j` (and `nproc` in `.ci/run`). C++ levels:
 the top-level builds compile their per-cycle code at -O1 (-O2 in the full-size `make perf`
@@ -173,7 +176,7 @@ the counts per unit and fails on a mutant that is neither killed nor waived, or 
 waived. A mutant's copy is built with the flags of `make test`'s build of its unit, so ccache
 serves every object that its one-line change leaves alone.
 
-Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 2561f2f,
+Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 2ea52ad,
 held to two cores (`taskset -c 0,1 bash .ci/run`).
 The churn mix is that of
 `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
@@ -246,12 +249,18 @@ before its ECC logs and completion FIFO moved into register files). `ilx_result_
 (`syn/`) is a layout harness that joins the result stage to the result FIFO, whose write data
 the stage's flops drive directly. The route engine control runs at 18% core utilization so
 that its 5,084 pins fit the die edge, the result stage and the harness at 30% so that the
-166.6 µm result-bank macros fit the core.
+166.6 µm result-bank macros fit the core. The ACL bucket's hold is repaired right after CTS with
+a 60 ps margin (`syn/pnr_post_cts_hold.tcl`): its rule-bank macros take their clock from one
+leaf buffer over a long wire, which global routing makes slower still, so the flow's own repair
+after CTS left 989 write-data endpoints up to 67 ps short after global route, and its repair
+there had not finished after more than an hour; with the margin, global route finds 87, fixed
+by 103 buffers.
 
 Runs that stand for this commit: `make pnr PNR_UNITS=<unit>` on commit 02e45e7 (`ilx_key`,
 `ilx_alloc_dfl`) or b512e5a (the others), whose RTL and layout settings for these units are this
-commit's (the RTL is unchanged since 13fd9b5; since 02e45e7 only `ilx_regs`' utilization
-changed in `syn/config.mk`), two units at a time on a machine shared with other builds:
+commit's (the RTL is unchanged since 13fd9b5; since 02e45e7 `syn/config.mk` changed only
+`ilx_regs`' utilization and the ACL bucket's hold margin), two or three units at a time on a
+machine shared with other builds:
 
 | unit (`make pnr PNR_UNITS=...`) | cells | setup WNS WC / BC | hold WNS WC / BC | router DRC | unrouted nets | run time |
 |---|---|---|---|---|---|---|
@@ -263,6 +272,8 @@ changed in `syn/config.mk`), two units at a time on a machine shared with other 
 | `ilx_result_stage_fifo` (harness: result stage, RESULT_DEPTH 2048, into the result FIFO; 5 macros) | 4,911 | +1,024.3 / +1,379.8 ps | +57.5 / +22.9 ps | 0 | 0 | 47 min |
 | `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | 7,098 | +1,189.2 / +1,379.2 ps | +70.9 / +32.5 ps | 0 | 0 | 36 min |
 | `ilx_lpm_result_stage` (RESULT_DEPTH 2048, 3 macros) | 2,602 | +1,063.3 / +1,366.2 ps | +60.7 / +25.1 ps | 0 | 0 | 36 min |
+| `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8,514 | +1,067.7 / +1,305.4 ps | +81.4 / +36.3 ps | 0 | 0 | 115 min |
+| `ilx_lpm_node_stage` (level 0, BANK_DEPTH 1024, 4 macros) | 10,903 | +597.3 / +1,308.0 ps | +49.1 / +16.2 ps | 0 | 0 | 94 min |
 
 The harness `ilx_result_stage_fifo` holds the path with the least hold margin before placement
 (`make synth`: +0.5 ps at BC, the result stage's flop into the result FIFO's register-file write
@@ -283,8 +294,6 @@ current commit; units without a row have no passing run on a recent commit (know
 | `ilx_key` | earlier than acebb04 | 2,115 | +1,221 / +1,373 ps | +85 / +38 ps | 0 | 0 |
 | `ilx_acl_cut_stage` (level 0, CUT_DEPTH 512, 4 macros) | earlier than acebb04 | 7,098 | +1,189 / +1,379 ps | +71 / +33 ps | 0 | 0 |
 | `ilx_lpm_result_stage` (RESULT_DEPTH 2048, 3 macros) | acebb04 | 2,592 | +1,170 / +1,368 ps | +59 / +25 ps | 0 | 0 |
-| `ilx_lpm_node_stage` (level 0, BANK_DEPTH 1024, 4 macros) | acebb04 | 10,644 | +550 / +1,285 ps | +45 / +13 ps | 0 | 0 |
-| `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8bd60e4 | 8,514 | +1,068 / +1,305 ps | +81 / +36 ps | 0 | 0 |
 | `ilx_alloc_dfl` | f7c346f | 11,578 | +480 / +1,241 ps | +111 / +51 ps | 0 | 0 |
 | `ilx_lpm_upd_node_copy` | f7c346f | 2,393 | +1,328 / +1,689 ps | +98 / +43 ps | 0 | 0 |
 | `ilx_lpm_upd_result_copy` | f7c346f | 2,334 | +1,073 / +1,554 ps | +97 / +43 ps | 0 | 0 |
@@ -305,13 +314,14 @@ again; its detailed routing ended iteration 0 with 7,103 violations after 82 min
 and was stopped at 40% of iteration 1 (5,577 violations, 11.7 GB) for the session's time: on
 the shared machine the router got about one core of its four.
 
-Gate level (`make gls`, commit 9969059, 16 minutes wall on one core, 7.3 GB peak while Icarus
-compiles the netlist): the reduced netlist (648,451 cells) in Icarus with zero-delay cell models
-and the SRAM macro models without bit flips; both checks pass. Its synthesis (the first step of
-`make gls`) took 31 minutes of Yosys; the OpenROAD timing that follows it was stopped to free
-memory for Icarus, so the reduced netlist has no timing figures here. The command FIFO's tlast
-store in ilx_regs and its register-file ECC logs and completion FIFO came later and were not
-run at gate level; `make gls_rtl` passes on them.
+Gate level (`make gls`, commit 85519e1, whose ilx_top RTL is that of this commit; 97 minutes
+wall on one core of a machine shared with layout runs, about 6 GB while Icarus compiles the
+netlist): the reduced netlist (621,412 cells, 110 macros) in Icarus with zero-delay cell models
+and the SRAM macro models without bit flips; both checks pass. Its synthesis and OpenROAD timing
+(the first step of `make gls`, 69 minutes) give, for the reduced netlist before placement: setup
+WC +683.2 ps and hold BC +0.5 ps after buffering and hold repair (`build/gls/synth/report.txt`;
+the same result-FIFO write-data path as at full size, shown after layout above). The smoke test
+took 16 minutes to compile and run, the X check 11.
 
 - `dv/gls/ilx_gls_smoke_tb.sv`, driving only the top's ports: reset and init; nine ROUTE_INSERTs
   (VRF 1: IPv4 /8, /24, /32 nested, IPv6 /32 and /64 nested; VRF 2: IPv4 /16 and the IPv4
@@ -319,7 +329,7 @@ run at gate level; `make gls_rtl` passes on them.
   14 lookups with stated results (every prefix, the VRF default, a miss with and without a
   default, an empty VRF, bad_vrf); a ROUTE_DELETE (OK) and its repeat (NOT_FOUND), then 5
   lookups under result backpressure; EPOCH, STATUS and the key, result and completion counters
-  read back. Passes in 720 cycles (2.5 minutes to compile, 7 to run). The RTL run
+  read back. Passes in 720 cycles. The RTL run
   (`make gls_rtl`, Verilator, random initial state) gives the same cycle counts: init done 131
   cycles after reset release, first result 40 cycles after its key.
 - `dv/gls/ilx_gls_xcheck_tb.sv`: started from X with reset asserted and released, every control
@@ -331,23 +341,27 @@ run at gate level; `make gls_rtl` passes on them.
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **make pnr is not closed on the current commit**: 8 of the 14 units of `PNR_UNITS` pass on
-  this commit's RTL (layout table); `ilx_lpm_upd_ctrl`, `ilx_regs`, `ilx_commit`,
-  `ilx_acl_bucket`, `ilx_lpm_node_stage` and `ilx_alloc_pool` have no passing run on it. `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells) has had three
-  runs: the first stopped at pin placement at 30% (5,084 pins for 4,084 places), the second
-  was killed by the out-of-memory killer in detailed routing, the third met setup and hold
-  after global route and was stopped in the router's second iteration (7,103 violations after
-  the first) for time; its best figures are those after global route (setup +448 ps WC, hold
-  +277 / +41 ps). `ilx_regs` (34,742 cells) and `ilx_commit` (22,928) met setup and hold after
-  global route on 13fd9b5 but did not finish routing; `ilx_regs` now runs at 35% utilization
-  instead of 20% (its router held 14.3 GB on the larger die) and has not been run at it. Not
-  run on this RTL: the ACL bucket, the node stage and the allocator pool. The
-  bucket's earlier run (cf3e416, before its rule-bank access was registered) spent most of its
-  time in CTS hold repair on 989 register-to-macro write-data endpoints (−77 ps). Going by
-  sub-units leaves each parent's own glue logic out of layout, and one instance (level 0,
-  pool 0) stands for its copies. The detailed router needs 5 to 14 GB for units of 11,000 to
-  35,000 cells at these low utilizations (its memory grows with the die), and about 1 to 2
-  hours of four cores for the larger ones, so the remaining units take more than one session.
+- **make pnr is not closed on the current commit**: 10 of the 14 units of `PNR_UNITS` pass on
+  this commit's RTL (layout table); `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_regs` and
+  `ilx_commit` have no passing run on it, so release 1.0 is not tagged.
+  - `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells), three runs: the first stopped at pin placement
+    at 30% (5,084 pins for 4,084 places), the second was killed by the out-of-memory killer in
+    detailed routing, the third met setup and hold after global route and was stopped in the
+    router's second iteration (7,103 violations after the first) for time. Best figures, after
+    global route: setup +448 ps WC, hold +277 / +41 ps.
+  - `ilx_acl_bucket`, two runs on this RTL (b512e5a, bba2a06). The first left 989 write-data
+    endpoints up to 67 ps short of hold at BC after global route and was stopped after 76
+    minutes of the flow's repair there. The second, with the 60 ps hold margin after CTS,
+    reached detailed routing with setup +636.9 ps WC and one endpoint 5.8 ps short of hold at
+    BC after global route (`5_global_route.rpt`), and was stopped at 30% of the router's first
+    iteration (3,558 violations, 14.4 GB) for the session's time and memory.
+  - `ilx_regs` (34,742 cells) and `ilx_commit` (22,928) met setup and hold after global route
+    on 13fd9b5 but did not finish routing; `ilx_regs` now runs at 35% utilization instead of
+    20% (its router held 14.3 GB on the larger die) and has not been run at it.
+  - Going by sub-units leaves each parent's own glue logic out of layout, and one instance
+    (level 0, pool 0) stands for its copies. The detailed router needs 9 to 14 GB for units of
+    11,000 to 35,000 cells at these low utilizations (its memory grows with the die), and about
+    1 to 2 hours of three or four cores for the larger ones, so two run at a time at most.
 - **Completion FIFO write data may miss hold in layout** (`ilx_regs`, not run): like the ACL
   bucket's rule writes before they were registered, it passes only the completion merge and the
   ECC encoder between a flop and the register-file macros.
@@ -373,9 +387,6 @@ reports without failing `make test`.
   candidates are uncorrectable, the fields a row command returns for an empty row, whether a
   drain's count includes the entry it was moving when an ECC stop came, and the ENTRIES counts
   after clearing an uncorrectable row.
-- **`make gls` not run on the current RTL**: its figures are from commit 9969059; the
-  registered rule-bank access, the split pool, the shared ECC record, the register-file staging
-  and logs came later. A run on 13fd9b5 was stopped in its synthesis to free memory for layout.
 - **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
   (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
   Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
@@ -431,17 +442,20 @@ reports without failing `make test`.
 - **Branch coverage per instance** (printed, not gated) is 84.7%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time past the two-core limit, and not measured on eight cores for this commit**: `.ci/run` on a clean clone of
-  commit 2561f2f held to two cores (`taskset -c 0,1 bash .ci/run`; the other six cores ran
-  layout and other builds) took 6,261 s (104 minutes, passed; limit 100 minutes, CI's own limit 120): `make -k -j2 test formal lint elab mutants` 6,236 s wall and 11,753 CPU s, `make coverage` 20 s. The
-  eight-core limit (half an hour) was last measured on commit 4f601fe, before the changes
-  below: 2,624 s. Since then: top-level builds compile their per-cycle code with GCC's alias
-  queries capped and the runtime library at -O2, unit builds keep long loops rolled, most
-  proofs run on bitwuzla, the proofs no longer wait for the top-level builds, and the mutants
-  run in the test list with each mutant's test stopped at its first failure report. By kind
-  of job on the two-core run: five top-level builds 3,611 CPU s (4,884 on 4f601fe), fifteen
-  unit builds 1,358 (1,877), 85 top-level runs 3,247 (3,863), unit runs 314 (306), eleven
-  proofs 1,246 (2,051), 30 mutants 1,774 (3,319).
+- **CI time past the two-core limit, and not measured on eight cores for this commit**: `.ci/run`
+  on a clean clone of commit 2ea52ad held to two cores (`taskset -c 0,1 bash .ci/run`; the other
+  six cores ran layout, a gate-level run and other builds, load 17 to 27) took 6,180 s (103
+  minutes, passed; limit 100 minutes, CI's own limit 120): `make -k -j2 test formal lint elab
+  mutants` 6,153 s wall and 11,614 CPU s, `make coverage` 20 s, 6.1 GB in `build/` at the end.
+  By kind of job: five top-level builds 4,115 CPU s, fifteen unit builds 1,125, 85 top-level
+  runs 3,075, unit runs 301, eleven proofs 1,238, 30 mutants 1,556. The run before it (commit
+  2561f2f, 6,261 s) had 3,611 s of top-level builds: those builds' CPU time moves with the load
+  on the other cores. The eight-core limit (half an hour) was last measured on commit 4f601fe:
+  2,624 s; since then the top-level builds compile their per-cycle code with GCC's alias queries
+  capped and the runtime library at -O2, unit builds keep long loops rolled and their
+  testbenches' often-called checks out of line, most proofs run on bitwuzla, the proofs no
+  longer wait for the top-level builds, and the mutants run in the test list with each
+  mutant's test stopped at its first failure report and its build removed after.
 - **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
   `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
   `dv/unit/secded` is built without the two X options (Verilator's defaults). Both are kept
