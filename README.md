@@ -311,7 +311,7 @@ detailed routing. Their figures after global route (estimated parasitics, from
 
 A third run of `ilx_lpm_upd_ctrl` (18%, commit 02e45e7) met setup and hold after global route
 again; its detailed routing ended iteration 0 with 7,103 violations after 82 minutes (11.1 GB),
-and was stopped at 40% of iteration 1 (5,577 violations, 11.7 GB) for the session's time: on
+and was stopped at 40% of iteration 1 (5,577 violations, 11.7 GB) for time: on
 the shared machine the router got about one core of its four.
 
 Gate level (`make gls`, commit 85519e1, whose ilx_top RTL is that of this commit; 97 minutes
@@ -354,7 +354,7 @@ reports without failing `make test`.
     minutes of the flow's repair there. The second, with the 60 ps hold margin after CTS,
     reached detailed routing with setup +636.9 ps WC and one endpoint 5.8 ps short of hold at
     BC after global route (`5_global_route.rpt`), and was stopped at 30% of the router's first
-    iteration (3,558 violations, 14.4 GB) for the session's time and memory.
+    iteration (3,558 violations, 14.4 GB) for time and memory.
   - `ilx_regs` (34,742 cells) and `ilx_commit` (22,928) met setup and hold after global route
     on 13fd9b5 but did not finish routing; `ilx_regs` now runs at 35% utilization instead of
     20% (its router held 14.3 GB on the larger die) and has not been run at it.
