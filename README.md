@@ -442,7 +442,7 @@ reports without failing `make test`.
 - **Branch coverage per instance** (printed, not gated) is 84.7%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time past the two-core limit, and not measured on eight cores for this commit**: `.ci/run`
+- **CI time past both limits**: `.ci/run`
   on a clean clone of commit 2ea52ad held to two cores (`taskset -c 0,1 bash .ci/run`; the other
   six cores ran layout, a gate-level run and other builds, load 17 to 27) took 6,180 s (103
   minutes, passed; limit 100 minutes, CI's own limit 120): `make -k -j2 test formal lint elab
@@ -450,8 +450,11 @@ reports without failing `make test`.
   By kind of job: five top-level builds 4,115 CPU s, fifteen unit builds 1,125, 85 top-level
   runs 3,075, unit runs 301, eleven proofs 1,238, 30 mutants 1,556. The run before it (commit
   2561f2f, 6,261 s) had 3,611 s of top-level builds: those builds' CPU time moves with the load
-  on the other cores. The eight-core limit (half an hour) was last measured on commit 4f601fe:
-  2,624 s; since then the top-level builds compile their per-cycle code with GCC's alias queries
+  on the other cores. On eight cores, a clean clone of commit 9578d5d (whose flow and tests are
+  those of 2ea52ad; only the layout settings and the README differ) on an otherwise idle
+  machine took 1,812 s (30.2 minutes, passed; limit 30 minutes): the step 1,785 s wall and
+  12,336 CPU s, coverage 18 s. Its longest chain is the 16K-word build (919 s) and the run on it,
+  `param_fill_half_node16k` (584 s). On commit 4f601fe it took 2,624 s; since then the top-level builds compile their per-cycle code with GCC's alias queries
   capped and the runtime library at -O2, unit builds keep long loops rolled and their
   testbenches' often-called checks out of line, most proofs run on bitwuzla, the proofs no
   longer wait for the top-level builds, and the mutants run in the test list with each
