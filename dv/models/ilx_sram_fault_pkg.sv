@@ -35,6 +35,7 @@ package ilx_sram_fault_pkg;
 
   // Index of `pattern` in `text` at or after `from`, or -1.
   function automatic int find_text(string text, string pattern, int from);
+    /*verilator no_inline_task*/  // pure; one C++ function, not a copy in each model
     for (int i = from; i + pattern.len() <= text.len(); i++) begin
       if (text.substr(i, i + pattern.len() - 1) == pattern) return i;
     end
@@ -42,13 +43,15 @@ package ilx_sram_fault_pkg;
   endfunction
 
   function automatic bit ends_with(string text, string suffix);
+    /*verilator no_inline_task*/
     if (suffix.len() > text.len()) return 1'b0;
     return text.substr(text.len() - suffix.len(), text.len() - 1) == suffix;
   endfunction
 
-  // Called by each model with its own %m (path ends in ".u_array").
-  function automatic int unsigned register_macro(string model_path, int unsigned depth,
-                                                 int unsigned width);
+  // A model's entry from its own %m (path ends in ".u_array").
+  function automatic macro_info_t macro_info_of(string model_path, int unsigned depth,
+                                                int unsigned width);
+    /*verilator no_inline_task*/  // pure: compiled once, not in each model's initial block
     macro_info_t info;
     int          row_at;
     int          col_at;
@@ -72,7 +75,13 @@ package ilx_sram_fault_pkg;
       close_at = find_text(info.macro_path, "]", col_at);
       info.tile_col = info.macro_path.substr(col_at + 12, close_at - 1).atoi();
     end
-    macros.push_back(info);
+    return info;
+  endfunction
+
+  // Called by each model with its own %m.
+  function automatic int unsigned register_macro(string model_path, int unsigned depth,
+                                                 int unsigned width);
+    macros.push_back(macro_info_of(model_path, depth, width));
     return macros.size() - 1;
   endfunction
 
