@@ -119,11 +119,13 @@ module ilx_alloc_pool_chk
   assign req_op_claim = req_op == ALLOC_OP_CLAIM;
   assign req_op_rb = req_op == ALLOC_OP_RB_OPEN || req_op == ALLOC_OP_RB_END;
 
-  // Free words of a superblock in the shadow.
-  function automatic int unsigned sb_free(int unsigned sb);
+  // Free words of a superblock in the shadow. Out of line, with the shadow by
+  // reference: Verilator would otherwise unroll it into every call site.
+  function automatic int unsigned sb_free(const ref logic occ[DEPTH], input int unsigned sb);
+    /*verilator no_inline_task*/
     int unsigned count;
     count = 0;
-    for (int unsigned w = sb * SB_WORDS; w < (sb + 1) * SB_WORDS; w++) count += 32'(!occ_s[w]);
+    for (int unsigned w = sb * SB_WORDS; w < (sb + 1) * SB_WORDS; w++) count += 32'(!occ[w]);
     return count;
   endfunction
 
@@ -131,7 +133,9 @@ module ilx_alloc_pool_chk
   function automatic int unsigned dead_used();
     int unsigned count;
     count = 0;
-    for (int unsigned sb = 0; sb < NUM_SB; sb++) if (dead_s[sb]) count += SB_WORDS - sb_free(sb);
+    for (int unsigned sb = 0; sb < NUM_SB; sb++) begin
+      if (dead_s[sb]) count += SB_WORDS - sb_free(occ_s, sb);
+    end
     return count;
   endfunction
 
@@ -139,7 +143,7 @@ module ilx_alloc_pool_chk
   function automatic int unsigned rb_free();
     int unsigned count;
     count = 0;
-    for (int unsigned sb = 0; sb < NUM_SB; sb++) if (rb_s[sb]) count += sb_free(sb);
+    for (int unsigned sb = 0; sb < NUM_SB; sb++) if (rb_s[sb]) count += sb_free(occ_s, sb);
     return count;
   endfunction
 
@@ -219,7 +223,7 @@ module ilx_alloc_pool_chk
         dead_s[ecc_addr[SB_W-1:0]] <= 1'b1;
         rb_s[ecc_addr[SB_W-1:0]]   <= 1'b0;
         if (!dead_s[ecc_addr[SB_W-1:0]]) begin
-          free_next = free_next - sb_free(ecc_addr[SB_W-1:0]);
+          free_next = free_next - sb_free(occ_s, ecc_addr[SB_W-1:0]);
           stale_s <= 1'b1;
         end
       end else if (scan_done && scan_mode_q == 2'd1) begin
