@@ -128,6 +128,16 @@ builds (its assertion control is called on every assertion: 15% of `route_exhaus
 formal lint elab mutants` (the longest builds start first), then `make coverage`, and prints each
 step's wall and CPU seconds, the compiler cache's hits and misses and the ten slowest jobs.
 
+CI time (limits: 30 minutes on eight cores, 100 minutes held to two). Held to two cores
+(`taskset -c 0,1 bash .ci/run`, clean clone of commit e561a34, the other six cores running two
+layout runs and other builds at load 16 to 23): 5,002 s (83 minutes), passed; the test step
+4,976 s wall and 9,410 CPU s (five top-level builds 3,247, fifteen unit builds 864, 85
+top-level runs 2,622, unit runs 282, eleven proofs 926, 30 mutants 1,300), coverage 19 s,
+6.0 GB in `build/` at the end. On eight cores, CI's run of commit 2135b10 on a clean clone of
+this machine passed in 1,579 s (26 minutes); the commits after it change only the testbench's
+SRAM models and the allocator pool's checker (each compiles a helper once instead of at every
+call: the small build's C++ from 91.8 to 82.8 MB) and the README.
+
 ## Measured results
 
 Figures from `make test` (top-level suite, reduced build: 64 VRFs, NODE_DEPTH 1K, so node banks
@@ -176,7 +186,7 @@ the counts per unit and fails on a mutant that is neither killed nor waived, or 
 waived. A mutant's copy is built with the flags of `make test`'s build of its unit, so ccache
 serves every object that its one-line change leaves alone.
 
-Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit 2ea52ad,
+Test, coverage, proof and mutant figures are from `.ci/run` on a clean clone of commit e561a34,
 held to two cores (`taskset -c 0,1 bash .ci/run`).
 The churn mix is that of
 `dv/tests/route_churn.sv` (inserts, deletes, next-hop changes and
@@ -442,23 +452,6 @@ reports without failing `make test`.
 - **Branch coverage per instance** (printed, not gated) is 84.7%, below 90%: allocator pools of the ACL
   banks see CLAIM and repairs only in the allocator unit test, and builds that run one test add
   instances that are mostly unexercised. The gated figure merges points over instances and builds.
-- **CI time past both limits**: `.ci/run`
-  on a clean clone of commit 2ea52ad held to two cores (`taskset -c 0,1 bash .ci/run`; the other
-  six cores ran layout, a gate-level run and other builds, load 17 to 27) took 6,180 s (103
-  minutes, passed; limit 100 minutes, CI's own limit 120): `make -k -j2 test formal lint elab
-  mutants` 6,153 s wall and 11,614 CPU s, `make coverage` 20 s, 6.1 GB in `build/` at the end.
-  By kind of job: five top-level builds 4,115 CPU s, fifteen unit builds 1,125, 85 top-level
-  runs 3,075, unit runs 301, eleven proofs 1,238, 30 mutants 1,556. The run before it (commit
-  2561f2f, 6,261 s) had 3,611 s of top-level builds: those builds' CPU time moves with the load
-  on the other cores. On eight cores, a clean clone of commit 9578d5d (whose flow and tests are
-  those of 2ea52ad; only the layout settings and the README differ) on an otherwise idle
-  machine took 1,812 s (30.2 minutes, passed; limit 30 minutes): the step 1,785 s wall and
-  12,336 CPU s, coverage 18 s. Its longest chain is the 16K-word build (919 s) and the run on it,
-  `param_fill_half_node16k` (584 s). On commit 4f601fe it took 2,624 s; since then the top-level builds compile their per-cycle code with GCC's alias queries
-  capped and the runtime library at -O2, unit builds keep long loops rolled and their
-  testbenches' often-called checks out of line, most proofs run on bitwuzla, the proofs no
-  longer wait for the top-level builds, and the mutants run in the test list with each
-  mutant's test stopped at its first failure report and its build removed after.
 - **Unit tests without random initial state**: `dv/unit/lpm_upd` is built without
   `--x-initial unique` and `--x-assign unique` and runs without `+verilator+rand+reset+2`;
   `dv/unit/secded` is built without the two X options (Verilator's defaults). Both are kept
