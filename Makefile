@@ -199,10 +199,13 @@ $(GLS_NETLIST):
 FLOW_HOME ?= /opt/orfs/flow
 # Units past about 40,000 cells at the reduced sizes go by their sub-units: ilx_acl_pipe
 # (cut stage, bucket), ilx_lpm_pipe (VRF, node and result stages), ilx_lpm_upd (control,
-# node and result copy) and ilx_alloc (one node pool, deferred-free list). The harness
+# node and result copy) and ilx_alloc (one node pool, deferred-free list). ilx_regs (35,930
+# cells, 4,130 port bits) goes by its sub-units too (ECC logs, framer, APB, counters,
+# completion merge), as whole its detailed router outgrows the machine. The harness
 # syn/ilx_result_stage_fifo.sv joins the result stage to ilx_top's result FIFO, whose write
 # data its flops drive directly (the block's least hold margin before placement).
-PNR_UNITS ?= ilx_key ilx_commit ilx_regs ilx_acl_cut_stage ilx_acl_bucket ilx_lpm_vrf_stage \
+PNR_UNITS ?= ilx_key ilx_commit ilx_regs_ecc_log ilx_regs_framer ilx_regs_apb \
+             ilx_regs_counters ilx_regs_cpl_merge ilx_acl_cut_stage ilx_acl_bucket ilx_lpm_vrf_stage \
              ilx_lpm_node_stage ilx_lpm_result_stage ilx_result_stage_fifo ilx_lpm_upd_ctrl \
              ilx_lpm_upd_node_copy ilx_lpm_upd_result_copy ilx_alloc_pool ilx_alloc_dfl
 PNR_DIR ?= $(BUILD)/pnr
