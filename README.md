@@ -169,7 +169,7 @@ misses it (`tb_metric`).
 | full-size default build (4,096 VRFs): synthetic table loaded through the command port, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf`: `route_perf` |
 | same, keys accepted per 64 cycles during route churn (min over windows) | 63 | ≥ 63 | `make -C dv perf`: `route_perf` |
 | same, latency accept → result, IPv4 / IPv6, output ready | 40 / 40 | ≤ 48 | `make -C dv perf`: `route_perf` |
-| same, route command time, churn mix on the loaded table: mean / worst | 259 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf`: `route_perf` |
+| same, route command time, churn mix on the loaded table: mean / worst | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf`: `route_perf` |
 | same, bank fill after the load (FREE_WORDS), fullest node bank (bank 5) / result bank | 76.4% / 76.9% | ≤ 85% every bank | `make -C dv perf`: `route_perf` |
 | RTL line / branch coverage (branches merged over instances) | 99.4% / 99.1% | ≥ 90% | `make coverage` |
 | test-plan cover points hit | 107 of 107 | all | `make coverage` |
@@ -254,8 +254,11 @@ CUT_DEPTH 512, RULE_ROWS 256 from `syn/reduced.mk`; ACL_STAGE_DEPTH 4 and ACL_TA
 defaults): 23,818 cells and 8 `fakeregfile_32x46` macros (`make synth SYNTH_TOP=ilx_commit
 SYNTH_PARAMS="CUT_DEPTH=512 RULE_ROWS=256 RULES_PER_BUCKET=4"`), since its rule staging queues
 share one register file; with them in flops it was 41,074 cells, 30,636 of them the four rule
-queues. `ilx_regs` also goes whole at the reduced sizes: 35,930 cells and 11 macros (56,098
-before its ECC logs and completion FIFO moved into register files). `ilx_result_stage_fifo`
+queues. `ilx_regs` (35,930 cells and 11 macros at the reduced sizes, 56,098 before its ECC logs
+and completion FIFO moved into register files; 4,130 port bits) goes by its sub-units: the ECC
+logs, the framer, the APB registers, the counters and the completion merge, each at a
+utilization whose die edge holds its pins; its own glue (the command and completion FIFOs, the
+three command queues) is not laid out. `ilx_result_stage_fifo`
 (`syn/`) is a layout harness that joins the result stage to the result FIFO, whose write data
 the stage's flops drive directly. The route engine control runs at 18% core utilization so
 that its 5,084 pins fit the die edge, the result stage and the harness at 30% so that the
@@ -323,6 +326,15 @@ A third run of `ilx_lpm_upd_ctrl` (18%, commit 02e45e7) met setup and hold after
 again; its detailed routing ended iteration 0 with 7,103 violations after 82 minutes (11.1 GB),
 and was stopped at 40% of iteration 1 (5,577 violations, 11.7 GB) for time: on
 the shared machine the router got about one core of its four.
+
+Second runs of `ilx_commit` (30%) and `ilx_regs` whole (35%) on commit 2135b10 (this RTL and
+these settings, but for `ilx_regs` going by sub-units since), two at a time beside other builds
+(load 16 to 30 on 8 cores), from `5_global_route.rpt` and the router's log:
+
+| unit | cells after synthesis | setup WNS WC | hold WNS WC / BC | how the run ended |
+|---|---|---|---|---|
+| `ilx_commit` (reduced, 30%) | 22,928 | +445.4 ps | +181.5 / +38.4 ps | no hold violation at CTS or global route; detailed routing ended iteration 0 with 6,813 violations after 90 minutes (9.8 GB peak) and was stopped at 40% of iteration 1 (5,316 violations) for time |
+| `ilx_regs` (reduced, 35%) | 34,742 | +698.3 ps | +177.3 / +28.7 ps | CTS hold repair fixed 9 endpoints with 16 buffers; detailed routing stopped at 30% of iteration 0 (2,498 violations, 10.5 GB and growing) to keep the machine's memory for the other router |
 
 Gate level (`make gls`, commit 85519e1, whose ilx_top RTL is that of this commit; 97 minutes
 wall on one core of a machine shared with layout runs, about 6 GB while Icarus compiles the
@@ -406,11 +418,12 @@ reports without failing `make test`.
   optimization across unit boundaries), ideal clock, no wires, gain buffering and hold repair by
   OpenROAD without placement. The as-mapped netlist misses setup by 4.7 ns on unbuffered
   high-fanout nets; the figures after buffering are in the table above.
-- **Full-size run is long** (`make -C dv perf`, commit fe769a1): its -O2 build took 42 minutes
-  on a loaded machine and `route_perf` 79 minutes on one core (14.6 M cycles, about 3,100 cycles
-  a second, 90% of it the simulated design); `fit_full`, a second full-size load, was stopped
-  after 30 seconds for time and has no result. `route_perf` checked all 1,547,721 keys against
-  the reference model; its bank fills equal the layout model's figures below.
+- **Full-size run is long** (`make -C dv perf`, commit 2135b10, whose RTL and testbench are this
+  commit's but for the allocator pool checker's and SRAM models' out-of-line helpers): its -O2
+  build took 33 minutes and `route_perf` 175 minutes wall (8,170 CPU s; 14.6 M cycles) on a
+  machine loaded by layout and other builds; `fit_full`, a second full-size load, was still
+  running when this commit was made and has no result. `route_perf` checked all 1,548,479 keys
+  against the reference model; its bank fills equal the layout model's figures below.
 - **Parameter range at the top level**: the corners run on reduced builds
   (`dv/tests/param_suite.mk`): VRF_COUNT 64 with 1K-word node banks (`small`), VRF_COUNT 4096
   (`vrf4k`, 1K-word node banks) and 16K-word node banks (`node16k`, 64 VRFs), the last two with
