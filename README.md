@@ -70,6 +70,26 @@ Specification: `doc/interface.rst` (ports, formats, timing, commands, registers)
 `doc/microarchitecture.rst` (units, contracts, cycle plan), `doc/design_review.rst` (plan
 review findings and the tests that cover them), `doc/table_model.rst` (synthetic table).
 
+## Release 1.0 (not tagged)
+
+Release 1.0 of `ilx_top` waits on layout: four units of `PNR_UNITS` have no passing run (known
+issues). The synthesized RTL (`rtl/ilx.f`) is unchanged since commit 13fd9b5, so each step
+below ran on this commit's RTL, on the commit named:
+
+| step | target | commit | result |
+|---|---|---|---|
+| lint, elaboration, unit and top-level tests, proofs, mutants, coverage | `.ci/run`, held to two cores | e561a34 | 100 runs pass; 11 of 11 proofs; 28 of 30 mutants killed, 2 waived; lines / branches 99.4% / 99.1%; 107 of 107 cover points |
+| full-size synthesis and timing, WC / BC | `make synth` | 13fd9b5 | setup +727.5 / +1,442.6 ps, hold +54.4 / +0.5 ps |
+| layout, unit by unit at the reduced sizes | `make pnr` | 02e45e7, b512e5a, 2135b10, 636868d | 14 of the 18 units of `PNR_UNITS` pass; `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit` and `ilx_regs_ecc_log` have no passing run (known issues) |
+| gate level, reduced netlist: smoke test and X check | `make gls` | 85519e1 | both pass |
+| full-size table load and churn | `make -C dv perf` | 2135b10 | `route_perf` passes; `fit_full` has no result |
+
+The commits after e561a34 change the README, the layout unit list and utilizations
+(`Makefile`, `syn/config.mk`). Not run: gate level of the
+full-size netlist; layout of the whole block, of each parent's own glue logic (with
+`ilx_regs`' FIFOs and command queues) and of more than one instance of a repeated unit; timing
+across units with layout parasitics; `fit_full` to its end.
+
 ## Layout
 
 | path | content |
@@ -270,10 +290,11 @@ there had not finished after more than an hour; with the margin, global route fi
 by 103 buffers.
 
 Runs that stand for this commit: `make pnr PNR_UNITS=<unit>` on commit 02e45e7 (`ilx_key`,
-`ilx_alloc_dfl`) or b512e5a (the others), whose RTL and layout settings for these units are this
-commit's (the RTL is unchanged since 13fd9b5; since 02e45e7 `syn/config.mk` changed only
-`ilx_regs`' utilization and the ACL bucket's hold margin), two or three units at a time on a
-machine shared with other builds:
+`ilx_alloc_dfl`), b512e5a, or 636868d (the `ilx_regs` sub-units), whose RTL and layout settings
+for these units are this commit's (the RTL is unchanged since 13fd9b5; since 02e45e7
+`syn/config.mk` changed only `ilx_regs`' utilization, the ACL bucket's hold margin and the
+`ilx_regs` sub-units' utilizations), two or three units at a time on a machine shared with
+other builds:
 
 | unit (`make pnr PNR_UNITS=...`) | cells | setup WNS WC / BC | hold WNS WC / BC | router DRC | unrouted nets | run time |
 |---|---|---|---|---|---|---|
@@ -287,6 +308,10 @@ machine shared with other builds:
 | `ilx_lpm_result_stage` (RESULT_DEPTH 2048, 3 macros) | 2,602 | +1,063.3 / +1,366.2 ps | +60.7 / +25.1 ps | 0 | 0 | 36 min |
 | `ilx_alloc_pool` (pool 0: 1,024 words, scratch block) | 8,514 | +1,067.7 / +1,305.4 ps | +81.4 / +36.3 ps | 0 | 0 | 115 min |
 | `ilx_lpm_node_stage` (level 0, BANK_DEPTH 1024, 4 macros) | 10,903 | +597.3 / +1,308.0 ps | +49.1 / +16.2 ps | 0 | 0 | 94 min |
+| `ilx_regs_apb` (25%) | 2,855 | +1,251.4 / +1,387.1 ps | +84.5 / +37.7 ps | 0 | 0 | 18 min |
+| `ilx_regs_framer` (25%) | 2,706 | +964.3 / +1,234.0 ps | +81.6 / +36.2 ps | 0 | 0 | 14 min |
+| `ilx_regs_cpl_merge` (15%) | 478 | +1,081.6 / +1,285.5 ps | +110.7 / +50.3 ps | 0 | 0 | 7 min |
+| `ilx_regs_counters` (30%) | 2,739 | +1,619.7 / +1,829.4 ps | +92.9 / +41.7 ps | 0 | 0 | 16 min |
 
 The harness `ilx_result_stage_fifo` holds the path with the least hold margin before placement
 (`make synth`: +0.5 ps at BC, the result stage's flop into the result FIFO's register-file write
@@ -333,7 +358,7 @@ these settings, but for `ilx_regs` going by sub-units since), two at a time besi
 
 | unit | cells after synthesis | setup WNS WC | hold WNS WC / BC | how the run ended |
 |---|---|---|---|---|
-| `ilx_commit` (reduced, 30%) | 22,928 | +445.4 ps | +181.5 / +38.4 ps | no hold violation at CTS or global route; detailed routing ended iteration 0 with 6,813 violations after 90 minutes (9.8 GB peak) and was stopped at 40% of iteration 1 (5,316 violations) for time |
+| `ilx_commit` (reduced, 30%) | 22,928 | +445.4 ps | +181.5 / +38.4 ps | no hold violation at CTS or global route; detailed routing ended iteration 0 with 6,813 violations after 90 minutes (9.8 GB peak) and was stopped at 40% of iteration 1 (5,316 violations), 144 minutes in, for time |
 | `ilx_regs` (reduced, 35%) | 34,742 | +698.3 ps | +177.3 / +28.7 ps | CTS hold repair fixed 9 endpoints with 16 buffers; detailed routing stopped at 30% of iteration 0 (2,498 violations, 10.5 GB and growing) to keep the machine's memory for the other router |
 
 Gate level (`make gls`, commit 85519e1, whose ilx_top RTL is that of this commit; 97 minutes
@@ -363,9 +388,10 @@ took 16 minutes to compile and run, the X check 11.
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **make pnr is not closed on the current commit**: 10 of the 14 units of `PNR_UNITS` pass on
-  this commit's RTL (layout table); `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_regs` and
-  `ilx_commit` have no passing run on it, so release 1.0 is not tagged.
+- **make pnr misses four units**: 14 of the 18 units of `PNR_UNITS` pass on this
+  commit's RTL (layout table); `ilx_lpm_upd_ctrl`, `ilx_acl_bucket` and `ilx_commit` have no
+  passing run after two or more attempts each, all cut short in detailed routing, and are
+  listed with their best figures; so is `ilx_regs_ecc_log`, after one run. `ilx_regs_ecc_log` (18,459 cells after layout, 2 macros, 25%) routed with no DRC violation and met setup (+654.0 / +1,635.6 ps) but missed hold at BC by 4.9 ps (TNS −19.5 ps): a path from the reset input `rst_ni` (500 ps input delay) into a filter's valid flop (`6_ilx_worst_hold_BC.rpt`); a hold margin after CTS, as for the ACL bucket, is the next step.
   - `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells), three runs: the first stopped at pin placement
     at 30% (5,084 pins for 4,084 places), the second was killed by the out-of-memory killer in
     detailed routing, the third met setup and hold after global route and was stopped in the
@@ -376,15 +402,22 @@ reports without failing `make test`.
     minutes of the flow's repair there. The second, with the 60 ps hold margin after CTS,
     reached detailed routing with setup +636.9 ps WC and one endpoint 5.8 ps short of hold at
     BC after global route (`5_global_route.rpt`), and was stopped at 30% of the router's first
-    iteration (3,558 violations, 14.4 GB) for time and memory.
-  - `ilx_regs` (34,742 cells) and `ilx_commit` (22,928) met setup and hold after global route
-    on 13fd9b5 but did not finish routing; `ilx_regs` now runs at 35% utilization instead of
-    20% (its router held 14.3 GB on the larger die) and has not been run at it.
+    iteration (3,558 violations, 14.4 GB) for time and memory. A larger margin (about 70 ps)
+    is the next step.
+  - `ilx_commit` (22,928 cells), two runs (13fd9b5 at the default utilization, 2135b10 at 30%):
+    both met setup and hold after global route; the first was stopped at the start of detailed
+    routing for memory, the second after 144 minutes of it, at 40% of iteration 1 (6,813
+    violations after iteration 0, 5,316 then, 9.8 GB), for time. Best figures, after global
+    route: setup +445.4 ps WC, hold +181.5 / +38.4 ps.
+  - `ilx_regs` whole (34,742 cells, 4,130 port bits) had two runs that met setup and hold after
+    global route and did not finish routing (20% and 35% utilization, the router at 14.3 and
+    10.5 GB); it now goes by its sub-units, which leaves its FIFOs and command queues out of
+    layout.
   - Going by sub-units leaves each parent's own glue logic out of layout, and one instance
     (level 0, pool 0) stands for its copies. The detailed router needs 9 to 14 GB for units of
     11,000 to 35,000 cells at these low utilizations (its memory grows with the die), and about
     1 to 2 hours of three or four cores for the larger ones, so two run at a time at most.
-- **Completion FIFO write data may miss hold in layout** (`ilx_regs`, not run): like the ACL
+- **Completion FIFO write data may miss hold in layout** (`ilx_regs`' own glue, not laid out): like the ACL
   bucket's rule writes before they were registered, it passes only the completion merge and the
   ECC encoder between a flop and the register-file macros.
 - **A staged rule that reads back uncorrectable is written as no rule** and its ACL_WRITE_RULE
