@@ -74,8 +74,12 @@ export CORE_UTILIZATION = $(or $(ILX_CORE_UTILIZATION_$(ILX_UNIT)),40)
 # wire at BC (placement estimate), so each direct write-data bit needs hold buffers past the
 # macros' 50 ps hold time; global routing adds up to 70 ps more on 989 of them, which the
 # flow's repair after global route takes hours to buffer. Hold is repaired after CTS with a
-# 60 ps margin instead (setup on those paths has over 700 ps).
-ILX_CTS_HOLD_MARGIN_ilx_acl_bucket = 60
+# 75 ps margin instead (setup on those paths has over 600 ps); a 60 ps margin left one
+# endpoint 5.8 ps short at BC after global route.
+ILX_CTS_HOLD_MARGIN_ilx_acl_bucket = 75
+# The ECC logs' reset input (500 ps input delay) reaches the filters' valid flops through one
+# gate; without a margin one of them ended 4.9 ps short of hold at BC after routing.
+ILX_CTS_HOLD_MARGIN_ilx_regs_ecc_log = 25
 ifneq ($(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT)),)
 export ILX_CTS_HOLD_MARGIN = $(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT))
 export POST_CTS_TCL = $(ILX_SYN_DIR)pnr_post_cts_hold.tcl
