@@ -74,9 +74,9 @@ export CORE_UTILIZATION = $(or $(ILX_CORE_UTILIZATION_$(ILX_UNIT)),40)
 # wire at BC (placement estimate), so each direct write-data bit needs hold buffers past the
 # macros' 50 ps hold time; global routing adds up to 70 ps more on 989 of them, which the
 # flow's repair after global route takes hours to buffer. Hold is repaired after CTS with a
-# 75 ps margin instead (setup on those paths has over 600 ps); a 60 ps margin left one
-# endpoint 5.8 ps short at BC after global route.
-ILX_CTS_HOLD_MARGIN_ilx_acl_bucket = 75
+# 60 ps margin instead (setup on those paths has over 600 ps). It left one endpoint 5.8 ps
+# short at BC after global route; 75 ps needs more hold buffers than the resizer's limit.
+ILX_CTS_HOLD_MARGIN_ilx_acl_bucket = 60
 # The ECC logs' reset input (500 ps input delay) reaches the filters' valid flops through one
 # gate; without a margin one of them ended 4.9 ps short of hold at BC after routing.
 ILX_CTS_HOLD_MARGIN_ilx_regs_ecc_log = 25
