@@ -77,9 +77,6 @@ export CORE_UTILIZATION = $(or $(ILX_CORE_UTILIZATION_$(ILX_UNIT)),40)
 # 60 ps margin instead (setup on those paths has over 600 ps). It left one endpoint 5.8 ps
 # short at BC after global route; 75 ps needs more hold buffers than the resizer's limit.
 ILX_CTS_HOLD_MARGIN_ilx_acl_bucket = 60
-# The ECC logs' reset input (500 ps input delay) reaches the filters' valid flops through one
-# gate; without a margin one of them ended 4.9 ps short of hold at BC after routing.
-ILX_CTS_HOLD_MARGIN_ilx_regs_ecc_log = 25
 ifneq ($(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT)),)
 export ILX_CTS_HOLD_MARGIN = $(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT))
 export POST_CTS_TCL = $(ILX_SYN_DIR)pnr_post_cts_hold.tcl

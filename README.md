@@ -70,22 +70,22 @@ Specification: `doc/interface.rst` (ports, formats, timing, commands, registers)
 `doc/microarchitecture.rst` (units, contracts, cycle plan), `doc/design_review.rst` (plan
 review findings and the tests that cover them), `doc/table_model.rst` (synthetic table).
 
-## Release 1.0 (not tagged)
+## Release 1.0
 
-Release 1.0 of `ilx_top` waits on layout: four units of `PNR_UNITS` have no passing run (known
-issues). The synthesized RTL (`rtl/ilx.f`) is unchanged since commit 13fd9b5, so each step
-below ran on this commit's RTL, on the commit named:
+Release 1.0 of `ilx_top` is the commit tagged `v1.0`: `VERSION` reads 1.0, and so does the
+VERSION register (0x00010000). Its synthesized RTL (`rtl/ilx.f`) is unchanged since commit
+13fd9b5, so each step below ran on the release's RTL, on the commit named:
 
 | step | target | commit | result |
 |---|---|---|---|
 | lint, elaboration, unit and top-level tests, proofs, mutants, coverage | `.ci/run`, held to two cores | e561a34 | 100 runs pass; 11 of 11 proofs; 28 of 30 mutants killed, 2 waived; lines / branches 99.4% / 99.1%; 107 of 107 cover points |
 | full-size synthesis and timing, WC / BC | `make synth` | 13fd9b5 | setup +727.5 / +1,442.6 ps, hold +54.4 / +0.5 ps |
-| layout, unit by unit at the reduced sizes | `make pnr` | 02e45e7, b512e5a, 2135b10, 636868d | 14 of the 18 units of `PNR_UNITS` pass; `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit` and `ilx_regs_ecc_log` have no passing run (known issues) |
+| layout, unit by unit at the reduced sizes | `make pnr` | 02e45e7, b512e5a, 2135b10, 636868d, d5b1ea9 | 14 of the 18 units of `PNR_UNITS` pass; `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit` and `ilx_regs_ecc_log` have no passing run after two or more attempts each (known issues) |
 | gate level, reduced netlist: smoke test and X check | `make gls` | 85519e1 | both pass |
-| full-size table load and churn | `make -C dv perf` | 2135b10 | `route_perf` passes; `fit_full` has no result |
+| full-size table load and churn | `make -C dv perf` | 2135b10 | `route_perf` passes; `fit_full` (not in `PERF_TESTS`) has no result |
 
-The commits after e561a34 change the README, the layout unit list and utilizations
-(`Makefile`, `syn/config.mk`). Not run: gate level of the
+The commits after e561a34 change the README, the layout unit list, utilizations and the ACL
+bucket's hold margin (`Makefile`, `syn/config.mk`), and add `VERSION`. Not run: gate level of the
 full-size netlist; layout of the whole block, of each parent's own glue logic (with
 `ilx_regs`' FIFOs and command queues) and of more than one instance of a repeated unit; timing
 across units with layout parasitics; `fit_full` to its end.
@@ -388,22 +388,31 @@ took 16 minutes to compile and run, the X check 11.
 A line and a reason each. A failing top-level test is listed in `dv/known_failures.txt`, so it
 reports without failing `make test`.
 
-- **make pnr misses four units**: 14 of the 18 units of `PNR_UNITS` pass on this
-  commit's RTL (layout table); `ilx_lpm_upd_ctrl`, `ilx_acl_bucket` and `ilx_commit` have no
-  passing run after two or more attempts each, all cut short in detailed routing, and are
-  listed with their best figures; so is `ilx_regs_ecc_log`, after one run. `ilx_regs_ecc_log` (18,459 cells after layout, 2 macros, 25%) routed with no DRC violation and met setup (+654.0 / +1,635.6 ps) but missed hold at BC by 4.9 ps (TNS −19.5 ps): a path from the reset input `rst_ni` (500 ps input delay) into a filter's valid flop (`6_ilx_worst_hold_BC.rpt`); a hold margin after CTS, as for the ACL bucket, is the next step.
+- **make pnr misses four units**: 14 of the 18 units of `PNR_UNITS` pass on the release's RTL
+  (layout table); `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit` and `ilx_regs_ecc_log` have
+  no passing run after two or more attempts each, and are listed with their best figures.
+  - `ilx_regs_ecc_log` (18,459 cells after layout, 2 macros, 25%), two runs (636868d; d5b1ea9
+    with a 25 ps hold margin after CTS), each routed with no DRC violation, no unrouted net and
+    setup met (+654.0 / +1,635.6 ps), and each missed hold at BC by 4.9 ps (TNS −19.5 ps):
+    an ECC log's write pointer flop through one inverter into its register file's `waddr_in`,
+    whose clock arrives 21.6 ps later, against the macro's 50 ps hold time
+    (`6_ilx_worst_hold_BC.rpt`). The margin changed nothing (after CTS no endpoint was within
+    it; routing made the macro's clock later), so the config no longer sets it. Next: hold
+    repair after global route with a margin, or the write address from a flop beside the macro.
   - `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells), three runs: the first stopped at pin placement
     at 30% (5,084 pins for 4,084 places), the second was killed by the out-of-memory killer in
     detailed routing, the third met setup and hold after global route and was stopped in the
     router's second iteration (7,103 violations after the first) for time. Best figures, after
     global route: setup +448 ps WC, hold +277 / +41 ps.
-  - `ilx_acl_bucket`, two runs on this RTL (b512e5a, bba2a06). The first left 989 write-data
+  - `ilx_acl_bucket`, three runs on this RTL (b512e5a, bba2a06, d5b1ea9). The first left 989 write-data
     endpoints up to 67 ps short of hold at BC after global route and was stopped after 76
     minutes of the flow's repair there. The second, with the 60 ps hold margin after CTS,
     reached detailed routing with setup +636.9 ps WC and one endpoint 5.8 ps short of hold at
     BC after global route (`5_global_route.rpt`), and was stopped at 30% of the router's first
-    iteration (3,558 violations, 14.4 GB) for time and memory. A larger margin (about 70 ps)
-    is the next step.
+    iteration (3,558 violations, 14.4 GB) for time and memory. A third (d5b1ea9) with a 75 ps
+    margin stopped in CTS: its hold repair reached the resizer's buffer limit (7,439 hold
+    buffers, `RSZ-0060`), so the margin is back at 60 ps. Next: clock the rule-bank macros
+    from buffers beside them (CTS sink clustering), so that their clock is not late.
   - `ilx_commit` (22,928 cells), two runs (13fd9b5 at the default utilization, 2135b10 at 30%):
     both met setup and hold after global route; the first was stopped at the start of detailed
     routing for memory, the second after 144 minutes of it, at 40% of iteration 1 (6,813
@@ -454,8 +463,10 @@ reports without failing `make test`.
 - **Full-size run is long** (`make -C dv perf`, commit 2135b10, whose RTL and testbench are this
   commit's but for the allocator pool checker's and SRAM models' out-of-line helpers): its -O2
   build took 33 minutes and `route_perf` 175 minutes wall (8,170 CPU s; 14.6 M cycles) on a
-  machine loaded by layout and other builds; `fit_full`, a second full-size load, was still
-  running when this commit was made and has no result. `route_perf` checked all 1,548,479 keys
+  machine loaded by layout and other builds. `fit_full`, a second full-size load (FREE_WORDS
+  checked after every 10,000 routes; not in `PERF_TESTS`), run twice from that build's binary,
+  has no result: the first run was stopped at the end of a session, the second by a 4-hour
+  time-out (3 hours of CPU) during its load, which prints nothing until it ends. `route_perf` checked all 1,548,479 keys
   against the reference model; its bank fills equal the layout model's figures below.
 - **Parameter range at the top level**: the corners run on reduced builds
   (`dv/tests/param_suite.mk`): VRF_COUNT 64 with 1K-word node banks (`small`), VRF_COUNT 4096
