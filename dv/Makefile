@@ -14,10 +14,10 @@ RTL_ROOT ?= $(REPO)
 # RTL: the shipped file list (paths from the repository root) when present, else every
 # source with packages first.
 RTL_F := $(RTL_ROOT)/rtl/ilx.f
-RTL_PKGS := $(RTL_ROOT)/rtl/ilx_pkg.sv $(filter-out $(RTL_ROOT)/rtl/ilx_pkg.sv,$(wildcard $(RTL_ROOT)/rtl/*_pkg.sv))
+RTL_PKGS := $(RTL_ROOT)/rtl/common/ilx_pkg.sv $(filter-out $(RTL_ROOT)/rtl/common/ilx_pkg.sv,$(wildcard $(RTL_ROOT)/rtl/common/*_pkg.sv $(RTL_ROOT)/rtl/*_pkg.sv))
 RTL_LISTED := $(addprefix $(RTL_ROOT)/,$(filter %.sv,$(shell sed 's|//.*||' $(RTL_F) 2>/dev/null)))
-RTL_SRCS := $(if $(wildcard $(RTL_F)),$(RTL_LISTED),$(RTL_PKGS) $(filter-out $(RTL_PKGS),$(wildcard $(RTL_ROOT)/rtl/*.sv)))
-RTL_DEPS := $(wildcard $(RTL_ROOT)/rtl/*.sv $(RTL_ROOT)/rtl/checkers/*.sv $(RTL_F))
+RTL_SRCS := $(if $(wildcard $(RTL_F)),$(RTL_LISTED),$(RTL_PKGS) $(filter-out $(RTL_PKGS),$(wildcard $(RTL_ROOT)/rtl/common/*.sv $(RTL_ROOT)/rtl/*.sv)))
+RTL_DEPS := $(wildcard $(RTL_ROOT)/rtl/*.sv $(RTL_ROOT)/rtl/common/*.sv $(RTL_ROOT)/rtl/checkers/*.sv $(RTL_F))
 CHECKERS := $(if $(wildcard $(RTL_F)),,$(wildcard $(RTL_ROOT)/rtl/checkers/*.sv))
 MODELS := $(filter %_pkg.sv,$(wildcard $(RTL_ROOT)/dv/models/*.sv)) \
           $(filter-out %_pkg.sv,$(wildcard $(RTL_ROOT)/dv/models/*.sv))

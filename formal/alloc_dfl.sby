@@ -26,6 +26,6 @@ progress4: read_slang -D FORMAL -D PROGRESS --top alloc_dfl_fv -G DEPTH=4 ilx_pk
 prep -top alloc_dfl_fv
 
 [files]
-../rtl/ilx_pkg.sv
+../rtl/common/ilx_pkg.sv
 ../rtl/ilx_alloc_dfl.sv
 alloc_dfl_fv.sv

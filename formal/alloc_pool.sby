@@ -53,10 +53,10 @@ acl_cover: read_slang -D FORMAL -D COUNT -D COVER --top alloc_pool_fv -G DEPTH=1
 prep -top alloc_pool_fv
 
 [files]
-../rtl/ilx_pkg.sv
-../rtl/ilx_secded_pkg.sv
+../rtl/common/ilx_pkg.sv
+../rtl/common/ilx_secded_pkg.sv
 ../rtl/ilx_alloc_pkg.sv
-../rtl/ilx_secded_cor.sv
+../rtl/common/ilx_secded_cor.sv
 ../rtl/ilx_alloc_pool_sb.sv
 ../rtl/ilx_alloc_pool.sv
 alloc_pool_fv.sv

@@ -15,6 +15,6 @@ prove4: read_slang -D FORMAL --top upd_scratch_fv -G POOLS=4 ilx_pkg.sv ilx_lpm_
 prep -top upd_scratch_fv
 
 [files]
-../rtl/ilx_pkg.sv
+../rtl/common/ilx_pkg.sv
 ../rtl/ilx_lpm_upd_scratch.sv
 upd_scratch_fv.sv

@@ -1,7 +1,7 @@
 // Ilex-LPM RTL file list: packages first, then units; checkers are skipped under SYNTHESIS.
-rtl/ilx_pkg.sv
-rtl/ilx_secded_pkg.sv
-rtl/ilx_ram_pkg.sv
+rtl/common/ilx_pkg.sv
+rtl/common/ilx_secded_pkg.sv
+rtl/common/ilx_ram_pkg.sv
 rtl/ilx_acl_pipe_pkg.sv
 rtl/ilx_alloc_pkg.sv
 rtl/ilx_lpm_pkg.sv
@@ -18,8 +18,8 @@ rtl/ilx_alloc_pool_sb.sv
 rtl/ilx_commit.sv
 rtl/ilx_commit_rule_stage.sv
 rtl/ilx_commit_stage.sv
-rtl/ilx_ecc_evt_reg.sv
-rtl/ilx_fifo.sv
+rtl/common/ilx_ecc_evt_reg.sv
+rtl/common/ilx_fifo.sv
 rtl/ilx_key.sv
 rtl/ilx_lpm_node_stage.sv
 rtl/ilx_lpm_pipe.sv
@@ -32,20 +32,20 @@ rtl/ilx_lpm_upd_result_copy.sv
 rtl/ilx_lpm_upd_scratch.sv
 rtl/ilx_lpm_upd_walk.sv
 rtl/ilx_lpm_vrf_stage.sv
-rtl/ilx_ram_1r1w.sv
-rtl/ilx_ram_sp_ecc.sv
+rtl/common/ilx_ram_1r1w.sv
+rtl/common/ilx_ram_sp_ecc.sv
 rtl/ilx_regs.sv
 rtl/ilx_regs_apb.sv
 rtl/ilx_regs_counters.sv
 rtl/ilx_regs_cpl_merge.sv
-rtl/ilx_regs_ecc_log.sv
+rtl/common/ilx_regs_ecc_log.sv
 rtl/ilx_regs_framer.sv
 rtl/ilx_regs_queue.sv
 rtl/ilx_regs_rr_arb.sv
-rtl/ilx_rst_sync.sv
-rtl/ilx_secded_cor.sv
-rtl/ilx_secded_enc.sv
-rtl/ilx_secded_syn.sv
+rtl/common/ilx_rst_sync.sv
+rtl/common/ilx_secded_cor.sv
+rtl/common/ilx_secded_enc.sv
+rtl/common/ilx_secded_syn.sv
 rtl/ilx_top.sv
 rtl/checkers/ilx_acl_bucket_chk.sv
 rtl/checkers/ilx_acl_pipe_chk.sv

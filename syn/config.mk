@@ -11,7 +11,7 @@ export PLATFORM = asap7
 
 # A unit is an RTL module, or a layout harness in syn/ that joins two of them across a path
 # that only the whole block holds.
-ILX_UNIT_SV := $(or $(wildcard $(ILX_SYN_DIR)$(ILX_UNIT).sv),$(ILX_REPO)/rtl/$(ILX_UNIT).sv)
+ILX_UNIT_SV := $(firstword $(wildcard $(ILX_SYN_DIR)$(ILX_UNIT).sv $(foreach d,rtl rtl/common rtl/em,$(ILX_REPO)/$d/$(ILX_UNIT).sv)))
 # Design files from rtl/ilx.f (bound checkers are simulation only), and the harness.
 export VERILOG_FILES = $(addprefix $(ILX_REPO)/,$(filter-out rtl/checkers/%,\
   $(filter %.sv,$(shell sed 's|//.*||' $(ILX_REPO)/rtl/ilx.f)))) \

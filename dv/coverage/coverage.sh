@@ -1,7 +1,7 @@
 #!/bin/bash
 # RTL line and branch coverage and the test-plan cover points, from the data that every run
 # of the last `make test` wrote (unit tests and top-level suite, instrumented builds):
-# merged with verilator_coverage, counted over rtl/*.sv (not checkers), less the points in
+# merged with verilator_coverage, counted over rtl/, rtl/common/ and rtl/em/ (not checkers), less the points in
 # exclusions.txt. Arguments: make test's folder, output folder, minimum percentage.
 set -u
 repo=$(cd "$(dirname "$0")/../.." && pwd)
@@ -51,10 +51,10 @@ verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" || exit 1
   > "$out/annotate.log" 2>&1 || echo "annotate: incomplete, see $out/annotate.log"
 
 # Per-file lines (DA) and branches (BRDA if/else/elsif/case/cond, one per instance) of
-# rtl/*.sv, less the excluded lines.
+# rtl/*.sv, rtl/common/*.sv and rtl/em/*.sv, less the excluded lines.
 awk -v min="$min" '
   FNR == NR { if ($0 !~ /^#/ && NF) excl[$1] = 1; next }
-  /^SF:/ { f = substr($0, 4); keep = f ~ /^rtl\/[^\/]+\.sv$/; sub(/.*\//, "", f); next }
+  /^SF:/ { f = substr($0, 4); keep = f ~ /^rtl\/((common|em)\/)?[^\/]+\.sv$/; sub(/.*\//, "", f); next }
   !keep { next }
   /^DA:/ { split(substr($0, 4), a, ","); if ((f ":" a[1]) in excl) { ex++; next }
            lt[f]++; lh[f] += a[2] > 0; files[f] = 1 }
@@ -78,7 +78,7 @@ rc=${PIPESTATUS[0]}
 # For information: branches counted per instance, as the points stand in all.info.
 awk '
   FNR == NR { if ($0 !~ /^#/ && NF) excl[$1] = 1; next }
-  /^SF:/ { f = substr($0, 4); keep = f ~ /^rtl\/[^\/]+\.sv$/; sub(/.*\//, "", f); next }
+  /^SF:/ { f = substr($0, 4); keep = f ~ /^rtl\/((common|em)\/)?[^\/]+\.sv$/; sub(/.*\//, "", f); next }
   keep && /^BRDA:/ { split(substr($0, 6), a, ","); if (a[3] == "block" || (f ":" a[1]) in excl) next
                      t++; h += a[4] > 0 && a[4] != "-" }
   END { printf "branches per instance (not gated): %d/%d %.1f%%\n", h, t, t ? 100 * h / t : 0 }

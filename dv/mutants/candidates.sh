@@ -1,9 +1,9 @@
 #!/bin/bash
 # Lists the RTL logic lines (file:line:text) that mutants are drawn from: assignments,
-# conditions and case items in rtl/*.sv; comments, blank lines, declarations,
+# conditions and case items in the RTL (rtl/, rtl/common/, rtl/em/; files in name order); comments, blank lines, declarations,
 # instance port lists and bare begin/end lines are left out.
 cd "$(dirname "$0")/../.." || exit 1
-for f in rtl/*.sv; do
+for f in $(ls rtl/*.sv rtl/common/*.sv rtl/em/*.sv 2> /dev/null | awk -F/ '{print $NF, $0}' | sort | cut -d" " -f2); do
   awk -v file="$f" '
     { code = $0; sub(/\/\/.*/, "", code) }
     code ~ /^[ \t]*$/ { next }

@@ -9,7 +9,7 @@ while IFS=$'\t' read -r unit regex; do files[$unit]=$regex; done < <(grep -v '^#
 seeded() { openssl enc -aes-256-ctr -pass pass:"ilx-mutants-$1" -nosalt < /dev/zero 2> /dev/null; }
 dv/mutants/candidates.sh > /tmp/ilx_candidates.$$
 for unit in "${!files[@]}"; do
-  printf '%s %d\n' "$unit" "$(grep -cE "^rtl/(${files[$unit]})[a-z_0-9]*\.sv:" /tmp/ilx_candidates.$$)"
+  printf '%s %d\n' "$unit" "$(grep -cE "^rtl/(common/|em/)?(${files[$unit]})[a-z_0-9]*\.sv:" /tmp/ilx_candidates.$$)"
 done | sort -k2,2nr -k1,1 > /tmp/ilx_sizes.$$
 all=$(awk '{s += $2} END {print s}' /tmp/ilx_sizes.$$)
 # Largest remainder; odd shares alternate between one more control and one more datapath line,
@@ -29,6 +29,6 @@ echo "# unit lines share control datapath"
 cat /tmp/ilx_shares.$$
 while read -r unit _ share _ _; do
   echo "## $unit"
-  grep -E "^rtl/(${files[$unit]})[a-z_0-9]*\.sv:" /tmp/ilx_candidates.$$ | shuf --random-source=<(seeded "$unit")
+  grep -E "^rtl/(common/|em/)?(${files[$unit]})[a-z_0-9]*\.sv:" /tmp/ilx_candidates.$$ | shuf --random-source=<(seeded "$unit")
 done < /tmp/ilx_shares.$$
 rm -f /tmp/ilx_candidates.$$ /tmp/ilx_sizes.$$ /tmp/ilx_shares.$$

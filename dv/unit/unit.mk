@@ -32,7 +32,9 @@ COVERAGE_FLAGS ?= --coverage-line --coverage-user
 # is at -O0 in every build, the top level's too, so that ccache compiles it once.
 CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
-rtl_file = $(if $(findstring *,$1),$(wildcard $(REPO_ROOT)/rtl/$1.sv),$(REPO_ROOT)/rtl/$1.sv)
+# A name is looked up in rtl/, rtl/common/ (shared by both blocks) and rtl/em/.
+RTL_DIRS := rtl rtl/common rtl/em
+rtl_file = $(if $(findstring *,$1),$(wildcard $(foreach d,$(RTL_DIRS),$(REPO_ROOT)/$d/$1.sv)),$(or $(firstword $(wildcard $(foreach d,$(RTL_DIRS),$(REPO_ROOT)/$d/$1.sv))),$(REPO_ROOT)/rtl/$1.sv))
 RTL_FILES := $(foreach f,$(RTL),$(call rtl_file,$f))
 FAULT_PKG := $(REPO_ROOT)/dv/models/ilx_sram_fault_pkg.sv
 MODEL_FILES := $(if $(MODELS),$(FAULT_PKG) \
