@@ -46,6 +46,7 @@ rtl/common/ilx_rst_sync.sv
 rtl/common/ilx_secded_cor.sv
 rtl/common/ilx_secded_enc.sv
 rtl/common/ilx_secded_syn.sv
+rtl/common/ilx_slot_gen.sv
 rtl/ilx_top.sv
 rtl/checkers/ilx_acl_bucket_chk.sv
 rtl/checkers/ilx_acl_pipe_chk.sv
@@ -59,4 +60,5 @@ rtl/checkers/ilx_key_chk.sv
 rtl/checkers/ilx_lpm_pipe_chk.sv
 rtl/checkers/ilx_lpm_upd_chk.sv
 rtl/checkers/ilx_regs_chk.sv
+rtl/checkers/ilx_slot_gen_chk.sv
 rtl/checkers/ilx_top_chk.sv

@@ -16,6 +16,7 @@ module ilx_commit
     input  logic              [SLOT_RATIO_W-1:0] regs_commit_slot_ratio_i,
     // slots
     output logic                                 commit_key_reserved_o,
+    output logic                                 commit_slot_phase_o,
     input  logic                                 upd_busy_i,
     // epoch and grant
     output logic              [     EPOCH_W-1:0] commit_epoch_o,
@@ -63,39 +64,25 @@ module ilx_commit
   } gnt_owner_e;
 
   // ---------------------------------------------------------------------------
-  // Reserved slot: one cycle in every SLOT_RATIO while update work is pending.
-  // A down counter reloads with ratio - 1, so the period is exact.
+  // Reserved slot: one cycle in every SLOT_RATIO while update work is pending
+  // (the slot generator shared with ilx_em_top, on its own counter).
   // ---------------------------------------------------------------------------
-  logic [SLOT_RATIO_W-1:0] slot_ratio;
-  logic [SLOT_RATIO_W-1:0] slot_count_q;
-  logic                    slot_count_zero;
-  logic                    slot_reserved_q;
-  logic                    update_pending;
-  logic                    acl_busy;
+  logic update_pending;
+  logic acl_busy;
 
-  always_comb begin
-    slot_ratio = regs_commit_slot_ratio_i;
-    if (regs_commit_slot_ratio_i < SLOT_RATIO_W'(MIN_SLOT_RATIO)) begin
-      slot_ratio = SLOT_RATIO_W'(MIN_SLOT_RATIO);
-    end else if (regs_commit_slot_ratio_i > SLOT_RATIO_W'(MAX_SLOT_RATIO)) begin
-      slot_ratio = SLOT_RATIO_W'(MAX_SLOT_RATIO);
-    end
-  end
+  assign update_pending = upd_busy_i | acl_busy;
 
-  assign slot_count_zero = slot_count_q == '0;
-  assign update_pending  = upd_busy_i | acl_busy;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_count_q    <= '0;
-      slot_reserved_q <= 1'b0;
-    end else begin
-      slot_count_q    <= slot_count_zero ? slot_ratio - 1'b1 : slot_count_q - 1'b1;
-      slot_reserved_q <= slot_count_zero & update_pending & init_done_i;
-    end
-  end
-
-  assign commit_key_reserved_o = slot_reserved_q;
+  ilx_slot_gen u_slot_gen (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .enable_i        (init_done_i),
+      .slot_ratio_i    (regs_commit_slot_ratio_i),
+      .phase_ext_i     (1'b0),
+      .phase_i         (1'b0),
+      .update_pending_i(update_pending),
+      .slot_phase_o    (commit_slot_phase_o),
+      .reserved_o      (commit_key_reserved_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Epoch and visible-write grant (V2). One grant at a time, only with no older

@@ -21,4 +21,6 @@ rtl/em/ilx_em_upd.sv
 rtl/em/ilx_em_regs.sv
 rtl/em/ilx_em_top.sv
 rtl/checkers/ilx_fifo_chk.sv
+rtl/checkers/ilx_slot_gen_chk.sv
+rtl/checkers/ilx_em_hash_chk.sv
 rtl/checkers/ilx_em_top_chk.sv

@@ -42,7 +42,9 @@ module ilx_top
     output logic        [      31:0] prdata_o,
     output logic                     pready_o,
     output logic                     pslverr_o,
-    output logic                     irq_o
+    output logic                     irq_o,
+    // high in the cycle before each update slot cycle, with or without update work
+    output logic                     slot_phase_o
 );
 
   logic rst_sync_n;
@@ -337,6 +339,7 @@ module ilx_top
       .init_done_i                 (init_done),
       .regs_commit_slot_ratio_i    (regs_commit_slot_ratio),
       .commit_key_reserved_o       (commit_key_reserved),
+      .commit_slot_phase_o         (slot_phase_o),
       .upd_busy_i                  (upd_busy | alloc_busy),
       .commit_epoch_o              (commit_epoch),
       .key_commit_older_inflight_i (key_older_inflight),

@@ -53,6 +53,7 @@ module ilx_gls_smoke_tb;
   logic pready_o;
   logic pslverr_o;
   logic irq_o;
+  logic slot_phase_o;  // not checked here
 
   // The netlist has its parameters fixed by synthesis; the RTL gets the same ones.
 `ifdef ILX_GLS
@@ -93,7 +94,8 @@ module ilx_gls_smoke_tb;
       .prdata_o      (prdata_o),
       .pready_o      (pready_o),
       .pslverr_o     (pslverr_o),
-      .irq_o         (irq_o)
+      .irq_o         (irq_o),
+      .slot_phase_o  (slot_phase_o)
   );
 
   logic [AXIS_W-1:0] expected_cpl[MAX_CMDS];

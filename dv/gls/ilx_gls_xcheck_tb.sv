@@ -11,7 +11,7 @@ module ilx_gls_xcheck_tb;
   localparam int unsigned INIT_LIMIT = 20000;  // cycles from reset release to key_ready
   localparam int unsigned AFTER_INIT = 200;  // idle cycles checked after init
   localparam logic [11:0] REG_STATUS = 12'h024;
-  localparam int unsigned CONTROL_OUTPUTS = 7;
+  localparam int unsigned CONTROL_OUTPUTS = 8;
 
   logic clk;
   logic rst_ni;
@@ -40,6 +40,7 @@ module ilx_gls_xcheck_tb;
   logic pready_o;
   logic pslverr_o;
   logic irq_o;
+  logic slot_phase_o;
 
   ilx_top dut (
       .clk           (clk),
@@ -68,11 +69,19 @@ module ilx_gls_xcheck_tb;
       .prdata_o      (prdata_o),
       .pready_o      (pready_o),
       .pslverr_o     (pslverr_o),
-      .irq_o         (irq_o)
+      .irq_o         (irq_o),
+      .slot_phase_o  (slot_phase_o)
   );
 
   wire [CONTROL_OUTPUTS-1:0] control_outputs = {
-    key_ready_o, result_valid_o, cmd_tready_o, cpl_tvalid_o, pready_o, pslverr_o, irq_o
+    slot_phase_o,
+    key_ready_o,
+    result_valid_o,
+    cmd_tready_o,
+    cpl_tvalid_o,
+    pready_o,
+    pslverr_o,
+    irq_o
   };
 
   int unsigned x_cycles[CONTROL_OUTPUTS];  // per output, index 0 = irq_o
@@ -105,10 +114,10 @@ module ilx_gls_xcheck_tb;
       errors++;
       if (errors <= 20)
         $display(
-            "ERROR cycle %0d (%s): {key_ready, result_valid, cmd_tready, cpl_tvalid, %s} = %b",
+            "ERROR cycle %0d (%s): {slot_phase, key_ready, result_valid, cmd_tready, %s} = %b",
             cycle,
             phase,
-            "pready, pslverr, irq",
+            "cpl_tvalid, pready, pslverr, irq",
             control_outputs
         );
     end
@@ -185,8 +194,8 @@ module ilx_gls_xcheck_tb;
              x_cycles[6], x_cycles[5], x_cycles[4], x_cycles[3]);
     $display("INFO  first unknown: key_ready %0d result_valid %0d cmd_tready %0d cpl_tvalid %0d",
              x_first[6], x_first[5], x_first[4], x_first[3]);
-    $display("INFO  cycles unknown: pready %0d pslverr %0d irq %0d", x_cycles[2], x_cycles[1],
-             x_cycles[0]);
+    $display("INFO  cycles unknown: pready %0d pslverr %0d irq %0d slot_phase %0d", x_cycles[2],
+             x_cycles[1], x_cycles[0], x_cycles[7]);
     if (errors == 0) $display("TEST gls_xcheck PASSED");
     else $display("TEST gls_xcheck FAILED (%0d errors)", errors);
     $finish;

@@ -10,6 +10,7 @@ module ilx_tb;
   always #1250 clk = ~clk;  // 2.5 ns
 
   ilx_tb_if tb_if (.clk(clk));
+  logic slot_phase;  // unused here: ilx_em_top takes it in the joint testbench
 
   // A synthesized netlist (ILX_GLS) has its parameters fixed by synthesis.
   ilx_top #(
@@ -52,7 +53,8 @@ module ilx_tb;
       .prdata_o      (tb_if.prdata),
       .pready_o      (tb_if.pready),
       .pslverr_o     (tb_if.pslverr),
-      .irq_o         (tb_if.irq)
+      .irq_o         (tb_if.irq),
+      .slot_phase_o  (slot_phase)
   );
 
 `ifdef ILX_GLS

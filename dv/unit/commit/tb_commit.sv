@@ -21,6 +21,7 @@ module tb_commit
   logic                                 init_done;
   logic              [SLOT_RATIO_W-1:0] slot_ratio;
   logic                                 reserved;
+  logic                                 slot_phase;
   logic                                 upd_busy;
   logic              [     EPOCH_W-1:0] epoch;
   logic                                 older_inflight;
@@ -63,6 +64,7 @@ module tb_commit
       .init_done_i                 (init_done),
       .regs_commit_slot_ratio_i    (slot_ratio),
       .commit_key_reserved_o       (reserved),
+      .commit_slot_phase_o         (slot_phase),
       .upd_busy_i                  (upd_busy),
       .commit_epoch_o              (epoch),
       .key_commit_older_inflight_i (older_inflight),

@@ -1,0 +1,99 @@
+// Assertions for ilx_slot_gen: own-counter period and reservation spacing, reserved
+// cycles only after a phase (own or phase_i) with update work and enable.
+`ifndef SYNTHESIS
+// disable iff samples the asynchronous reset: assertion-only use
+// verilator lint_off SYNCASYNCNET
+module ilx_slot_gen_chk
+  import ilx_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_ni,
+    input logic                    enable_i,
+    input logic [SLOT_RATIO_W-1:0] slot_ratio,        // clamped
+    input logic                    phase_ext_i,
+    input logic                    phase_i,
+    input logic                    update_pending_i,
+    input logic                    slot_phase_o,
+    input logic                    reserved_o
+);
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_ni);
+
+  localparam int unsigned GAP_W = SLOT_RATIO_W + 1;
+
+  a_ratio_clamped :
+  assert property (slot_ratio >= SLOT_RATIO_W'(MIN_SLOT_RATIO) &&
+                   slot_ratio <= SLOT_RATIO_W'(MAX_SLOT_RATIO));
+
+  // A reserved cycle follows a phase of the selected source, with work and enable.
+  a_reserved_own_phase :
+  assert property (reserved_o && !$past(phase_ext_i) |-> $past(slot_phase_o));
+  a_reserved_ext_phase :
+  assert property (reserved_o && $past(phase_ext_i) |-> $past(phase_i));
+  a_reserved_needs_work :
+  assert property (reserved_o |-> $past(update_pending_i && enable_i));
+  // Every own-counter phase with work and enable reserves the next cycle.
+  a_reserved_taken :
+  assert property (slot_phase_o && !phase_ext_i && update_pending_i && enable_i |=> reserved_o);
+
+  // Own counter: each period equals the clamped ratio seen at the phase that starts it.
+  logic [GAP_W-1:0] phase_gap_q;
+  logic [GAP_W-1:0] phase_period_q;
+  logic             phase_seen_q;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_gap_q    <= '0;
+      phase_period_q <= '0;
+      phase_seen_q   <= 1'b0;
+    end else if (slot_phase_o) begin
+      phase_gap_q    <= GAP_W'(1);
+      phase_period_q <= GAP_W'(slot_ratio);
+      phase_seen_q   <= 1'b1;
+    end else begin
+      phase_gap_q <= phase_gap_q + 1'b1;
+    end
+  end
+
+  a_phase_period :
+  assert property (slot_phase_o && phase_seen_q |-> phase_gap_q == phase_period_q);
+  a_phase_not_late :
+  assert property (phase_seen_q |-> phase_gap_q <= phase_period_q);
+
+  // Own counter: at most one reserved cycle in any SLOT_RATIO window. Two reservations
+  // are whole periods apart, each at least the smallest ratio seen from the cycle
+  // before the first of them (its reload).
+  logic [SLOT_RATIO_W-1:0] ratio_q;
+  logic                    phase_ext_q;
+  logic [       GAP_W-1:0] resv_gap_q;
+  logic [       GAP_W-1:0] resv_min_ratio_q;
+  logic                    resv_own_q;  // last reservation and every cycle since in own mode
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ratio_q          <= SLOT_RATIO_W'(MAX_SLOT_RATIO);
+      phase_ext_q      <= 1'b0;
+      resv_gap_q       <= '0;
+      resv_min_ratio_q <= '0;
+      resv_own_q       <= 1'b0;
+    end else begin
+      ratio_q     <= slot_ratio;
+      phase_ext_q <= phase_ext_i;
+      if (reserved_o) begin
+        resv_gap_q       <= GAP_W'(1);
+        resv_min_ratio_q <= GAP_W'((slot_ratio < ratio_q) ? slot_ratio : ratio_q);
+        resv_own_q       <= !phase_ext_i && !phase_ext_q;
+      end else begin
+        if (resv_gap_q != '1) resv_gap_q <= resv_gap_q + 1'b1;
+        if (GAP_W'(slot_ratio) < resv_min_ratio_q) resv_min_ratio_q <= GAP_W'(slot_ratio);
+        if (phase_ext_i) resv_own_q <= 1'b0;
+      end
+    end
+  end
+
+  a_reserved_spacing :
+  assert property (reserved_o && resv_own_q && !phase_ext_q |->
+                   resv_gap_q >= resv_min_ratio_q && resv_gap_q >= GAP_W'(MIN_SLOT_RATIO));
+endmodule
+
+bind ilx_slot_gen ilx_slot_gen_chk u_slot_gen_chk (.*);
+`endif
