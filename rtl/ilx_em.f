@@ -21,4 +21,5 @@ rtl/em/ilx_em_upd.sv
 rtl/em/ilx_em_regs.sv
 rtl/em/ilx_em_top.sv
 rtl/checkers/ilx_fifo_chk.sv
+rtl/checkers/ilx_em_pipe_chk.sv
 rtl/checkers/ilx_em_top_chk.sv
