@@ -17,8 +17,11 @@ rtl/common/ilx_slot_gen.sv
 rtl/em/ilx_em_hash.sv
 rtl/em/ilx_em_pipe.sv
 rtl/em/ilx_em_upd_search.sv
+rtl/em/ilx_em_upd_drain.sv
+rtl/em/ilx_em_upd_flush.sv
 rtl/em/ilx_em_upd.sv
 rtl/em/ilx_em_regs.sv
 rtl/em/ilx_em_top.sv
 rtl/checkers/ilx_fifo_chk.sv
+rtl/checkers/ilx_em_upd_chk.sv
 rtl/checkers/ilx_em_top_chk.sv
