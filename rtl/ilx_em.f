@@ -16,6 +16,7 @@ rtl/common/ilx_regs_ecc_log.sv
 rtl/common/ilx_slot_gen.sv
 rtl/em/ilx_em_hash.sv
 rtl/em/ilx_em_pipe.sv
+rtl/em/ilx_em_upd_move.sv
 rtl/em/ilx_em_upd_search.sv
 rtl/em/ilx_em_upd.sv
 rtl/em/ilx_em_regs.sv
