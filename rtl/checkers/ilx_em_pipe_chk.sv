@@ -64,12 +64,27 @@ module ilx_em_pipe_chk
     a_slot_acks_req :
     assert property (req.valid && !valid_t2 |-> ack);
     // The engine holds a request, fields stable, until its ack.
+    ilx_em_way_req_t req_q;
+    logic            waiting_q;  // a request not acked in the last cycle
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_q     <= '0;
+        waiting_q <= 1'b0;
+      end else begin
+        req_q     <= req;
+        waiting_q <= req.valid & ~ack;
+      end
+    end
     a_req_hold :
-    assert property (req.valid && !ack |=> req.valid && $stable(req));
+    assert property (waiting_q |-> req.valid && req == req_q);
+    // Read acks delayed EM_UPD_RD_LAT: the response comes exactly then.
+    logic [EM_UPD_RD_LAT-1:0] read_ack_q;
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) read_ack_q <= '0;
+      else read_ack_q <= {read_ack_q[EM_UPD_RD_LAT-2:0], ack & ~req.write};
+    end
     a_read_rsp :
-    assert property (ack && !req.write |-> ##(EM_UPD_RD_LAT) rsp_valid);
-    a_rsp_has_read :
-    assert property (rsp_valid |-> $past(ack && !req.write, EM_UPD_RD_LAT));
+    assert property (rsp_valid == read_ack_q[EM_UPD_RD_LAT-1]);
   end
 
   // Key stream input rule (the source holds valid and data until ready).

@@ -117,7 +117,7 @@ module ilx_em_pipe
 
   assign pipe_hash_valid_o      = valid_t1;
   assign pipe_hash_hkey_o       = hkey_t1;
-  assign pipe_regs_key_accept_o = valid_t1;
+  assign pipe_regs_key_accept_o = valid_t1;  // one pulse per accepted key, a cycle late
 
   // ---------------------------------------------------------------------------
   // t+2, observation cycle: the banks are read with the key's rows; with no key
