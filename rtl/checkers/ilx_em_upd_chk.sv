@@ -73,14 +73,24 @@ module ilx_em_upd_chk
   assert property (@(posedge clk) disable iff (!rst_ni) upd_pipe_filter_o.active |-> in_flush)
   else $error("flush filter active outside a flush");
 
-  // Control requests are held until acked.
+  // Control requests are held until acked. Hold checks inside generate loops keep
+  // their own last value: $past of a per-iteration signal is not reliable in Verilator.
   for (genvar w = 0; w < WAYS; w++) begin : g_hold
     ilx_em_way_req_t req;
+    ilx_em_way_req_t req_q;
+    logic            wait_q;
     assign req = ctl_req[w];
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q <= 1'b0;
+        req_q  <= '0;
+      end else begin
+        wait_q <= req.valid && !ctl_ack[w];
+        req_q  <= req;
+      end
+    end
     a_req_held :
-    assert property (@(posedge clk) disable iff (!rst_ni) req.valid && !ctl_ack[w] |=> req == $past(
-        req
-    ))
+    assert property (@(posedge clk) disable iff (!rst_ni) wait_q |-> req == req_q)
     else $error("way %0d: control request changed before its ack", w);
   end
 

@@ -477,12 +477,13 @@ module ilx_em_upd
 
         ST_HASH: begin
           if (hash_upd_rsp_i.valid) begin
-            probe_rows_q <= hash_upd_rsp_i.rows;
             for (int w = 0; w < WAYS; w++) begin
+              // a smaller build uses the low row bits
+              probe_rows_q[w] <= EM_ROW_W'(hash_upd_rsp_i.rows[w][ROW_W-1:0]);
               main_req_q[w] <= '{
                   valid: 1'b1,
                   write: 1'b0,
-                  row: hash_upd_rsp_i.rows[w],
+                  row: EM_ROW_W'(hash_upd_rsp_i.rows[w][ROW_W-1:0]),
                   data: '0
               };
             end
