@@ -300,7 +300,7 @@ file                            lines        reason
                                              call sets a localparam, so it runs at
                                              elaboration only
 ``ilx_lpm_upd_result_copy.sv``  67           ``default`` of a case that lists every state
-``ilx_regs_framer.sv``          146          of its enum; the state flop is reset and only
+``ilx_cmd_framer.sv``           126          of its enum; the state flop is reset and only
                                              loaded with listed states, so an unencoded
                                              value needs a bit upset
 =============================== ============ ==============================================

@@ -35,13 +35,15 @@ rtl/ilx_lpm_vrf_stage.sv
 rtl/common/ilx_ram_1r1w.sv
 rtl/common/ilx_ram_sp_ecc.sv
 rtl/ilx_regs.sv
+rtl/common/ilx_regs_apb_core.sv
 rtl/ilx_regs_apb.sv
-rtl/ilx_regs_counters.sv
+rtl/common/ilx_regs_counters.sv
 rtl/ilx_regs_cpl_merge.sv
 rtl/common/ilx_regs_ecc_log.sv
+rtl/common/ilx_cmd_framer.sv
 rtl/ilx_regs_framer.sv
-rtl/ilx_regs_queue.sv
-rtl/ilx_regs_rr_arb.sv
+rtl/common/ilx_regs_queue.sv
+rtl/common/ilx_regs_rr_arb.sv
 rtl/common/ilx_rst_sync.sv
 rtl/common/ilx_secded_cor.sv
 rtl/common/ilx_secded_enc.sv

@@ -12,12 +12,19 @@ rtl/common/ilx_ram_sp_ecc.sv
 rtl/common/ilx_fifo.sv
 rtl/common/ilx_rst_sync.sv
 rtl/common/ilx_ecc_evt_reg.sv
+rtl/common/ilx_regs_rr_arb.sv
+rtl/common/ilx_regs_queue.sv
 rtl/common/ilx_regs_ecc_log.sv
+rtl/common/ilx_regs_counters.sv
+rtl/common/ilx_regs_apb_core.sv
+rtl/common/ilx_cmd_framer.sv
 rtl/common/ilx_slot_gen.sv
 rtl/em/ilx_em_hash.sv
 rtl/em/ilx_em_pipe.sv
 rtl/em/ilx_em_upd_search.sv
 rtl/em/ilx_em_upd.sv
+rtl/em/ilx_em_regs_framer.sv
+rtl/em/ilx_em_regs_apb.sv
 rtl/em/ilx_em_regs.sv
 rtl/em/ilx_em_top.sv
 rtl/checkers/ilx_fifo_chk.sv

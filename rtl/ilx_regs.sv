@@ -134,6 +134,13 @@ module ilx_regs
   logic ecc_pop[NUM_LOGS];
   logic ecc_clear_overflow[NUM_LOGS];
   logic ecc_filter_clear[NUM_LOGS];
+  localparam int unsigned NUM_COUNT_EVENTS = 4;
+  localparam int unsigned CNT_KEY = 0;
+  localparam int unsigned CNT_RESULT = 1;
+  localparam int unsigned CNT_CMD = 2;
+  localparam int unsigned CNT_CPL = 3;
+  logic count_event[NUM_COUNT_EVENTS];
+  logic [31:0] event_count[NUM_COUNT_EVENTS];
   logic [31:0] key_count;
   logic [31:0] result_count;
   logic [31:0] cmd_count;
@@ -338,18 +345,25 @@ module ilx_regs
       .uncorr_seen_o   (ecc_uncorr_seen)
   );
 
-  ilx_regs_counters u_counters (
+  // Counted events: keys, results, command packets (tlast accepted), completions sent.
+  assign count_event[CNT_KEY] = key_regs_accept_i;
+  assign count_event[CNT_RESULT] = top_regs_result_i;
+  assign count_event[CNT_CMD] = cmd_accept & cmd_tlast_i;
+  assign count_event[CNT_CPL] = cpl_sent;
+  assign key_count = event_count[CNT_KEY];
+  assign result_count = event_count[CNT_RESULT];
+  assign cmd_count = event_count[CNT_CMD];
+  assign cpl_count = event_count[CNT_CPL];
+
+  ilx_regs_counters #(
+      .NUM_EVENTS(NUM_COUNT_EVENTS)
+  ) u_counters (
       .clk           (clk),
       .rst_ni        (rst_ni),
-      .key_accept_i  (key_regs_accept_i),
-      .result_leave_i(top_regs_result_i),
-      .cmd_packet_i  (cmd_accept & cmd_tlast_i),
+      .event_i       (count_event),
       .cpl_sent_i    (cpl_sent),
       .cpl_status_i  (cpl_out.status),
-      .key_count_o   (key_count),
-      .result_count_o(result_count),
-      .cmd_count_o   (cmd_count),
-      .cpl_count_o   (cpl_count),
+      .event_count_o (event_count),
       .status_count_o(status_count),
       .cmd_error_o   (cmd_error)
   );

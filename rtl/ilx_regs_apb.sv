@@ -1,5 +1,5 @@
-// APB4 register file: decode and checks in the setup phase, read data and
-// pslverr registered for the access phase; CTRL, interrupt status and enable.
+// ilx_top's APB4 register map: IDs, parameters, CTRL, status and counters; the
+// access rules, interrupt and ECC log registers are the shared core's.
 module ilx_regs_apb
   import ilx_pkg::*;
 #(
@@ -66,21 +66,6 @@ module ilx_regs_apb
   localparam logic [11:0] REG_CTRL = 12'h020;
   localparam logic [11:0] REG_STATUS = 12'h024;
   localparam logic [11:0] REG_EPOCH = 12'h028;
-  localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
-  localparam logic [11:0] REG_IRQ_ENABLE = 12'h034;
-  localparam logic [11:0] REG_ECC_CORR_COUNT = 12'h040;
-  localparam logic [11:0] REG_ECC_UNCORR_COUNT = 12'h044;
-  localparam logic [11:0] REG_ECC_CE_STATUS = 12'h048;
-  localparam logic [11:0] REG_ECC_CE_HEAD0 = 12'h04C;
-  localparam logic [11:0] REG_ECC_CE_HEAD1 = 12'h050;
-  localparam logic [11:0] REG_ECC_CE_HEAD2 = 12'h054;
-  localparam logic [11:0] REG_ECC_CE_POP = 12'h058;
-  localparam logic [11:0] REG_ECC_FILTER_CLEAR = 12'h05C;
-  localparam logic [11:0] REG_ECC_UE_STATUS = 12'h0B0;
-  localparam logic [11:0] REG_ECC_UE_HEAD0 = 12'h0B4;
-  localparam logic [11:0] REG_ECC_UE_HEAD1 = 12'h0B8;
-  localparam logic [11:0] REG_ECC_UE_HEAD2 = 12'h0BC;
-  localparam logic [11:0] REG_ECC_UE_POP = 12'h0C0;
   localparam logic [11:0] REG_KEY_COUNT = 12'h060;
   localparam logic [11:0] REG_RESULT_COUNT = 12'h064;
   localparam logic [11:0] REG_CMD_COUNT = 12'h068;
@@ -90,80 +75,23 @@ module ilx_regs_apb
 
   localparam logic [31:0] ID_VALUE = 32'h494C_5850;  // "ILXP"
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam int unsigned IRQ_W = 3;
-  localparam int unsigned LOG_CE = 0;
-  localparam int unsigned LOG_UE = 1;
 
-  typedef enum logic [3:0] {
-    WR_NONE,
-    WR_CTRL,
-    WR_IRQ_STATUS,
-    WR_IRQ_ENABLE,
-    WR_ECC_CE_STATUS,
-    WR_ECC_CE_POP,
-    WR_ECC_UE_STATUS,
-    WR_ECC_UE_POP,
-    WR_ECC_FILTER_CLEAR
-  } ilx_regs_wr_sel_e;
-
-  // ECC log register views: STATUS, HEAD0, HEAD1, HEAD2 of each log.
-  logic [31:0] ecc_status_view[2];
-  logic [31:0] ecc_head0_view [2];
-  logic [31:0] ecc_head1_view [2];
-  logic [31:0] ecc_head2_view [2];
-
-  for (genvar g = 0; g < 2; g++) begin : g_log_view
-    assign ecc_status_view[g] = {23'd0, ecc_overflow_i[g], 3'd0, ecc_count_i[g]};
-    assign ecc_head0_view[g] = {
-      ecc_head_i[g].valid,
-      ecc_head_i[g].uncorr,
-      ecc_head_i[g].ram_id,
-      ecc_head_damaged_i[g],
-      13'd0,
-      ecc_head_i[g].syndrome
-    };
-    assign ecc_head1_view[g] = 32'(ecc_head_i[g].addr);
-    assign ecc_head2_view[g] = {
-      ecc_head_i[g].ctx_valid, 18'd0, ecc_head_i[g].ctx.af, ecc_head_i[g].ctx.vrf
-    };
-  end
-
-  logic setup;
-  logic access;
   logic [31:0] rdata;
   logic mapped;
   logic read_only;
-  logic write_only;
   logic bad_value;
-  logic access_error;
-  ilx_regs_wr_sel_e wr_sel;
+  logic ctrl_write;
   logic [SLOT_RATIO_W-1:0] wr_ratio;
-  logic [31:0] rdata_q;
-  logic error_q;
-  ilx_regs_wr_sel_e wr_sel_q;
-  logic write_ok;
   logic [SLOT_RATIO_W-1:0] slot_ratio_q;
-  logic [IRQ_W-1:0] irq_enable_q;
-  logic uncorr_seen_q;
-  logic cmd_error_seen_q;
-  logic [IRQ_W-1:0] irq_status;
-  logic irq_q;
 
-  assign setup = psel_i & !penable_i;
-  assign access = psel_i & penable_i;
-  assign irq_status = {
-    cmd_error_seen_q, uncorr_seen_q, ecc_head_i[LOG_CE].valid | ecc_head_i[LOG_UE].valid
-  };
   assign wr_ratio = pwdata_i[SLOT_RATIO_W-1:0];
 
-  // Read mux and access checks, from the address held through both phases.
+  // Read mux and write checks of this block's addresses.
   always_comb begin
     rdata = '0;
     mapped = 1'b1;
     read_only = 1'b1;
-    write_only = 1'b0;
     bad_value = 1'b0;
-    wr_sel = WR_NONE;
     case (paddr_i)
       REG_ID: rdata = ID_VALUE;
       REG_VERSION: rdata = VERSION_VALUE;
@@ -176,55 +104,11 @@ module ilx_regs_apb
       REG_CTRL: begin
         rdata = 32'(slot_ratio_q);
         read_only = 1'b0;
-        wr_sel = WR_CTRL;
         bad_value = (wr_ratio < SLOT_RATIO_W'(MIN_SLOT_RATIO)) ||
             (wr_ratio > SLOT_RATIO_W'(MAX_SLOT_RATIO));
       end
       REG_STATUS: rdata = {28'd0, cmd_empty_i, acl_busy_i, route_busy_i, init_done_i};
       REG_EPOCH: rdata = epoch_i;
-      REG_IRQ_STATUS: begin
-        rdata = 32'(irq_status);
-        read_only = 1'b0;
-        wr_sel = WR_IRQ_STATUS;
-      end
-      REG_IRQ_ENABLE: begin
-        rdata = 32'(irq_enable_q);
-        read_only = 1'b0;
-        wr_sel = WR_IRQ_ENABLE;
-      end
-      REG_ECC_CORR_COUNT: rdata = ecc_corr_count_i;
-      REG_ECC_UNCORR_COUNT: rdata = ecc_uncorr_count_i;
-      REG_ECC_CE_STATUS: begin
-        rdata = ecc_status_view[LOG_CE];
-        read_only = 1'b0;
-        wr_sel = WR_ECC_CE_STATUS;
-      end
-      REG_ECC_CE_HEAD0: rdata = ecc_head0_view[LOG_CE];
-      REG_ECC_CE_HEAD1: rdata = ecc_head1_view[LOG_CE];
-      REG_ECC_CE_HEAD2: rdata = ecc_head2_view[LOG_CE];
-      REG_ECC_CE_POP: begin
-        read_only = 1'b0;
-        write_only = 1'b1;
-        wr_sel = WR_ECC_CE_POP;
-      end
-      REG_ECC_FILTER_CLEAR: begin
-        read_only = 1'b0;
-        write_only = 1'b1;
-        wr_sel = WR_ECC_FILTER_CLEAR;
-      end
-      REG_ECC_UE_STATUS: begin
-        rdata = ecc_status_view[LOG_UE];
-        read_only = 1'b0;
-        wr_sel = WR_ECC_UE_STATUS;
-      end
-      REG_ECC_UE_HEAD0: rdata = ecc_head0_view[LOG_UE];
-      REG_ECC_UE_HEAD1: rdata = ecc_head1_view[LOG_UE];
-      REG_ECC_UE_HEAD2: rdata = ecc_head2_view[LOG_UE];
-      REG_ECC_UE_POP: begin
-        read_only = 1'b0;
-        write_only = 1'b1;
-        wr_sel = WR_ECC_UE_POP;
-      end
       REG_KEY_COUNT: rdata = key_count_i;
       REG_RESULT_COUNT: rdata = result_count_i;
       REG_CMD_COUNT: rdata = cmd_count_i;
@@ -244,79 +128,44 @@ module ilx_regs_apb
     endcase
   end
 
-  assign access_error = !mapped ||
-      (pwrite_i ? (read_only || (pstrb_i != 4'hF) || bad_value) : write_only);
-
-  // Capture in the setup phase; pready is always high, so the access phase
-  // is the next cycle.
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_q  <= '0;
-      error_q  <= 1'b0;
-      wr_sel_q <= WR_NONE;
-    end else if (setup) begin
-      rdata_q  <= pwrite_i ? '0 : rdata;
-      error_q  <= access_error;
-      wr_sel_q <= pwrite_i ? wr_sel : WR_NONE;
-    end
-  end
-
-  assign write_ok = access & pwrite_i & !error_q;
+  ilx_regs_apb_core u_core (
+      .clk                 (clk),
+      .rst_ni              (rst_ni),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .prdata_o            (prdata_o),
+      .pready_o            (pready_o),
+      .pslverr_o           (pslverr_o),
+      .irq_o               (irq_o),
+      .blk_rdata_i         (rdata),
+      .blk_mapped_i        (mapped),
+      .blk_read_only_i     (read_only),
+      .blk_bad_value_i     (bad_value),
+      .blk_write_o         (ctrl_write),
+      .cmd_error_i         (cmd_error_i),
+      .ecc_uncorr_seen_i   (ecc_uncorr_seen_i),
+      .ecc_pop_o           (ecc_pop_o),
+      .ecc_clear_overflow_o(ecc_clear_overflow_o),
+      .ecc_filter_clear_o  (ecc_filter_clear_o),
+      .ecc_head_i          (ecc_head_i),
+      .ecc_head_damaged_i  (ecc_head_damaged_i),
+      .ecc_count_i         (ecc_count_i),
+      .ecc_overflow_i      (ecc_overflow_i),
+      .ecc_corr_count_i    (ecc_corr_count_i),
+      .ecc_uncorr_count_i  (ecc_uncorr_count_i)
+  );
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_ratio_q <= SLOT_RATIO_W'(SLOT_RATIO_RESET);
-    end else if (write_ok && (wr_sel_q == WR_CTRL)) begin
+    end else if (ctrl_write) begin
       slot_ratio_q <= wr_ratio;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_enable_q <= '0;
-    end else if (write_ok && (wr_sel_q == WR_IRQ_ENABLE)) begin
-      irq_enable_q <= pwdata_i[IRQ_W-1:0];
-    end
-  end
-
-  // Sticky interrupt causes: a new event wins over a clear in the same cycle.
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      uncorr_seen_q <= 1'b0;
-    end else if (ecc_uncorr_seen_i) begin
-      uncorr_seen_q <= 1'b1;
-    end else if (write_ok && (wr_sel_q == WR_IRQ_STATUS) && pwdata_i[1]) begin
-      uncorr_seen_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_error_seen_q <= 1'b0;
-    end else if (cmd_error_i) begin
-      cmd_error_seen_q <= 1'b1;
-    end else if (write_ok && (wr_sel_q == WR_IRQ_STATUS) && pwdata_i[2]) begin
-      cmd_error_seen_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= |(irq_status & irq_enable_q);
-    end
-  end
-
-  assign ecc_pop_o[LOG_CE] = write_ok && (wr_sel_q == WR_ECC_CE_POP);
-  assign ecc_pop_o[LOG_UE] = write_ok && (wr_sel_q == WR_ECC_UE_POP);
-  assign ecc_clear_overflow_o[LOG_CE] = write_ok && (wr_sel_q == WR_ECC_CE_STATUS) && pwdata_i[8];
-  assign ecc_clear_overflow_o[LOG_UE] = write_ok && (wr_sel_q == WR_ECC_UE_STATUS) && pwdata_i[8];
-  assign ecc_filter_clear_o[LOG_CE] = write_ok && (wr_sel_q == WR_ECC_FILTER_CLEAR) && pwdata_i[0];
-  assign ecc_filter_clear_o[LOG_UE] = write_ok && (wr_sel_q == WR_ECC_FILTER_CLEAR) && pwdata_i[1];
   assign slot_ratio_o = slot_ratio_q;
-  assign prdata_o = rdata_q;
-  assign pready_o = 1'b1;
-  assign pslverr_o = access & error_q;
-  assign irq_o = irq_q;
 endmodule

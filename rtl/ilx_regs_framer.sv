@@ -1,6 +1,6 @@
-// Command framer: checks beat count, continuation codes and tlast, decodes
-// good packets into route or ACL commands, and completes bad ones BAD_COMMAND,
-// or ECC_ERROR when a beat was uncorrectable in the command FIFO.
+// ilx_top's command framer: the shared framing (ilx_cmd_framer) with ilx_top's
+// opcode table, decode of good packets into route or ACL commands, and the
+// BAD_COMMAND or ECC_ERROR completion of bad ones.
 module ilx_regs_framer
   import ilx_pkg::*;
 (
@@ -26,14 +26,6 @@ module ilx_regs_framer
     input  logic           [EPOCH_W-1:0] epoch_i,
     output logic                         idle_o
 );
-  typedef enum logic [1:0] {
-    FR_HEAD = 2'd0,  // expecting a packet's first beat
-    FR_BODY = 2'd1,  // expecting the continuation beat of ACL_WRITE_RULE
-    FR_DROP = 2'd2   // discarding through tlast after an error; completes at tlast
-  } ilx_framer_state_e;
-
-  ilx_framer_state_e state_q;
-  ilx_framer_state_e state_d;
   // Views of the beat: reserved and pad bits are ignored, not checked.
   /* verilator lint_off UNUSEDSIGNAL */
   ilx_cmd_hdr_t hdr;
@@ -49,30 +41,23 @@ module ilx_regs_framer
 
   logic known_code;
   logic route_class;
-  logic [1:0] expected_beats;
-  logic head_bad;
-  logic body_bad;
-  logic err_free;
-  logic err_set;
-  ilx_opcode_e err_code;
-  logic [TAG_W-1:0] err_tag;
-  logic err_uncorr;
-  logic drop_save;
-  logic drop_mark;
-  logic beat_take;
+  logic two_beats;
+  logic pkt_valid;
+  logic pkt_ready;
+  logic pkt_body;
   logic rule_save;
+  logic [TAG_W-1:0] pkt_tag;
+  logic bad_valid;
+  logic [3:0] bad_code;
+  logic [TAG_W-1:0] bad_tag;
+  logic bad_uncorr;
+  logic framing_idle;
+  logic err_set;
 
   // Beat 0 of ACL_WRITE_RULE waits here for its continuation.
-  logic [TAG_W-1:0] rule_tag_q;
   logic [2:0] rule_bank_q;
   logic [RULE_ROW_W-1:0] rule_row_q;
   logic [RULE_HI_W-1:0] rule_hi_q;
-
-  // A dropped packet's first-beat code and tag, and whether any of its beats
-  // was uncorrectable; its completion leaves with its last beat.
-  ilx_opcode_e drop_code_q;
-  logic [TAG_W-1:0] drop_tag_q;
-  logic drop_uncorr_q;
 
   logic err_valid_q;
   ilx_cpl_t err_cpl_q;
@@ -87,6 +72,7 @@ module ilx_regs_framer
   assign flip_body = ilx_cmd_flip_body_t'(beat_tdata_i[AXIS_W-1:32]);
   assign rule_beat1 = ilx_cmd_rule_beat1_t'(beat_tdata_i);
 
+  // Opcode table: class and beat count of each code.
   always_comb begin
     known_code  = 1'b1;
     route_class = 1'b0;
@@ -99,83 +85,37 @@ module ilx_regs_framer
     endcase
   end
 
-  assign expected_beats = (hdr.code == OP_ACL_WRITE_RULE) ? 2'd2 : 2'd1;
-  // Two-beat packets must not end on beat 0; one-beat packets must end there.
-  assign head_bad = !known_code || (hdr.beats != expected_beats) ||
-      (beat_tlast_i != (expected_beats == 2'd1));
-  assign body_bad = (rule_beat1.code != OP_CONT) || !beat_tlast_i;
+  assign two_beats = (hdr.code == OP_ACL_WRITE_RULE);
 
+  ilx_cmd_framer u_framing (
+      .clk             (clk),
+      .rst_ni          (rst_ni),
+      .beat_valid_i    (beat_valid_i),
+      .beat_ready_o    (beat_ready_o),
+      .beat_hdr_i      (hdr),
+      .beat_tlast_i    (beat_tlast_i),
+      .beat_uncorr_i   (beat_uncorr_i),
+      .code_known_i    (known_code),
+      .code_two_beats_i(two_beats),
+      .pkt_valid_o     (pkt_valid),
+      .pkt_ready_i     (pkt_ready),
+      .pkt_body_o      (pkt_body),
+      .first_save_o    (rule_save),
+      .pkt_tag_o       (pkt_tag),
+      .bad_valid_o     (bad_valid),
+      .bad_ready_i     (!err_valid_q),
+      .bad_code_o      (bad_code),
+      .bad_tag_o       (bad_tag),
+      .bad_uncorr_o    (bad_uncorr),
+      .idle_o          (framing_idle)
+  );
+
+  // A good packet goes to its class queue; the rule's continuation is an ACL command.
+  assign route_push_valid_o = pkt_valid && !pkt_body && route_class;
+  assign acl_push_valid_o = pkt_valid && (pkt_body || !route_class);
+  assign pkt_ready = (pkt_body || !route_class) ? acl_push_ready_i : route_push_ready_i;
   // One completion register; a second error waits until it has drained.
-  assign err_free = !err_valid_q;
-
-  // An error beat with tlast completes at once (when the completion register is
-  // free); one without tlast is taken and the packet completes at its last beat.
-  // An uncorrectable beat is never decoded: it is the error whatever it says.
-  always_comb begin
-    state_d = state_q;
-    beat_take = 1'b0;
-    err_set = 1'b0;
-    err_code = hdr.code;
-    err_tag = hdr.tag;
-    err_uncorr = beat_uncorr_i;
-    drop_save = 1'b0;
-    drop_mark = 1'b0;
-    rule_save = 1'b0;
-    route_push_valid_o = 1'b0;
-    acl_push_valid_o = 1'b0;
-    case (state_q)
-      FR_HEAD: begin
-        if (beat_valid_i) begin
-          if (beat_uncorr_i || head_bad) begin
-            beat_take = !beat_tlast_i || err_free;
-            err_set   = beat_tlast_i && err_free;
-            drop_save = !beat_tlast_i;
-            state_d   = beat_tlast_i ? FR_HEAD : FR_DROP;
-          end else if (expected_beats == 2'd2) begin
-            beat_take = 1'b1;
-            rule_save = 1'b1;
-            state_d   = FR_BODY;
-          end else if (route_class) begin
-            route_push_valid_o = 1'b1;
-            beat_take = route_push_ready_i;
-          end else begin
-            acl_push_valid_o = 1'b1;
-            beat_take = acl_push_ready_i;
-          end
-        end
-      end
-      FR_BODY: begin
-        err_code = OP_ACL_WRITE_RULE;
-        err_tag  = rule_tag_q;
-        if (beat_valid_i) begin
-          if (beat_uncorr_i || body_bad) begin
-            beat_take = !beat_tlast_i || err_free;
-            err_set   = beat_tlast_i && err_free;
-            drop_save = !beat_tlast_i;
-            state_d   = beat_tlast_i ? FR_HEAD : FR_DROP;
-          end else begin
-            acl_push_valid_o = 1'b1;
-            beat_take = acl_push_ready_i;
-            state_d = FR_HEAD;
-          end
-        end
-      end
-      FR_DROP: begin
-        err_code   = drop_code_q;
-        err_tag    = drop_tag_q;
-        err_uncorr = drop_uncorr_q || beat_uncorr_i;
-        if (beat_valid_i) begin
-          beat_take = !beat_tlast_i || err_free;
-          err_set   = beat_tlast_i && err_free;
-          drop_mark = !beat_tlast_i && beat_uncorr_i;
-          if (beat_tlast_i) state_d = FR_HEAD;
-        end
-      end
-      default: state_d = FR_HEAD;
-    endcase
-  end
-
-  assign beat_ready_o = beat_take;
+  assign err_set = bad_valid && !err_valid_q;
 
   // Route decode
   always_comb begin
@@ -201,9 +141,9 @@ module ilx_regs_framer
   // ACL decode; in FR_BODY the command is the saved rule beat plus this one.
   always_comb begin
     acl_push_cmd_o = '0;
-    if (state_q == FR_BODY) begin
+    if (pkt_body) begin
       acl_push_cmd_o.opcode = OP_ACL_WRITE_RULE;
-      acl_push_cmd_o.tag = rule_tag_q;
+      acl_push_cmd_o.tag = pkt_tag;
       acl_push_cmd_o.pool = rule_bank_q;
       acl_push_cmd_o.addr = CUT_PTR_W'(rule_row_q);
       acl_push_cmd_o.rule = ilx_rule_t'({rule_hi_q, rule_beat1.rule_lo});
@@ -240,37 +180,13 @@ module ilx_regs_framer
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= FR_HEAD;
-    end else if (beat_take) begin
-      state_q <= state_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rule_tag_q  <= '0;
       rule_bank_q <= '0;
       rule_row_q  <= '0;
       rule_hi_q   <= '0;
     end else if (rule_save) begin
-      rule_tag_q  <= hdr.tag;
       rule_bank_q <= rule_body.bank;
       rule_row_q  <= rule_body.row;
       rule_hi_q   <= rule_body.rule_hi;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_code_q   <= OP_NONE;
-      drop_tag_q    <= '0;
-      drop_uncorr_q <= 1'b0;
-    end else if (drop_save) begin
-      drop_code_q   <= err_code;
-      drop_tag_q    <= err_tag;
-      drop_uncorr_q <= err_uncorr;
-    end else if (drop_mark) begin
-      drop_uncorr_q <= 1'b1;
     end
   end
 
@@ -288,9 +204,9 @@ module ilx_regs_framer
     if (!rst_ni) begin
       err_cpl_q <= '0;
     end else if (err_set) begin
-      err_cpl_q.opcode <= err_code;
-      err_cpl_q.status <= err_uncorr ? ST_ECC_ERROR : ST_BAD_COMMAND;
-      err_cpl_q.tag    <= err_tag;
+      err_cpl_q.opcode <= ilx_opcode_e'(bad_code);
+      err_cpl_q.status <= bad_uncorr ? ST_ECC_ERROR : ST_BAD_COMMAND;
+      err_cpl_q.tag    <= bad_tag;
       err_cpl_q.epoch  <= epoch_i;
       err_cpl_q.data   <= '0;
     end
@@ -298,5 +214,5 @@ module ilx_regs_framer
 
   assign err_cpl_valid_o = err_valid_q;
   assign err_cpl_o = err_cpl_q;
-  assign idle_o = (state_q == FR_HEAD) && !err_valid_q;
+  assign idle_o = framing_idle && !err_valid_q;
 endmodule

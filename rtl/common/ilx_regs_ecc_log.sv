@@ -8,6 +8,8 @@ module ilx_regs_ecc_log
     parameter int unsigned NUM_CTX_SRC = NUM_LPM_ECC,  // sources below it name a route table
     parameter int unsigned LOG_DEPTH = 16,
     parameter int unsigned FILTER_DEPTH = 16,
+    parameter int unsigned CE_LOG_RAM_ID = RAM_ID_CE_LOG,  // the log RAMs' ids follow the ports
+    parameter int unsigned UE_LOG_RAM_ID = RAM_ID_UE_LOG,
     localparam int unsigned NUM_LOGS = 2,  // LOG_CE, LOG_UE
     localparam int unsigned CNT_W = $clog2(LOG_DEPTH + 1),
     localparam int unsigned NUM_SRC = NUM_PORT_SRC + NUM_LOGS,  // and the two log RAMs
@@ -36,7 +38,7 @@ module ilx_regs_ecc_log
   localparam int unsigned FILTER_PTR_W = $clog2(FILTER_DEPTH);
   localparam int unsigned RAM_ID_W = 6;
 
-  if (NUM_PORT_SRC != RAM_ID_CE_LOG || RAM_ID_UE_LOG != RAM_ID_CE_LOG + 1) begin : g_id_check
+  if (NUM_PORT_SRC != CE_LOG_RAM_ID || UE_LOG_RAM_ID != CE_LOG_RAM_ID + 1) begin : g_id_check
     $error("the log RAMs' ids must follow the port sources");
   end
 
@@ -87,8 +89,7 @@ module ilx_regs_ecc_log
   // one kept sets its log's overflow; a repeat of the kept word is not a loss.
   // ---------------------------------------------------------------------------
   logic      [NUM_SRC-1:0] hold_valid_q;
-  hold_rec_t               hold_rec_q     [    NUM_SRC];
-  hold_ctx_t               hold_ctx_q     [NUM_CTX_SRC];
+  hold_rec_t               hold_rec_q     [NUM_SRC];
   logic      [NUM_SRC-1:0] grant;
   logic      [NUM_SRC-1:0] hold_load;
   logic      [NUM_SRC-1:0] hold_lost_ce;
@@ -128,15 +129,6 @@ module ilx_regs_ecc_log
         hold_rec_q[i].syndrome <= src_evt[i].syndrome;
       end
     end
-
-    if (i < NUM_CTX_SRC) begin : g_ctx
-      always_ff @(posedge clk) begin
-        if (hold_load[i]) begin
-          hold_ctx_q[i].valid <= src_evt[i].ctx_valid;
-          hold_ctx_q[i].ctx   <= src_evt[i].ctx_valid ? src_evt[i].ctx : '0;
-        end
-      end
-    end
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -154,11 +146,13 @@ module ilx_regs_ecc_log
   // them. The arbiter and the wide mux end at a flop; the filter compare runs
   // on the registered record in the next cycle. The grant's index is the RAM id.
   // ---------------------------------------------------------------------------
-  ecc_rec_t move_rec;
-  logic     move_uncorr;
-  logic     move_valid_q;
-  ecc_rec_t move_rec_q;
-  logic     move_uncorr_q;
+  ecc_rec_t       move_rec;
+  logic           move_uncorr;
+  logic           move_ctx_valid;
+  ilx_route_ctx_t move_ctx;
+  logic           move_valid_q;
+  ecc_rec_t       move_rec_q;
+  logic           move_uncorr_q;
 
   ilx_regs_rr_arb #(
       .NUM_REQ(NUM_SRC)
@@ -181,12 +175,36 @@ module ilx_regs_ecc_log
         move_uncorr = move_uncorr | hold_rec_q[i].uncorr;
       end
     end
-    for (int i = 0; i < NUM_CTX_SRC; i++) begin
-      if (grant[i]) begin
-        move_rec.ctx_valid = move_rec.ctx_valid | hold_ctx_q[i].valid;
-        move_rec.ctx = move_rec.ctx | hold_ctx_q[i].ctx;
+    move_rec.ctx_valid = move_ctx_valid;
+    move_rec.ctx = move_ctx;
+  end
+
+  // Table fields: held and moved only for the sources that have them.
+  if (NUM_CTX_SRC > 0) begin : g_ctx
+    hold_ctx_t hold_ctx_q[NUM_CTX_SRC];
+
+    for (genvar i = 0; i < NUM_CTX_SRC; i++) begin : g_hold_ctx
+      always_ff @(posedge clk) begin
+        if (hold_load[i]) begin
+          hold_ctx_q[i].valid <= src_evt[i].ctx_valid;
+          hold_ctx_q[i].ctx   <= src_evt[i].ctx_valid ? src_evt[i].ctx : '0;
+        end
       end
     end
+
+    always_comb begin
+      move_ctx_valid = 1'b0;
+      move_ctx = '0;
+      for (int i = 0; i < NUM_CTX_SRC; i++) begin
+        if (grant[i]) begin
+          move_ctx_valid = move_ctx_valid | hold_ctx_q[i].valid;
+          move_ctx = move_ctx | hold_ctx_q[i].ctx;
+        end
+      end
+    end
+  end else begin : g_no_ctx
+    assign move_ctx_valid = 1'b0;
+    assign move_ctx = '0;
   end
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -244,7 +262,7 @@ module ilx_regs_ecc_log
     ilx_fifo #(
         .WIDTH       (REC_W),
         .DEPTH       (LOG_DEPTH),
-        .RAM_ID      (RAM_ID_CE_LOG + g),
+        .RAM_ID      (CE_LOG_RAM_ID + g),
         .BYPASS      (1'b1),
         .ALWAYS_MACRO(1'b1)
     ) u_log (

@@ -1,4 +1,4 @@
-// Small flop FIFO for the command class queues and the command tlast store:
+// Small flop FIFO for the command queues and the command tlast stores of both blocks:
 // push ready only when not full, head visible at pop_data_o.
 module ilx_regs_queue #(
     parameter int unsigned WIDTH = 32,
