@@ -23,3 +23,4 @@ rtl/em/ilx_em_regs.sv
 rtl/em/ilx_em_top.sv
 rtl/checkers/ilx_fifo_chk.sv
 rtl/checkers/ilx_em_top_chk.sv
+rtl/checkers/ilx_em_upd_search_chk.sv
