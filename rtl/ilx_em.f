@@ -28,4 +28,5 @@ rtl/em/ilx_em_regs_apb.sv
 rtl/em/ilx_em_regs.sv
 rtl/em/ilx_em_top.sv
 rtl/checkers/ilx_fifo_chk.sv
+rtl/checkers/ilx_em_regs_chk.sv
 rtl/checkers/ilx_em_top_chk.sv

@@ -61,7 +61,7 @@ module ilx_em_regs
   localparam int unsigned CPL_W = $bits(ilx_em_cpl_t);
   localparam int unsigned LOG_DEPTH = 16;
   localparam int unsigned NUM_LOGS = 2;  // corrected, uncorrectable
-  localparam int unsigned OUTSTANDING_W = 2;  // commands at the engine: one at a time
+  localparam int unsigned OUTSTANDING_W = 3;  // commands at the engine (one at a time)
   localparam int unsigned NUM_COUNT_EVENTS = 6;
   localparam int unsigned CNT_KEY = 0;
   localparam int unsigned CNT_RESULT = 1;
