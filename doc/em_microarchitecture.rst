@@ -24,7 +24,8 @@ ilx_em_upd     commands in order: probe, breadth-first search, move
                init sweep; epoch, filter, entry counts, completions
 ilx_em_regs    APB4 map, command FIFO (as ``ilx_regs``: 16 beats, tlast
                beside it), framer and field checks, completion FIFO, ECC logs
-               (``ilx_regs_ecc_log``), counters, irq
+               (``ilx_regs_ecc_log``), counters, irq; framing, APB access
+               rules and counters shared with ``ilx_regs`` (below)
 ilx_slot_gen   shared with ``ilx_top`` (taken out of ``ilx_commit``): own
                counter or ``slot_phase_i``; reserved cycle from a flop
 ============== ==============================================================
@@ -261,11 +262,29 @@ row, no table), for every read with an error, lookup or engine. The result
 FIFO's event (RAM id 5) comes from ``ilx_em_top``; command and completion
 FIFOs (6, 7) and the log RAMs (8, 9) are in ``ilx_em_regs``.
 ``ilx_regs_ecc_log`` is used with 8 port sources and no table sources; its
-check that the log RAM ids follow the port sources fixes them at 8 and 9,
-which it gets from the exact-match package once that check takes its ids from
-parameters (a small change to the shared log). An uncorrectable candidate
+log RAM ids (8, 9) are parameters, checked to follow the port sources. An
+uncorrectable candidate
 with no readable match sets ``ecc`` in the result; with a readable match it
 does not.
+
+Command path and registers
+--------------------------
+
+::
+
+  cmd ─► command FIFO 16 x 256 (RAM id 6) ─► framer ─► queue (2) ─► ilx_em_upd
+         tlast store 16 x 1 (flops) ───────┘  opcode table, field checks,
+                                              value masked by kind
+  ilx_em_upd ─► completion FIFO 16 x 264 (RAM id 7) ─► beat, ecc = bit 88 ─► cpl
+
+A bad packet leaves the framer at its last beat as an ``ilx_em_cmd_t`` with
+``reject`` set, in order with the good ones. STATUS.cmd_empty also counts
+commands taken by the engine and not yet completed, so it never shows a gap
+between the queue and ``upd_busy_o``. Shared with ``ilx_regs`` (rtl/common/):
+``ilx_cmd_framer`` (beat count, tlast, continuation code, drop through tlast,
+ECC_ERROR), ``ilx_regs_apb_core`` (access rules, IRQ and ECC log registers at
+the common addresses), ``ilx_regs_counters``, ``ilx_regs_queue`` and the ECC
+log; each block keeps its own opcode table, decode and register map.
 
 Checkers (``rtl/checkers/``)
 ----------------------------
@@ -281,6 +300,10 @@ Checkers (``rtl/checkers/``)
   valid entries per way from the way ports' writes).
 * slot generator: at most one reserved cycle in any SLOT_RATIO window (own
   counter); reserved only in a cycle after ``slot_phase_i`` (phase input).
+* regs: tlast store in step with the command FIFO; a good command has an
+  opcode, a masked value and legal fields; an uncorrectable beat's packet
+  leaves ECC_ERROR; completions in command order with their command's opcode
+  and tag.
 * FIFOs and handshakes: as in ``ilx_top``.
 
 Proofs (SymbiYosys, small build: 3 ways x 4 rows, 8-bit keys, EM_SEARCH 8):
