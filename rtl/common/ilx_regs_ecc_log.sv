@@ -325,8 +325,8 @@ module ilx_regs_ecc_log
         head_o[g].ram_id    = head_rec.key.ram_id;
         head_o[g].addr      = head_rec.key.addr;
         head_o[g].syndrome  = head_rec.syndrome;
-        head_o[g].ctx_valid = head_rec.ctx_valid;
-        head_o[g].ctx       = head_rec.ctx;
+        head_o[g].ctx_valid = (NUM_CTX_SRC > 0) && head_rec.ctx_valid;  // none even if damaged
+        head_o[g].ctx       = (NUM_CTX_SRC > 0) ? head_rec.ctx : '0;
         head_damaged_o[g]   = head_uncorr;
       end
     end

@@ -96,6 +96,7 @@ module ilx_em_regs
   logic cmd_to_upd;
   logic cpl_from_upd;
   logic [OUTSTANDING_W-1:0] outstanding_q;
+  logic cmd_busy;
   logic cmd_empty;
 
   // Completion path
@@ -219,8 +220,10 @@ module ilx_em_regs
     end
   end
 
+  // The engine's busy flag also covers its init sweep, which is no command.
+  assign cmd_busy = upd_busy_i & init_done_i;
   assign cmd_empty = (cmd_fifo_count == '0) && framer_idle && (cmd_queue_count == '0) &&
-      (outstanding_q == '0) && !upd_busy_i;
+      (outstanding_q == '0) && !cmd_busy;
 
   // ---------------------------------------------------------------------------
   // Completion FIFO and beat
@@ -350,7 +353,7 @@ module ilx_em_regs
       .ecc_clear_overflow_o(ecc_clear_overflow),
       .ecc_filter_clear_o  (ecc_filter_clear),
       .init_done_i         (init_done_i),
-      .busy_i              (upd_busy_i),
+      .busy_i              (cmd_busy),
       .filter_active_i     (upd_filter_active_i),
       .cmd_empty_i         (cmd_empty),
       .epoch_i             (upd_epoch_i),
