@@ -35,5 +35,6 @@ rtl/checkers/ilx_slot_gen_chk.sv
 rtl/checkers/ilx_em_hash_chk.sv
 rtl/checkers/ilx_em_pipe_chk.sv
 rtl/checkers/ilx_em_upd_chk.sv
+rtl/checkers/ilx_em_regs_chk.sv
 rtl/checkers/ilx_em_top_chk.sv
 rtl/checkers/ilx_em_upd_search_chk.sv
