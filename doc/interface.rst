@@ -24,6 +24,8 @@ cpl_t*              out   AXI4-Stream completions, one beat each, tlast = 1
 psel_i .. pslverr_o       APB4, 12-bit byte address, 32-bit data; pready is
                           always 1
 irq_o               out   level interrupt
+slot_phase_o        out   high in the cycle before each slot cycle (Timing),
+                          with or without update work; for ``ilx_em_top``
 =================== ===== ===================================================
 
 Streams follow the usual valid/ready rules: a transfer happens in a cycle with
@@ -117,6 +119,11 @@ Timing
   FIFO), and in one reserved cycle in every SLOT_RATIO cycles while update
   work is pending. At the default SLOT_RATIO 64 that is at least 63 keys in
   every 64 cycles under route churn and ACL commits.
+* Slot cycles are one in every SLOT_RATIO cycles of a free-running counter
+  (period exact; a new SLOT_RATIO takes effect from the next slot cycle); the
+  reserved cycle is a slot cycle with work pending. ``slot_phase_o`` (from a
+  flop) is high in the cycle before every slot cycle, so ``ilx_em_top`` can
+  reserve the same one.
 * Results leave in key order. No key is lost or duplicated.
 
 Epochs and consistency

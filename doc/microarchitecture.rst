@@ -20,8 +20,9 @@ ilx_alloc      buddy allocator per pool, deferred-free lists, free-word
                counters, map sweep after reset, scratch reservation
 ilx_acl_pipe   table roots (flops), cut banks 0..5, rule banks, comparators,
                priority select, delay line
-ilx_commit     slot ratio, epoch, visible-write grant, ACL command order,
-               staging queues, flips, ACL alloc and free
+ilx_commit     slot generator (``ilx_slot_gen``), epoch, visible-write
+               grant, ACL command order, staging queues, flips, ACL alloc
+               and free
 ilx_regs       APB4 registers, command FIFO, framing, dispatch, completion
                merge, ECC logs (corrected, uncorrectable) with filters,
                counters, irq
@@ -72,6 +73,25 @@ its access cycle; a probe slot does the same at every bank that the probe does
 not read (ACL banks, and node banks past its last level). ``ilx_commit``
 raises ``commit_key_reserved`` for one cycle in every ``SLOT_RATIO`` while
 ``upd_busy`` or ACL work is pending; ``key_ready_o`` is low in it.
+
+The slot arbiter is ``ilx_slot_gen`` (``rtl/common/``, shared with
+``ilx_em_top``), in ``ilx_commit`` on its own counter:
+
+====================== =======================================================
+flop                   content
+====================== =======================================================
+``slot_count_q``       down counter; at 0 reloads ratio - 1 (ratio clamped to
+                       16..256, sampled at the reload): the period is exact
+``slot_phase_q``       count is 0: the cycle before a slot cycle; drives
+                       ``slot_phase_o`` of ``ilx_top`` with or without work
+``reserved_q``         slot cycle with work pending and init done:
+                       ``commit_key_reserved``
+====================== =======================================================
+
+With ``phase_ext_i`` (``ilx_em_top``, CONTROL.PHASE_EXT) the slot cycle is the
+cycle after each ``phase_i`` pulse instead, so both blocks reserve the same
+cycle. A bound checker asserts the period, at most one reserved cycle in any
+SLOT_RATIO window on the own counter, and a reserved cycle only after a phase.
 
 Probes are injected by ``ilx_key`` in an empty slot when ``ilx_lpm_upd``
 holds ``upd_key_probe_valid``; the probe's ``vrf``, ``af`` and ``prefix``

@@ -8,9 +8,10 @@
 TEST_DIR := $(abspath $(BUILD))/test
 JOB_DIR := $(TEST_DIR)/jobs
 RUN_TIMES := dv/run_times.txt
-# The exact-match block's tests (dv/em, dv/unit/em_*) are left out: they need its RTL, which
-# is not in this repository yet.
-TEST_DIRS ?= $(filter-out dv/unit/em_%,$(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))) dv
+# The exact-match block's tests (dv/em, dv/unit/em_*) are left out, except the hash unit's:
+# they need the rest of its RTL, which is not in this repository yet.
+EM_UNITS_READY := dv/unit/em_hash
+TEST_DIRS ?= $(filter-out $(filter-out $(EM_UNITS_READY),$(wildcard dv/unit/em_*)),               $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))) dv
 TEST_UNITS := $(patsubst dv/unit/%,%,$(filter dv/unit/%,$(TEST_DIRS)))
 sub_make := $(MAKE) -s --no-print-directory
 query := MAKEFLAGS= $(MAKE) -s --no-print-directory

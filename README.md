@@ -96,14 +96,14 @@ across units with layout parasitics; `fit_full` to its end.
 |---|---|
 | `rtl/` | RTL, `rtl/ilx.f` file list, `rtl/checkers/` bound assertion modules |
 | `dv/models/` | SRAM macro models with bit-flip control (`ilx_sram_fault_pkg`) |
-| `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, key intake credits, lookup pipe, route engine, allocator, commit and its slot-ratio clamp, ACL pipe, registers, command framer under queue stalls) |
+| `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, key intake credits, lookup pipe, route engine, allocator, commit and its slot-ratio clamp, the slot generator shared with the exact-match block, ACL pipe, registers, command framer under queue stalls) |
 | `dv/mutants/` | deliberate test bugs: the table of one-line RTL faults, the script that drew their lines, the runner, the quick form of the ACL pipe unit test |
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
 | `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
 | `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` and its layout harness (`ilx_result_stage_fifo`: the result stage feeding the result FIFO) |
 | `dv/gls/` | Icarus testbenches of the synthesized netlist: a smoke test at the ports, and from X through reset |
 | `sw/ilx_regs.h` | register header |
-| `doc/em_*.rst`, `rtl/em/ilx_em_pkg.sv`, `sw/ilx_em_regs.h`, `dv/em/`, `dv/unit/em_hash/` | the exact-match companion block: interface and microarchitecture (with test plan), its type package, register header, reference model, testbench and tests; its RTL is not in this repository yet (known issues) |
+| `doc/em_*.rst`, `rtl/em/ilx_em_pkg.sv`, `sw/ilx_em_regs.h`, `dv/em/`, `dv/unit/em_hash/` | the exact-match companion block: interface and microarchitecture (with test plan), its type package, register header, reference model, testbench and tests; of its RTL only the hash unit `rtl/em/ilx_em_hash.sv` and the shared slot generator `rtl/common/ilx_slot_gen.sv` are here yet (known issues) |
 
 ## Build and test
 
@@ -436,19 +436,20 @@ reports without failing `make test`.
 - **`rtl/ilx_lpm_upd_ctrl.sv` has 628 lines of logic**, past the split at about 600.
 - **The harness `syn/ilx_result_stage_fifo.sv` repeats ilx_top's 12-line result merge**; a change
   there must be made in both.
-- **The exact-match companion block (`ilx_em_top`) has no RTL here yet**: the repository holds
+- **The exact-match companion block (`ilx_em_top`) is not complete here**: the repository holds
   its interface and microarchitecture (`doc/em_interface.rst`, `doc/em_microarchitecture.rst`,
-  plan review rows X1 to X8), its type package `rtl/em/ilx_em_pkg.sv` (no module of the block),
-  its register header, and its reference model, testbench and tests (`dv/em/`, the hash unit
-  test `dv/unit/em_hash/`, the joint test with ilx_top `dv/em/joint/`). The tests build only
-  with the block's RTL, so `make test` leaves them out (`dv/test.mk`) and none has run in this
-  repository. Known faults in the tests themselves: `em_ecc_fifos` goes on when the command it
-  damages was held outside the command FIFO's RAM (it should stop), and `em_table_full`
-  requires a cover point that its 40 extra inserts need not reach; `em_ecc_midpath`'s expected
-  outcome (ECC_ERROR with nothing written for a re-read made uncorrectable after its first
-  read) is unconfirmed. The joint test needs `slot_phase_o` on ilx_top, which it does not have
-  yet. The interface also leaves open: which way and row an ECC_ERROR names when several
-  candidates are uncorrectable, the fields a row command returns for an empty row, whether a
+  plan review rows X1 to X8), its type package `rtl/em/ilx_em_pkg.sv`, its hash unit
+  `rtl/em/ilx_em_hash.sv` and the shared slot generator, its register header, and its
+  reference model, testbench and tests (`dv/em/`, the hash unit test `dv/unit/em_hash/`, the
+  joint test with ilx_top `dv/em/joint/`). Apart from the hash unit's, which `make test` runs,
+  the tests build only with the rest of the block's RTL, so `make test` leaves them out
+  (`dv/test.mk`) and none of them has run in this repository. Known faults in the tests
+  themselves: `em_ecc_fifos` goes on when the command it damages was held outside the command
+  FIFO's RAM (it should stop), and `em_table_full` requires a cover point that its 40 extra
+  inserts need not reach; `em_ecc_midpath`'s expected outcome (ECC_ERROR with nothing written
+  for a re-read made uncorrectable after its first read) is unconfirmed. The interface also
+  leaves open: which way and row an ECC_ERROR names when several candidates are uncorrectable,
+  the fields a row command returns for an empty row, whether a
   drain's count includes the entry it was moving when an ECC stop came, and the ENTRIES counts
   after clearing an uncorrectable row.
 - **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
