@@ -449,9 +449,9 @@ reports without failing `make test`.
   inserts need not reach; `em_ecc_midpath`'s expected outcome (ECC_ERROR with nothing written
   for a re-read made uncorrectable after its first read) is unconfirmed. The interface also
   leaves open: which way and row an ECC_ERROR names when several candidates are uncorrectable,
-  the fields a row command returns for an empty row, whether a
-  drain's count includes the entry it was moving when an ECC stop came, and the ENTRIES counts
-  after clearing an uncorrectable row.
+  the fields a row command returns for an empty row, whether a drain's count includes the entry
+  it was moving when an ECC stop came, and the ENTRIES counts after clearing an uncorrectable
+  row.
 - **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
   (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
   Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
