@@ -113,12 +113,18 @@ Hash unit
   (``hash_init_done_o``) before any key is accepted; the five reset seeds are
   expanded one after another. The expander's state and counters are reset.
 * Expander: state (s0, s1) in 128 flops; the state step has no add (XOR,
-  rotations, a shift): one step a cycle. Output ``rotl(s0 + s1, 17) + s0`` in
-  two registered stages, one 64-bit add each (estimated at about 1.4 ns at
-  the slow corner). One word a cycle: 8 warm-up steps, then 42 words
-  (3 per matrix row, row i gets words 3i..3i+2, bits j = 0..141); at 1K rows
-  only the first 10 rows (30 words). About 52 cycles per seed, 260 after
-  reset.
+  rotations, a shift): one step a cycle. ``s1 = seed + 0x9E37..`` is its own
+  registered stage. Output ``rotl(s0 + s1, 17) + s0`` in two registered
+  stages, one 64-bit add each (estimated at about 1.4 ns at the slow corner);
+  the word register then writes the matrix (fan-out to every row). One word a
+  cycle: 8 warm-up steps, then 42 words (3 per matrix row, row i gets words
+  3i..3i+2, bits j = 0..141); at 1K rows only the first 10 rows (30 words).
+  Take to done: 54 cycles at 16K rows, 42 at 1K; init 271 and 211 cycles
+  (unit test).
+* Seed load handshake: ready = init done, expander idle and no done this
+  cycle; taken on valid and ready; done is one cycle from a flop, in the
+  cycle after the last word's write edge, so the new matrix is in force for
+  keys hashed from the done cycle on. One load at a time.
 * Rows are written straight into the way's matrix: the way is empty, so keys
   hashed with a partly new matrix find nothing there either way. SEED[w]
   changes with done.
