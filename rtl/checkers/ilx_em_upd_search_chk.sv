@@ -238,11 +238,23 @@ module ilx_em_upd_search_chk
   else $error("drain writes its way other than the final clear");
 
   for (genvar w = 0; w < WAYS; w++) begin : g_bank
+    // last value kept here: Verilator's $stable in a generate loop misreads struct arrays
     ilx_em_way_req_t req;
+    ilx_em_way_req_t req_last;
+    logic            req_waiting;
     assign req = srch_way_req_o[w];
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        req_waiting <= 1'b0;
+        req_last    <= '0;
+      end else begin
+        req_waiting <= req.valid && !srch_way_ack_i[w];
+        req_last    <= req;
+      end
+    end
 
     a_req_held :
-    assert property (srch_way_req_o[w].valid && !srch_way_ack_i[w] |=> req.valid && $stable(req))
+    assert property (req_waiting |-> req == req_last)
     else $error("way %0d request changed before its ack", w);
 
     a_req_in_job :
