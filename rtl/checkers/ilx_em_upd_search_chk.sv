@@ -44,12 +44,18 @@ module ilx_em_upd_search_chk
   loc_t src_loc;
   logic final_done;  // the new key or drained entry is written
   logic clear_done;  // the job's last write is performed
-  loc_t reread_loc;
+  // re-reads not yet consumed by their copy: the next re-read may finish before the write
+  loc_t reread_loc[2];
+  ilx_em_entry_t reread_data[2];
+  logic [1:0] reread_push;
+  logic [1:0] reread_pop;
   logic [EM_WAY_W-1:0] reread_way_d1;
   logic [EM_WAY_W-1:0] reread_way_d2;
+  logic reread_slot_d1;
+  logic reread_slot_d2;
   logic reread_d1;
   logic reread_d2;
-  ilx_em_entry_t reread_data;
+  logic wr_copy;
   loc_t empty_log[EMPTY_LOG];
   logic [4:0] empty_count;
   logic [EM_ROW_W-1:0] search_row_d1[WAYS];
@@ -77,6 +83,7 @@ module ilx_em_upd_search_chk
         wr_data  = srch_way_req_o[w].data;
       end
     end
+    wr_copy   = wr_data.valid && wr_data != job_entry;
     wr_in_log = 1'b0;
     for (int i = 0; i < EMPTY_LOG; i++) begin
       if (5'(i) < empty_count && empty_log[i] == wr_loc) wr_in_log = 1'b1;
@@ -85,24 +92,30 @@ module ilx_em_upd_search_chk
 
   // Job and path tracking
   always_ff @(posedge clk or negedge rst_ni) begin
+    logic [4:0] log_index;
     if (!rst_ni) begin
-      job_open      <= 1'b0;
-      moving        <= 1'b0;
-      job_drain     <= 1'b0;
-      job_entry     <= '0;
-      job_drain_loc <= '0;
-      wrote         <= 1'b0;
-      src_valid     <= 1'b0;
-      src_loc       <= '0;
-      final_done    <= 1'b0;
-      clear_done    <= 1'b0;
-      empty_count   <= '0;
-      reread_d1     <= 1'b0;
-      reread_d2     <= 1'b0;
-      reread_way_d1 <= '0;
-      reread_way_d2 <= '0;
-      reread_loc    <= '0;
-      reread_data   <= '0;
+      job_open       <= 1'b0;
+      moving         <= 1'b0;
+      job_drain      <= 1'b0;
+      job_entry      <= '0;
+      job_drain_loc  <= '0;
+      wrote          <= 1'b0;
+      src_valid      <= 1'b0;
+      src_loc        <= '0;
+      final_done     <= 1'b0;
+      clear_done     <= 1'b0;
+      empty_count    <= '0;
+      reread_d1      <= 1'b0;
+      reread_d2      <= 1'b0;
+      reread_way_d1  <= '0;
+      reread_way_d2  <= '0;
+      reread_loc     <= '{default: '0};
+      reread_data[0] <= '0;
+      reread_data[1] <= '0;
+      reread_push    <= '0;
+      reread_pop     <= '0;
+      reread_slot_d1 <= 1'b0;
+      reread_slot_d2 <= 1'b0;
       for (int i = 0; i < EMPTY_LOG; i++) empty_log[i] <= '0;
       for (int w = 0; w < WAYS; w++) begin
         search_rd_d1[w]  <= 1'b0;
@@ -120,7 +133,6 @@ module ilx_em_upd_search_chk
         src_valid     <= 1'b0;
         final_done    <= 1'b0;
         clear_done    <= 1'b0;
-        empty_count   <= '0;
       end
       if (srch_ctl_done_o) begin
         job_open <= 1'b0;
@@ -135,30 +147,40 @@ module ilx_em_upd_search_chk
         search_rd_d2[w] <= search_rd_d1[w];
         search_row_d2[w] <= search_row_d1[w];
       end
+      log_index = ctl_srch_start_i ? '0 : empty_count;  // several banks may answer at once
       for (int w = 0; w < WAYS; w++) begin
         if (search_rd_d2[w] && !srch_way_rsp_i[w].ecc_uncorr && !srch_way_rsp_i[w].data.valid &&
-            empty_count < 5'(EMPTY_LOG)) begin
-          empty_log[empty_count[3:0]] <= '{way: EM_WAY_W'(w), row: search_row_d2[w]};
-          empty_count <= empty_count + 5'd1;
+            log_index < 5'(EMPTY_LOG)) begin
+          empty_log[log_index[3:0]] <= '{way: EM_WAY_W'(w), row: search_row_d2[w]};
+          log_index = log_index + 5'd1;
         end
       end
+      empty_count <= log_index;
       // move re-reads: source and data of the next copy
-      reread_d1 <= 1'b0;
+      reread_d1   <= 1'b0;
       for (int w = 0; w < WAYS; w++) begin
         if (moving && srch_way_req_o[w].valid && !srch_way_req_o[w].write && srch_way_ack_i[w]) begin
-          reread_d1     <= 1'b1;
+          reread_d1 <= 1'b1;
           reread_way_d1 <= EM_WAY_W'(w);
-          reread_loc    <= '{way: EM_WAY_W'(w), row: srch_way_req_o[w].row};
+          reread_slot_d1 <= reread_push[0];
+          reread_loc[reread_push[0]] <= '{way: EM_WAY_W'(w), row: srch_way_req_o[w].row};
+          reread_push <= reread_push + 2'd1;
         end
       end
-      reread_d2     <= reread_d1;
-      reread_way_d2 <= reread_way_d1;
-      if (reread_d2) reread_data <= srch_way_rsp_i[reread_way_d2].data;
+      reread_d2      <= reread_d1;
+      reread_way_d2  <= reread_way_d1;
+      reread_slot_d2 <= reread_slot_d1;
+      if (reread_d2) reread_data[reread_slot_d2] <= srch_way_rsp_i[reread_way_d2].data;
+      if (wr_fire && wr_copy) reread_pop <= reread_pop + 2'd1;
+      if (ctl_srch_start_i) begin
+        reread_push <= '0;
+        reread_pop  <= '0;
+      end
       if (wr_fire) begin
         wrote <= 1'b1;
-        if (wr_data.valid && wr_data != job_entry) begin
-          src_valid <= 1'b1;  // a copy: its source is the row just re-read
-          src_loc   <= reread_loc;
+        if (wr_copy) begin
+          src_valid <= 1'b1;  // a copy: its source is the oldest re-read not yet copied
+          src_loc   <= reread_loc[reread_pop[0]];
         end else begin
           src_valid <= 1'b0;
         end
@@ -214,6 +236,10 @@ module ilx_em_upd_search_chk
   ))
   else $error("hash response missing or with another id");
 
+  a_reread_depth :
+  assert property (2'(reread_push - reread_pop) <= 2'd2)
+  else $error("more than two re-reads ahead of their copies");
+
   a_one_write :
   assert property (wr_count <= 4'd1)
   else $error("two path writes at one edge");
@@ -229,7 +255,8 @@ module ilx_em_upd_search_chk
   else $error("write at %0d/%0d out of path order", wr_loc.way, wr_loc.row);
 
   a_copy_data :
-  assert property (wr_fire && wr_data.valid && wr_data != job_entry |-> wr_data == reread_data)
+  assert property (wr_fire && wr_data.valid && wr_data != job_entry |->
+                   wr_data == reread_data[reread_pop[0]] && reread_push != reread_pop)
   else $error("copy data is not the entry re-read");
 
   a_drain_way :
