@@ -58,9 +58,16 @@ module ilx_em_upd_chk
   ) <= 1)
   else $error("E2: the probed key is held in more than one readable row");
 
-  // The epoch moves only at the edge ending an ack cycle, by one.
+  // The epoch moves only at the edge ending an ack cycle, by one. past_valid_q keeps
+  // $past from reaching back across a reset.
+  logic past_valid_q;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) past_valid_q <= 1'b0;
+    else past_valid_q <= 1'b1;
+  end
+
   a_epoch_step :
-  assert property (@(posedge clk) disable iff (!rst_ni) upd_epoch_o != $past(
+  assert property (@(posedge clk) disable iff (!rst_ni) past_valid_q && upd_epoch_o != $past(
       upd_epoch_o
   ) |-> $past(
       any_ack
