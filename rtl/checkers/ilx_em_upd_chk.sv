@@ -99,6 +99,23 @@ module ilx_em_upd_chk
     a_req_held :
     assert property (@(posedge clk) disable iff (!rst_ni) wait_q |-> req == req_q)
     else $error("way %0d: control request changed before its ack", w);
+    // the port itself: the pipe sees each request, search or control, held until acked
+    ilx_em_way_req_t port_req;
+    ilx_em_way_req_t port_req_q;
+    logic            port_wait_q;
+    assign port_req = upd_pipe_way_req_o[w];
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        port_wait_q <= 1'b0;
+        port_req_q  <= '0;
+      end else begin
+        port_wait_q <= port_req.valid && !pipe_upd_way_ack_i[w];
+        port_req_q  <= port_req;
+      end
+    end
+    a_port_req_held :
+    assert property (@(posedge clk) disable iff (!rst_ni) port_wait_q |-> port_req == port_req_q)
+    else $error("way %0d: request at the port changed before its ack", w);
   end
 
   // Seed load window (offer to done) and the quiet window after it: no write to the way.

@@ -84,20 +84,25 @@ module ilx_em_upd
   logic main_ack[WAYS];
   logic flush_ack[WAYS];
   logic drain_ack;
+  logic [WAYS-1:0] ctl_present;  // the control's request is the one at the port
+  logic [WAYS-1:0] ctl_lock_q;  // it was presented and not acked last cycle
   logic [WAYS-1:0] main_pend_after;  // own requests still unacked after this cycle
   logic [RD_LAT-1:0] rd_track_q[WAYS];
   logic [WAYS-1:0] ctl_rsp_valid_q;
   ilx_em_way_rsp_t ctl_rsp_q[WAYS];
   logic [EM_WAY_W-1:0] drain_way;
 
+  // A request presented and not acked stays presented: the pipe sees every request
+  // held until its ack, so the search's request waits behind a control one already up.
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       if (flush_req[w].valid) ctl_req[w] = flush_req[w];
       else if (drain_req.valid && drain_way == EM_WAY_W'(w)) ctl_req[w] = drain_req;
       else ctl_req[w] = main_req_q[w];
-      upd_pipe_way_req_o[w] = srch_way_req[w].valid ? srch_way_req[w] : ctl_req[w];
-      srch_way_ack[w] = pipe_upd_way_ack_i[w] & srch_way_req[w].valid;
-      ctl_ack[w] = pipe_upd_way_ack_i[w] & ~srch_way_req[w].valid & ctl_req[w].valid;
+      ctl_present[w] = ctl_lock_q[w] | ~srch_way_req[w].valid;
+      upd_pipe_way_req_o[w] = ctl_present[w] ? ctl_req[w] : srch_way_req[w];
+      srch_way_ack[w] = pipe_upd_way_ack_i[w] & ~ctl_present[w];
+      ctl_ack[w] = pipe_upd_way_ack_i[w] & ctl_present[w] & ctl_req[w].valid;
       flush_ack[w] = ctl_ack[w] & flush_req[w].valid;
       main_ack[w] = ctl_ack[w] & main_req_q[w].valid;
       main_pend_after[w] = main_req_q[w].valid & ~main_ack[w];
@@ -105,6 +110,13 @@ module ilx_em_upd
     drain_ack = 1'b0;
     for (int w = 0; w < WAYS; w++) begin
       if (drain_way == EM_WAY_W'(w)) drain_ack = ctl_ack[w] & drain_req.valid & ~flush_req[w].valid;
+    end
+  end
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_lock
+    always_ff @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) ctl_lock_q[w] <= 1'b0;
+      else ctl_lock_q[w] <= ctl_present[w] & ctl_req[w].valid & ~pipe_upd_way_ack_i[w];
     end
   end
 
