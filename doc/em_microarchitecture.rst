@@ -30,7 +30,10 @@ ilx_slot_gen   shared with ``ilx_top`` (taken out of ``ilx_commit``): own
 ============== ==============================================================
 
 ``ilx_em_upd`` may be split by its designer (for example control, search,
-move sequencer, scans); the interfaces above stay.
+move sequencer, scans); the interfaces above stay. It is split into the
+control (``ilx_em_upd``), the drain scan (``ilx_em_upd_drain``), the flush
+scan (``ilx_em_upd_flush``) and the search with its move sequencer
+(``ilx_em_upd_search``, ``ilx_em_upd_move``).
 
 Parameters: ``ilx_em_top`` has EM_ROWS (checked 1K..16K, a power of two),
 EM_SEARCH (16..256), OUT_CREDITS and SLOT_RATIO_RESET, and always 5 ways.
@@ -52,7 +55,10 @@ Contracts
   observation cycle; a read's ``ilx_em_way_rsp_t`` EM_UPD_RD_LAT = 2 cycles
   later, corrected, through the lookup ECC path (its ECC event too). A new
   request may be presented in the cycle after ack. All five ports may be
-  acked in one slot.
+  acked in one slot. Inside ``ilx_em_upd`` the search's request takes a port
+  before the control's, except that a control request already presented and
+  not acked stays until its ack (a drain's scan read of way d, then the
+  search's clear of (d, r)).
 * ``upd_epoch_o`` and ``upd_pipe_filter_o`` come from flops that change only
   at the edge ending an ack cycle of the write that makes the change (the
   flush: of its first access). The pipe samples both in the observation
