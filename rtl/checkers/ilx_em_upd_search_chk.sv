@@ -27,6 +27,7 @@ module ilx_em_upd_search_chk
     // verilator lint_on UNUSEDSIGNAL
     input logic move_start  // internal: the search is over, a path executes
 );
+  localparam int unsigned WIDX_W = $clog2(WAYS);  // way index into the port arrays
   localparam int unsigned EMPTY_LOG = 16;  // empty rows a search can read: its end and read-ahead
 
   typedef struct packed {
@@ -49,8 +50,8 @@ module ilx_em_upd_search_chk
   ilx_em_entry_t reread_data[2];
   logic [1:0] reread_push;
   logic [1:0] reread_pop;
-  logic [EM_WAY_W-1:0] reread_way_d1;
-  logic [EM_WAY_W-1:0] reread_way_d2;
+  logic [WIDX_W-1:0] reread_way_d1;
+  logic [WIDX_W-1:0] reread_way_d2;
   logic reread_slot_d1;
   logic reread_slot_d2;
   logic reread_d1;
@@ -159,9 +160,10 @@ module ilx_em_upd_search_chk
       // move re-reads: source and data of the next copy
       reread_d1   <= 1'b0;
       for (int w = 0; w < WAYS; w++) begin
-        if (moving && srch_way_req_o[w].valid && !srch_way_req_o[w].write && srch_way_ack_i[w]) begin
+        if (moving && srch_way_req_o[w].valid && !srch_way_req_o[w].write &&
+            srch_way_ack_i[w]) begin
           reread_d1 <= 1'b1;
-          reread_way_d1 <= EM_WAY_W'(w);
+          reread_way_d1 <= WIDX_W'(w);
           reread_slot_d1 <= reread_push[0];
           reread_loc[reread_push[0]] <= '{way: EM_WAY_W'(w), row: srch_way_req_o[w].row};
           reread_push <= reread_push + 2'd1;

@@ -275,7 +275,9 @@ module ilx_em_upd_search
     logic [NODE_W:0] tail_sum;
     tail_sum = {1'b0, app_base};
     for (int w = 0; w < WAYS; w++) tail_sum = tail_sum + (NODE_W + 1)'(app_valid[w]);
-    tail_next = app_en ? ((tail_sum > (NODE_W + 1)'(NODES)) ? NODE_W'(NODES) : tail_sum[NODE_W-1:0]) : tail_q;
+    if (!app_en) tail_next = tail_q;
+    else if (tail_sum > (NODE_W + 1)'(NODES)) tail_next = NODE_W'(NODES);  // store full
+    else tail_next = tail_sum[NODE_W-1:0];
   end
 
   assign proc_exhausted = proc_advance && ((proc_q + NODE_W'(1)) == tail_next);
