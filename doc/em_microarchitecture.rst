@@ -130,8 +130,9 @@ Hash unit
   changes with done.
 * Lookup trees (70) take the intake key; engine trees (70) take the engine
   key. ``hash_pipe_rows_o`` and ``hash_upd_rsp_o`` are registered.
-* Synthesized alone at 16K rows (``make synth SYNTH_TOP=ilx_em_hash`` with
-  its three files, ASAP7 slow corner, before placement, 500 ps port delays):
+* Synthesized alone at 16K rows (``make synth SYNTH_TOP=ilx_em_hash``,
+  ``RTL_SYNTH`` the two packages and the module; ASAP7 slow corner, before
+  placement, 500 ps port delays):
   80,041 cells, worst setup slack 1,399 ps, on a lookup key bit through its
   parity tree; the adds are not the worst paths.
 
