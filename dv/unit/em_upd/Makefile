@@ -12,5 +12,7 @@ WARN := -Wno-fatal -Wno-lint -Wno-style
 BUILDS := rows1k small
 PARAMS_rows1k := -GEM_ROWS=1024 -GEM_SEARCH=128
 PARAMS_small := -GEM_ROWS=64 -GEM_SEARCH=16
+# Loops over banks and tests stay rolled: unrolled they made one 44 MB C++ file.
+UNROLL := 1
 RUN_ARGS = +verilator+seed+$(SEED) +verilator+rand+reset+2 $(if $(TEST),+test=$(TEST))
 include ../unit.mk

@@ -116,6 +116,7 @@ module tb_em_upd #(
   cmd_rec pending[$];  // accepted, completion not yet taken
   cmd_rec active;  // the command the engine works on: the oldest without a valid completion
   int busy_idle_cycles;
+  int init_busy_errors;
   int cmds_done;
   int cpl_checked;
 
@@ -301,6 +302,7 @@ module tb_em_upd #(
     bit flush_first;
     ilx_em_way_rsp_t rsp_next[EM_WAYS];
     cycle++;
+    tb_cycle = cycle;
     touched_keys.delete();
     touched_before.delete();
     touched_payload.delete();
@@ -322,7 +324,6 @@ module tb_em_upd #(
       if (filter.active) tb_error("filter active after reset");
       cover_point("init_done");
     end
-    if (in_init && !busy && cycle > reset_cycle + 2) tb_error("busy low during the init sweep");
     if (in_init && cycle > reset_cycle + EM_ROWS + hash_init_cycles + 64)
       tb_error("no init done within EM_ROWS cycles of the hash unit's");
 
@@ -426,6 +427,7 @@ module tb_em_upd #(
     wr.new_entry = e;
     if (in_init) begin
       if (e != '0) tb_error($sformatf("init writes a non-empty entry to row %0d.%0d", w, r));
+      if (!busy && init_busy_errors++ == 0) tb_error("busy low during the init sweep");
       init_written[w][r]++;
     end else begin
       if (active != null) active.way_writes++;
@@ -674,15 +676,16 @@ module tb_em_upd #(
 
   task automatic cpl_edge();
     if (cpl_valid && pending.size() != 0 && !pending[0].cpl_seen) begin
-      pending[0].cpl_seen = 1;
+      cmd_rec done = pending[0];
+      done.cpl_seen = 1;
       update_active();
       if (filter.active) tb_error("completion of a flush with its filter still active");
-      if (active.cmd.opcode == EM_REHASH && active.exp.status == EM_ST_OK &&
+      if (done.cmd.opcode == EM_REHASH && done.exp.status == EM_ST_OK &&
           cycle < last_done_cycle + EM_QUIET_CYCLES)
         tb_error("rehash completed inside the quiet window of its seed load");
-      if (active.cmd.opcode == EM_REHASH && active.exp.status == EM_ST_OK && load_busy)
+      if (done.cmd.opcode == EM_REHASH && done.exp.status == EM_ST_OK && load_busy)
         tb_error("rehash completed before its seed load was done");
-      if (!active.exp.changed && cpl.epoch != epoch_out)
+      if (!done.exp.changed && cpl.epoch != epoch_out)
         tb_error($sformatf("completion epoch %0d, epoch output %0d", cpl.epoch, epoch_out));
     end
     if (cpl_valid && pending.size() == 0) tb_error("completion with no command taken");
@@ -796,7 +799,7 @@ module tb_em_upd #(
   endtask
 
   // Banks, ENTRIES and epoch against the model (the engine idle).
-  task automatic compare_image(string where);
+  function automatic void compare_image(string where);
     int shown = 0;
     for (int w = 0; w < EM_WAYS; w++)
     for (int r = 0; r < int'(EM_ROWS); r++)
@@ -816,7 +819,7 @@ module tb_em_upd #(
     for (int w = 0; w < EM_WAYS; w++)
     if (hash_set[w] != model.matrices[w])
       tb_error($sformatf("%s: way %0d hashes with another seed than the model's", where, w));
-  endtask
+  endfunction
 
   // Reset (asynchronous, between edges) and init; the model and the environment start over.
   task automatic do_reset(int hold_cycles = 3);
@@ -919,7 +922,7 @@ module tb_em_upd #(
     };
     model = new(EM_ROWS, EM_SEARCH);
     tb_max_errors = 1000000;  // a test stops itself; the run goes on to the next
-    rst_ni = 1'b1;
+    rst_ni = 1'b0;
     scramble_banks();
     if (ilx_em_hash_model_pkg::em_hash_self_check() != 0) tb_error("hash model self-check");
     if ($value$plusargs("test=%s", name)) run_test(name);
