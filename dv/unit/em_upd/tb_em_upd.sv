@@ -117,6 +117,7 @@ module tb_em_upd #(
   cmd_rec active;  // the command the engine works on: the oldest without a valid completion
   int busy_idle_cycles;
   int init_busy_errors;
+  int hold_errors;  // way-port hold rule violations in this test
   int cmds_done;
   int cpl_checked;
 
@@ -331,10 +332,17 @@ module tb_em_upd #(
     for (int w = 0; w < EM_WAYS; w++) begin
       rsp_next[w] = '{valid: 1'b0, data: random_entry(), ecc_corr: $urandom_range(1, 0),
                       ecc_uncorr: $urandom_range(1, 0)};
-      if (req_wait[w] && !way_req[w].valid)
-        tb_error($sformatf("way %0d request withdrawn before its ack", w));
-      if (req_wait[w] && way_req[w].valid && way_req[w] != req_prev[w])
-        tb_error($sformatf("way %0d request changed before its ack", w));
+      if (req_wait[w] && (!way_req[w].valid || way_req[w] != req_prev[w]) && hold_errors++ >= 3)
+        ;  // reported three times a test, then counted
+      else if (req_wait[w] && !way_req[w].valid)
+        tb_error($sformatf("way %0d request withdrawn before its ack: %s row %0d (%s)", w,
+                           req_prev[w].write ? "write" : "read", req_prev[w].row,
+                           active == null ? "no command" : active.cmd.opcode.name()));
+      else if (req_wait[w] && way_req[w].valid && way_req[w] != req_prev[w])
+        tb_error($sformatf("way %0d request changed before its ack: %s row %0d, was %s row %0d (%s)",
+                           w, way_req[w].write ? "write" : "read", way_req[w].row,
+                           req_prev[w].write ? "write" : "read", req_prev[w].row,
+                           active == null ? "no command" : active.cmd.opcode.name()));
       req_wait[w] = way_req[w].valid && !way_ack[w];
       req_prev[w] = way_req[w];
       if (!way_ack[w]) continue;
@@ -875,6 +883,7 @@ module tb_em_upd #(
   task automatic run_test(string name);
     int errors_before = tb_errors;
     errors_at_test_start = tb_errors;
+    hold_errors = 0;
     test_name = name;
     tb_stop_request = 0;
     slot_mode = 0;
@@ -894,9 +903,11 @@ module tb_em_upd #(
       "statuses": test_statuses();
       "reset": test_reset();
       "random": test_random();
+      "duplicate": test_duplicate();
       default: tb_error($sformatf("no test %s", name));
     endcase
     wait_idle();
+    if (hold_errors > 3) tb_error($sformatf("%0d way-port hold rule violations in all", hold_errors));
     if (tb_errors == errors_before) begin
       tests_passed++;
       $display("PASS %s (%0d commands, %0d cycles)", name, cmds_done, cycle);
@@ -918,7 +929,8 @@ module tb_em_upd #(
         "drain_fail",
         "flush",
         "reset",
-        "random"
+        "random",
+        "duplicate"  // last: the engine's E2 assertion may stop the run here
     };
     model = new(EM_ROWS, EM_SEARCH);
     tb_max_errors = 1000000;  // a test stops itself; the run goes on to the next

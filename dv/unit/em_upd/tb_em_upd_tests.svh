@@ -213,7 +213,7 @@ task automatic test_midpath();
     ilx_em_hkey_t k;
     em_node_t target, dest;
     ilx_em_entry_t held;
-    bit after_copy = n % 2 == 0;
+    bit after_copy = n % 2 == 0 && EM_SEARCH >= 64;  // a 16-row search stays at depth 2
     if (!find_path_case(after_copy ? 2 : 1, after_copy ? 2 : 1, k, target, dest)) begin
       tb_error($sformatf("midpath: no insert with a path of %0d moves", after_copy ? 2 : 1));
       break;
@@ -241,7 +241,7 @@ task automatic test_reread_elsewhere();
     ilx_em_hkey_t k;
     em_node_t target, dest;
     ilx_em_entry_t held, other;
-    bit after_copy = n % 2 == 1;
+    bit after_copy = n % 2 == 1 && EM_SEARCH >= 64;
     if (!find_path_case(after_copy ? 2 : 1, after_copy ? 2 : 1, k, target, dest)) begin
       tb_error("reread_elsewhere: no insert with a long enough path");
       break;
@@ -342,12 +342,16 @@ task automatic test_drain();
   compare_image("drain over uncorrectable search rows");
   foreach (damaged[i]) repair_row(damaged[i] / EM_ROWS, damaged[i] % EM_ROWS, damaged_held[i]);
   compare_image("search rows repaired");
-  // mid-path: the first re-read, then after one copy
+  // mid-path: the first re-read, then after one copy (needs a deeper path: fuller table)
   for (int n = 0; n < 2 && !tb_stop_request; n++) begin
     em_node_t target;
-    int way = n == 0 ? 1 : 3;
-    if (!plan_drain_case(way, n + 1, target)) begin
-      tb_info($sformatf("drain: no mid-path case (node %0d) in way %0d", n + 1, way));
+    int way = -1;
+    for (int tries = 0; tries < 4 && way < 0; tries++) begin
+      for (int w = 0; w < EM_WAYS && way < 0; w++) if (plan_drain_case(w, n + 1, target)) way = w;
+      if (way < 0) fill_to(0.62 + 0.03 * real'(tries), 4, 16);
+    end
+    if (way < 0) begin
+      tb_error($sformatf("drain: no mid-path case with %0d copies before the entry", n + 1));
       continue;
     end
     held = model.img[target.way][target.row];
@@ -520,4 +524,34 @@ task automatic test_random();
   end
   model.self_check("random");
   tb_info($sformatf("random: %0d entries at the end, %0d flushes", model.set_size(), flushed));
+endtask
+
+// A key found in two readable rows at a probe (a state no command leaves; put there by the
+// test): replace rewrites both, delete clears both (exact-match interface, EM_INSERT).
+task automatic test_duplicate();
+  slot_mode = 1;
+  slot_pct = 50;
+  fill_to(0.30, 4, 16);
+  // the engine's E2 assertion rightly flags the planted copy: assertions are off for the
+  // probes of this test only, the testbench's checks stay on
+  $assertoff;
+  for (int n = 0; n < 4 && !tb_stop_request; n++) begin
+    ilx_em_hkey_t k;
+    int rows[EM_WAYS];
+    int way, row, copy_way = -1;
+    k = new_key();
+    run(insert_cmd(k, 20'($urandom()), 12'($urandom())));
+    void'(model.find_key(k, way, row));
+    model.rows_of(k, rows);
+    for (int w = 0; w < EM_WAYS; w++) if (w != way && model.empty(w, rows[w])) copy_way = w;
+    if (copy_way < 0) continue;
+    bank[copy_way][rows[copy_way]] = bank[way][row];
+    model.write_row(copy_way, rows[copy_way], model.img[way][row]);
+    cover_point("duplicate_made");
+    if (n % 2 == 0) run(insert_cmd(k, 20'($urandom()), 12'($urandom())));
+    run(delete_cmd(k));
+    compare_image("duplicate key");
+  end
+  $asserton;
+  if (cover_count("duplicate_made") == 0) tb_error("duplicate: no key with a free second row");
 endtask
