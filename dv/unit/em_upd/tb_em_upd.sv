@@ -118,6 +118,7 @@ module tb_em_upd #(
   int busy_idle_cycles;
   int init_busy_errors;
   int hold_errors;  // way-port hold rule violations in this test
+  bit trace;  // +trace: every engine write and every completion with its model path
   int cmds_done;
   int cpl_checked;
 
@@ -428,6 +429,10 @@ module tb_em_upd #(
     int r = int'(way_req[w].row);
     ilx_em_entry_t e = way_req[w].data;
     write_t wr;
+    if (trace && !in_init)
+      $display("TRACE [cycle %0d] write %0d.%0d %s (tag %0d)", cycle, w, r,
+               e.valid ? em_ref_model::key_str(em_ref_model::entry_hkey(e)) : "empty",
+               active == null ? -1 : int'(active.cmd.tag));
     wr.way = w;
     wr.row = r;
     wr.old_entry = bank[w][r];
@@ -586,6 +591,7 @@ module tb_em_upd #(
       EM_INSERT: begin
         rec.exp = model.insert(c.tag, c.kind, c.table_id, c.value, c.next_hop, c.data);
         rec.nodes = model.last_nodes;
+        rec.path = model.last_path;
         rec.searched = model.last_nodes.size() != 0;
         rec.model_reads = model.last_reads;
         rec.model_moves = model.last_path.size() > 0 ? model.last_path.size() - 1 : 0;
@@ -667,6 +673,12 @@ module tb_em_upd #(
       tb_error($sformatf("%s: row entry %h, expected 0", what, cpl.row_entry));
     end
     cover_point($sformatf("status_%s_%s", rec.cmd.opcode.name(), e.status.name()));
+    if (trace) begin
+      string path_text = "";
+      foreach (rec.path[i]) path_text = {path_text, $sformatf(" %0d.%0d", rec.path[i].way, rec.path[i].row)};
+      $display("TRACE [cycle %0d] %s tag %0d: %s, model path (empty end first):%s", cycle,
+               rec.cmd.opcode.name(), rec.cmd.tag, e.status.name(), path_text);
+    end
     if (rec.cmd.reject != EM_ST_OK) begin
       cover_point($sformatf("reject_%s", e.status.name()));
       if (rec.way_reads + rec.way_writes != 0) tb_error($sformatf("%s: rejected, yet accessed", what));
@@ -904,6 +916,7 @@ module tb_em_upd #(
       "reset": test_reset();
       "random": test_random();
       "duplicate": test_duplicate();
+      "search_ecc": test_search_ecc();
       default: tb_error($sformatf("no test %s", name));
     endcase
     wait_idle();
@@ -925,6 +938,7 @@ module tb_em_upd #(
         "table_full",
         "midpath",
         "reread_elsewhere",
+        "search_ecc",
         "drain",
         "drain_fail",
         "flush",
@@ -933,6 +947,7 @@ module tb_em_upd #(
         "duplicate"  // last: the engine's E2 assertion may stop the run here
     };
     model = new(EM_ROWS, EM_SEARCH);
+    trace = $test$plusargs("trace");
     tb_max_errors = 1000000;  // a test stops itself; the run goes on to the next
     rst_ni = 1'b0;
     scramble_banks();

@@ -13,6 +13,7 @@ package tb_em_upd_pkg;
     ilx_em_cmd_t cmd;
     em_cpl_exp_t exp;
     em_node_t nodes[$];  // insert: the reference search list (empty without a search)
+    em_node_t path[$];  // insert: the reference path, empty end first
     int model_reads;
     int model_moves;
     bit searched;

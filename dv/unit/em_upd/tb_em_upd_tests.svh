@@ -555,3 +555,36 @@ task automatic test_duplicate();
   $asserton;
   if (cover_count("duplicate_made") == 0) tb_error("duplicate: no key with a free second row");
 endtask
+
+// Searches over damaged rows at 90% fill: uncorrectable rows are skipped (not expanded, not
+// empty, counted as reads), correctable ones are corrected and moved as corrected.
+task automatic test_search_ecc();
+  int damaged[$];
+  ilx_em_entry_t damaged_held[$];
+  slot_mode = 1;
+  slot_pct = 50;
+  fill_to(0.88, 4, 16);
+  for (int i = 0; i < 60; i++) begin
+    int w = $urandom_range(EM_WAYS - 1, 0);
+    int r = $urandom_range(EM_ROWS - 1, 0);
+    if (model.flips[w][r] != '0 || !model.img[w][r].valid) continue;
+    if (i % 3 == 0) begin
+      damaged.push_back(row_key(w, r));
+      damaged_held.push_back(model.img[w][r]);
+      make_uncorr(w, r);
+    end else flip_bit(w, r, $urandom_range(EM_CODE_W - 1, 0));
+  end
+  for (int i = 0; i < 300 && !tb_stop_request; i++) begin
+    send(insert_cmd(new_key(), 20'($urandom()), 12'($urandom())));
+    if (i % 8 == 7) begin
+      wait_idle();
+      compare_image("inserts over damaged rows");
+    end
+  end
+  wait_idle();
+  if (cover_count("read_uncorr") == 0 || cover_count("read_corr") == 0)
+    tb_error("search_ecc: no search read a damaged row");
+  foreach (damaged[i]) repair_row(damaged[i] / EM_ROWS, damaged[i] % EM_ROWS, damaged_held[i]);
+  compare_image("search rows repaired");
+  model.self_check("search_ecc");
+endtask
