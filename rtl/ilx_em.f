@@ -25,6 +25,8 @@ rtl/em/ilx_em_upd_move.sv
 rtl/em/ilx_em_upd_search.sv
 rtl/em/ilx_em_upd_drain.sv
 rtl/em/ilx_em_upd_flush.sv
+rtl/em/ilx_em_upd_ports.sv
+rtl/em/ilx_em_upd_probe.sv
 rtl/em/ilx_em_upd.sv
 rtl/em/ilx_em_regs_framer.sv
 rtl/em/ilx_em_regs_apb.sv
@@ -35,6 +37,7 @@ rtl/checkers/ilx_slot_gen_chk.sv
 rtl/checkers/ilx_em_hash_chk.sv
 rtl/checkers/ilx_em_pipe_chk.sv
 rtl/checkers/ilx_em_upd_chk.sv
+rtl/checkers/ilx_em_upd_ports_chk.sv
 rtl/checkers/ilx_em_regs_chk.sv
 rtl/checkers/ilx_em_top_chk.sv
 rtl/checkers/ilx_em_upd_search_chk.sv

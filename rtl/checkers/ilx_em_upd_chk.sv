@@ -1,6 +1,6 @@
 // Assertions for ilx_em_upd: E2 at every probe, no write to a way in its seed load
 // or quiet window, epoch steps of one at an ack, filter only inside a flush, seed
-// load only into an empty way, completions in command order, requests held.
+// load only into an empty way, completions in command order, port requests held.
 `ifndef SYNTHESIS
 // disable iff samples the asynchronous reset: assertion-only use
 // verilator lint_off SYNCASYNCNET
@@ -33,9 +33,7 @@ module ilx_em_upd_chk
     // internal
     input logic                            in_flush,
     input logic                            probe_decide,
-    input logic              [   WAYS-1:0] probe_match_q,
-    input ilx_em_way_req_t                 ctl_req              [WAYS],
-    input logic                            ctl_ack              [WAYS]
+    input logic              [   WAYS-1:0] probe_match_q
 );
   localparam int unsigned ROW_W = $clog2(EM_ROWS);
 
@@ -80,26 +78,11 @@ module ilx_em_upd_chk
   assert property (@(posedge clk) disable iff (!rst_ni) upd_pipe_filter_o.active |-> in_flush)
   else $error("flush filter active outside a flush");
 
-  // Control requests are held until acked. Hold checks inside generate loops keep
-  // their own last value: $past of a per-iteration signal is not reliable in Verilator.
+  // Requests at the port are held until acked; the control's own requests are
+  // checked in ilx_em_upd_ports_chk. Hold checks inside generate loops keep their
+  // own last value: $past of a per-iteration signal is not reliable in Verilator.
   for (genvar w = 0; w < WAYS; w++) begin : g_hold
-    ilx_em_way_req_t req;
-    ilx_em_way_req_t req_q;
-    logic            wait_q;
-    assign req = ctl_req[w];
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wait_q <= 1'b0;
-        req_q  <= '0;
-      end else begin
-        wait_q <= req.valid && !ctl_ack[w];
-        req_q  <= req;
-      end
-    end
-    a_req_held :
-    assert property (@(posedge clk) disable iff (!rst_ni) wait_q |-> req == req_q)
-    else $error("way %0d: control request changed before its ack", w);
-    // the port itself: the pipe sees each request, search or control, held until acked
+    // the pipe sees each request, search or control, held until acked
     ilx_em_way_req_t port_req;
     ilx_em_way_req_t port_req_q;
     logic            port_wait_q;
@@ -242,8 +225,6 @@ bind ilx_em_upd ilx_em_upd_chk #(
     .upd_pipe_filter_o    (upd_pipe_filter_o),
     .in_flush             (in_flush),
     .probe_decide         (probe_decide),
-    .probe_match_q        (probe_match_q),
-    .ctl_req              (ctl_req),
-    .ctl_ack              (ctl_ack)
+    .probe_match_q        (probe_match_q)
 );
 `endif

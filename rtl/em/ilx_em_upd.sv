@@ -1,6 +1,7 @@
 // Exact-match update engine control: commands in order (probe, insert, delete, row
 // clear and read), init sweep, epoch, flush filter, entry counts and completions;
-// the drain and flush scans sit in their own units, the search in u_search.
+// the way ports, the probe compare, the drain and flush scans and the search sit in
+// their own units.
 module ilx_em_upd
   import ilx_pkg::*;
   import ilx_em_pkg::*;
@@ -38,7 +39,6 @@ module ilx_em_upd
 );
   localparam int unsigned ROW_W = $clog2(EM_ROWS);
   localparam int unsigned CNT_W = $clog2(WAYS + 1);
-  localparam int unsigned RD_LAT = EM_UPD_RD_LAT;
 
   if (EM_ROWS < 4 || (EM_ROWS & (EM_ROWS - 1)) != 0) begin : g_rows_check
     $error("EM_ROWS must be a power of two of 4 or more");
@@ -77,64 +77,44 @@ module ilx_em_upd
   ilx_em_way_req_t main_req_q[WAYS];
   ilx_em_way_req_t flush_req[WAYS];
   ilx_em_way_req_t drain_req;
-  ilx_em_way_req_t ctl_req[WAYS];
   ilx_em_way_req_t srch_way_req[WAYS];
   logic srch_way_ack[WAYS];
-  logic ctl_ack[WAYS];
   logic main_ack[WAYS];
   logic flush_ack[WAYS];
   logic drain_ack;
-  logic [WAYS-1:0] ctl_present;  // the control's request is the one at the port
-  logic [WAYS-1:0] ctl_lock_q;  // it was presented and not acked last cycle
   logic [WAYS-1:0] main_pend_after;  // own requests still unacked after this cycle
-  logic [RD_LAT-1:0] rd_track_q[WAYS];
   logic [WAYS-1:0] ctl_rsp_valid_q;
   ilx_em_way_rsp_t ctl_rsp_q[WAYS];
+  logic cmd_rsp_valid;  // response of the command's way (drain scan, row read)
+  ilx_em_way_rsp_t cmd_rsp;
   logic [EM_WAY_W-1:0] drain_way;
 
-  // A request presented and not acked stays presented: the pipe sees every request
-  // held until its ack, so the search's request waits behind a control one already up.
+  ilx_em_upd_ports #(
+      .WAYS(WAYS)
+  ) u_ports (
+      .clk               (clk),
+      .rst_ni            (rst_ni),
+      .main_req_i        (main_req_q),
+      .flush_req_i       (flush_req),
+      .drain_req_i       (drain_req),
+      .drain_way_i       (drain_way),
+      .srch_req_i        (srch_way_req),
+      .main_ack_o        (main_ack),
+      .flush_ack_o       (flush_ack),
+      .drain_ack_o       (drain_ack),
+      .srch_ack_o        (srch_way_ack),
+      .upd_pipe_way_req_o(upd_pipe_way_req_o),
+      .pipe_upd_way_ack_i(pipe_upd_way_ack_i),
+      .pipe_upd_way_rsp_i(pipe_upd_way_rsp_i),
+      .ctl_rsp_valid_o   (ctl_rsp_valid_q),
+      .ctl_rsp_o         (ctl_rsp_q),
+      .sel_way_i         (cmd_q.way),
+      .sel_rsp_valid_o   (cmd_rsp_valid),
+      .sel_rsp_o         (cmd_rsp)
+  );
+
   always_comb begin
-    for (int w = 0; w < WAYS; w++) begin
-      if (flush_req[w].valid) ctl_req[w] = flush_req[w];
-      else if (drain_req.valid && drain_way == EM_WAY_W'(w)) ctl_req[w] = drain_req;
-      else ctl_req[w] = main_req_q[w];
-      ctl_present[w] = ctl_lock_q[w] | ~srch_way_req[w].valid;
-      upd_pipe_way_req_o[w] = ctl_present[w] ? ctl_req[w] : srch_way_req[w];
-      srch_way_ack[w] = pipe_upd_way_ack_i[w] & ~ctl_present[w];
-      ctl_ack[w] = pipe_upd_way_ack_i[w] & ctl_present[w] & ctl_req[w].valid;
-      flush_ack[w] = ctl_ack[w] & flush_req[w].valid;
-      main_ack[w] = ctl_ack[w] & main_req_q[w].valid;
-      main_pend_after[w] = main_req_q[w].valid & ~main_ack[w];
-    end
-    drain_ack = 1'b0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (drain_way == EM_WAY_W'(w)) drain_ack = ctl_ack[w] & drain_req.valid & ~flush_req[w].valid;
-    end
-  end
-
-  for (genvar w = 0; w < WAYS; w++) begin : g_lock
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) ctl_lock_q[w] <= 1'b0;
-      else ctl_lock_q[w] <= ctl_present[w] & ctl_req[w].valid & ~pipe_upd_way_ack_i[w];
-    end
-  end
-
-  // The control's reads: response RD_LAT cycles after its ack, registered here
-  // (the pipe drives it from its correction logic).
-  for (genvar w = 0; w < WAYS; w++) begin : g_rsp
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rd_track_q[w] <= '0;
-        ctl_rsp_valid_q[w] <= 1'b0;
-      end else begin
-        rd_track_q[w] <= {rd_track_q[w][RD_LAT-2:0], ctl_ack[w] & ~ctl_req[w].write};
-        ctl_rsp_valid_q[w] <= rd_track_q[w][RD_LAT-1];
-      end
-    end
-    always_ff @(posedge clk) begin
-      if (rd_track_q[w][RD_LAT-1]) ctl_rsp_q[w] <= pipe_upd_way_rsp_i[w];
-    end
+    for (int w = 0; w < WAYS; w++) main_pend_after[w] = main_req_q[w].valid & ~main_ack[w];
   end
 
   // ---------------------------------------------------------------------------
@@ -205,30 +185,20 @@ module ilx_em_upd
   // ---------------------------------------------------------------------------
   // Drain (EM_REHASH) and flush scans
   // ---------------------------------------------------------------------------
-  logic                        drain_start_q;
-  logic                        drain_done;
-  ilx_em_status_e              drain_status;
-  logic            [     15:0] drain_moved;
-  logic                        flush_start_q;
-  logic                        flush_first_ack;
-  logic            [CNT_W-1:0] flush_clear_count;
-  logic                        flush_done;
-  logic            [     16:0] flush_cleared;
-  logic            [     14:0] flush_skipped;
-  logic                        drain_rsp_valid;
-  ilx_em_way_rsp_t             drain_rsp;
+  logic                       drain_start_q;
+  logic                       drain_done;
+  ilx_em_status_e             drain_status;
+  logic           [     15:0] drain_moved;
+  logic                       flush_start_q;
+  logic                       flush_first_ack;
+  logic           [CNT_W-1:0] flush_clear_count;
+  logic                       flush_done;
+  logic           [     16:0] flush_cleared;
+  logic           [     14:0] flush_skipped;
+  logic                       drain_rsp_valid;
 
   assign drain_way = cmd_q.way;
-  always_comb begin
-    drain_rsp_valid = 1'b0;
-    drain_rsp = ctl_rsp_q[0];
-    for (int w = 0; w < WAYS; w++) begin
-      if (drain_way == EM_WAY_W'(w)) begin
-        drain_rsp_valid = ctl_rsp_valid_q[w] & (state_q == ST_DRAIN);
-        drain_rsp = ctl_rsp_q[w];
-      end
-    end
-  end
+  assign drain_rsp_valid = cmd_rsp_valid & (state_q == ST_DRAIN);
 
   ilx_em_upd_drain #(
       .EM_ROWS(EM_ROWS)
@@ -241,7 +211,7 @@ module ilx_em_upd
       .drain_req_o    (drain_req),
       .way_ack_i      (drain_ack),
       .way_rsp_valid_i(drain_rsp_valid),
-      .way_rsp_i      (drain_rsp),
+      .way_rsp_i      (cmd_rsp),
       .srch_start_o   (drain_srch_start),
       .srch_entry_o   (drain_srch_entry),
       .srch_row_o     (drain_srch_row),
@@ -280,10 +250,6 @@ module ilx_em_upd
   // Probe decision: per-way flags registered from the registered responses
   // ---------------------------------------------------------------------------
   logic [    WAYS-1:0] probe_match_q;
-  logic [    WAYS-1:0] probe_same_q;
-  logic [    WAYS-1:0] probe_empty_q;
-  logic [    WAYS-1:0] probe_uncorr_q;
-  logic [    WAYS-1:0] probe_got_q;
   logic                probe_decide;
   logic                any_match;
   logic                all_same;
@@ -293,47 +259,25 @@ module ilx_em_upd
   logic [EM_WAY_W-1:0] uncorr_way;
   logic [EM_WAY_W-1:0] empty_way;
 
-  for (genvar w = 0; w < WAYS; w++) begin : g_probe
-    ilx_em_entry_t word;
-    logic          uncorr;
-    assign word   = ctl_rsp_q[w].data;
-    assign uncorr = ctl_rsp_q[w].ecc_uncorr;
-    always_ff @(posedge clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        probe_got_q[w] <= 1'b0;
-      end else if (state_q != ST_PROBE) begin
-        probe_got_q[w] <= 1'b0;
-      end else if (ctl_rsp_valid_q[w]) begin
-        probe_got_q[w] <= 1'b1;
-      end
-    end
-    always_ff @(posedge clk) begin
-      if (ctl_rsp_valid_q[w]) begin
-        probe_match_q[w] <= ~uncorr & word.valid & (word.kind == cmd_q.kind) &
-                            (word.table_id == cmd_q.table_id) & (word.value == cmd_q.value);
-        probe_same_q[w] <= (word.next_hop == cmd_q.next_hop) & (word.data == cmd_q.data);
-        probe_empty_q[w] <= ~uncorr & ~word.valid;
-        probe_uncorr_q[w] <= uncorr;
-      end
-    end
-  end
-
-  assign probe_decide = (state_q == ST_PROBE) && (&probe_got_q);
-
-  always_comb begin
-    any_match  = |probe_match_q;
-    any_uncorr = |probe_uncorr_q;
-    any_empty  = |probe_empty_q;
-    all_same   = &(probe_same_q | ~probe_match_q);
-    match_way  = '0;
-    uncorr_way = '0;
-    empty_way  = '0;
-    for (int w = WAYS - 1; w >= 0; w--) begin
-      if (probe_match_q[w]) match_way = EM_WAY_W'(w);
-      if (probe_uncorr_q[w]) uncorr_way = EM_WAY_W'(w);
-      if (probe_empty_q[w]) empty_way = EM_WAY_W'(w);
-    end
-  end
+  ilx_em_upd_probe #(
+      .WAYS(WAYS)
+  ) u_probe (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .probe_i     (state_q == ST_PROBE),
+      .cmd_entry_i (cmd_entry),
+      .rsp_valid_i (ctl_rsp_valid_q),
+      .rsp_i       (ctl_rsp_q),
+      .decide_o    (probe_decide),
+      .match_o     (probe_match_q),
+      .any_match_o (any_match),
+      .all_same_o  (all_same),
+      .any_uncorr_o(any_uncorr),
+      .any_empty_o (any_empty),
+      .match_way_o (match_way),
+      .uncorr_way_o(uncorr_way),
+      .empty_way_o (empty_way)
+  );
 
   function automatic logic [31:0] place_data(
       input logic [EM_WAY_W-1:0] way, input logic [EM_ROW_W-1:0] row, input logic [3:0] moves);
@@ -370,16 +314,9 @@ module ilx_em_upd
   assign write_change = (state_q == ST_WRITE) && (main_pend_after == '0);
 
   always_comb begin
-    row_word = ctl_rsp_q[0].data;
-    row_uncorr = ctl_rsp_q[0].ecc_uncorr;
-    row_rsp_valid = 1'b0;
-    for (int w = 0; w < WAYS; w++) begin
-      if (cmd_q.way == EM_WAY_W'(w)) begin
-        row_word = ctl_rsp_q[w].data;
-        row_uncorr = ctl_rsp_q[w].ecc_uncorr;
-        row_rsp_valid = ctl_rsp_valid_q[w];
-      end
-    end
+    row_word = cmd_rsp.data;
+    row_uncorr = cmd_rsp.ecc_uncorr;
+    row_rsp_valid = cmd_rsp_valid;
     if (row_uncorr) row_state = EM_ROW_UNCORR;
     else if (row_word.valid) row_state = EM_ROW_VALID;
     else row_state = EM_ROW_EMPTY;
