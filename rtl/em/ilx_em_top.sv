@@ -107,7 +107,9 @@ module ilx_em_top
   ilx_ecc_evt_t                        ecc_evt              [EM_NUM_ECC_SRC];
   // slot generator -> pipe
   logic                                slot_reserved;
-  logic                                slot_phase_own;  // own counter's phase: not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                slot_phase_own;  // ilx_top's slot_phase_o; no port here
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Slot cycles: the shared generator, own counter or ilx_top's phase
