@@ -326,7 +326,8 @@ to a level-1 node. Execution: the entry of ``n_{D-1}`` is copied into p, then
 that of ``n_{D-2}`` into ``n_{D-1}``, and so on; finally the new key is written
 into ``n_1`` (insert) or e into ``n_1`` and its old row cleared (drain). Each
 entry is read again just before it is copied; it must be valid and hash to
-its new row.
+its new row. A drained entry e is the exception: it is copied as the scan
+read it, since only clears write way d during a drain.
 
 The engine may read ahead: up to 8 rows past those the reference search reads.
 Such reads change nothing; errors they find are counted and logged like any
