@@ -1,0 +1,540 @@
+Ilex-LPM results
+================
+
+What was run on each block, with the make target and commit of every figure. The README
+gives the summary and the known issues.
+
+ilx_top
+-------
+
+Release 1.0
+~~~~~~~~~~~
+
+Release 1.0 of ``ilx_top`` is commit ac27da8: ``VERSION`` reads 1.0, and so does the VERSION
+register (0x00010000). Its synthesized RTL (``rtl/ilx.f``) is unchanged since commit 13fd9b5,
+so each step below ran on the release's RTL, on the commit named:
+
++------------------------------+--------------+----------+-----------------------------------------+
+| step                         | target       | commit   | result                                  |
++==============================+==============+==========+=========================================+
+| lint, elaboration, unit and  | ``.ci/run``, | e561a34  | 100 runs pass; 11 of 11 proofs; 28 of   |
+| top-level tests, proofs,     | held to two  |          | 30 mutants killed, 2 waived; lines /    |
+| mutants, coverage            | cores        |          | branches 99.4% / 99.1%; 107 of 107      |
+|                              |              |          | cover points                            |
++------------------------------+--------------+----------+-----------------------------------------+
+| full-size synthesis and      | ``make       | 13fd9b5  | setup +727.5 / +1,442.6 ps, hold +54.4  |
+| timing, WC / BC              | synth``      |          | / +0.5 ps                               |
++------------------------------+--------------+----------+-----------------------------------------+
+| layout, unit by unit at the  | ``make pnr`` | 02e45e7, | 14 of the 18 units of ``PNR_UNITS``     |
+| reduced sizes                |              | b512e5a, | pass; ``ilx_lpm_upd_ctrl``,             |
+|                              |              | 2135b10, | ``ilx_acl_bucket``, ``ilx_commit`` and  |
+|                              |              | 636868d, | ``ilx_regs_ecc_log`` have no passing    |
+|                              |              | d5b1ea9  | run after two or more attempts each     |
++------------------------------+--------------+----------+-----------------------------------------+
+| gate level, reduced netlist: | ``make gls`` | 85519e1  | both pass                               |
+| smoke test and X check       |              |          |                                         |
++------------------------------+--------------+----------+-----------------------------------------+
+| full-size table load and     | ``make -C dv | 2135b10  | ``route_perf`` passes; ``fit_full``     |
+| churn                        | perf``       |          | (not in ``PERF_TESTS``) has no result   |
++------------------------------+--------------+----------+-----------------------------------------+
+
+The commits after e561a34 change the README, the layout unit list, utilizations and the ACL
+bucket's hold margin (``Makefile``, ``syn/config.mk``), and add ``VERSION``. Not run: gate level
+of the full-size netlist; layout of the whole block, of each parent's own glue logic (with
+``ilx_regs``' FIFOs and command queues) and of more than one instance of a repeated unit;
+timing across units with layout parasitics; ``fit_full`` to its end.
+
+Tests and targets
+~~~~~~~~~~~~~~~~~
+
+Figures from ``make test`` (top-level suite, reduced build: 64 VRFs, NODE_DEPTH 1K, so node
+banks of 512 to 2K words, 2K-word result bank; saturating lookups, random backpressure) unless
+another target is named. Targets are the requirements'; a test fails when a figure with a
+target misses it (``tb_metric``). The churn mix is that of ``dv/tests/route_churn.sv``
+(inserts, deletes, next-hop changes and flushes on a loaded reduced table). The route command
+time is from the command's first beat accepted to its completion accepted.
+
++-------------------------+---------------------------------------------+---------------+----------+
+| run                     | figure                                      | measured      | target   |
++=========================+=============================================+===============+==========+
+| ``route_churn``         | keys accepted per 64 cycles, route churn,   | 63            | ≥ 63     |
+|                         | SLOT_RATIO 64 (min over windows)            |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``route_churn``         | same, churn with deep keys                  | 63            | ≥ 63     |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``acl_replace``,        | same, during ACL commits, 8 / 4 rules per   | 63 / 63       | ≥ 63     |
+| ``acl_replace_rpb4``    | bucket                                      |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``acl_commit_churn``    | same, ACL commit with route churn           | 63            | ≥ 63     |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``route_reclaim_root``  | same, during ROUTE_RECLAIM                  | 63            | ≥ 63     |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``route_churn_r16``,    | keys per 64 cycles at SLOT_RATIO 16 / 256   | 60 / 63       | reported |
+| ``_r256``               |                                             |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``route_latency``       | latency accept → result, IPv4 / IPv6,       | 40 / 40       | ≤ 48     |
+|                         | output ready                                |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``route_latency``       | latency after a long output stall, output   | 45            | ≤ 48     |
+|                         | ready again                                 |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``route_churn``         | route command time, churn mix, SLOT_RATIO   | 126 / 331     | ≤ 4,000  |
+|                         | 64: mean / worst                            | cycles        | /        |
+|                         |                                             |               | ≤ 40,000 |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``route_churn``         | same, churn with deep keys: mean / worst    | 152 / 465     | ≤ 4,000  |
+|                         |                                             | cycles        | /        |
+|                         |                                             |               | ≤ 40,000 |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``acl_commit_churn``    | same during an ACL commit: mean / worst     | 162 / 291     | reported |
+|                         |                                             | cycles        |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``dv/unit/lpm_upd``     | largest copy (63 → 64 children), one slot   | 8,231 cycles  | ≤ 40,000 |
+|                         | in 64                                       |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``acl_replace``         | ACL replacement of a 2,048-rule table,      | 14,850 cycles | reported |
+|                         | worst                                       |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``route_reclaim_*``     | ROUTE_RECLAIM of a reduced table (2,030 to  | 16,335–20,709 | reported |
+|                         | 2,642 live words) under saturating lookups  | cycles        |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``dv/unit/lpm_upd``     | same, unit test at one slot in 64 (1,197    | 59,306 cycles | reported |
+|                         | words, 128 VRF entries)                     |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``fit_layout``          | synthetic table fit, fullest node bank      | 76.4%         | ≤ 85%    |
+|                         | (bank 5)                                    |               | every    |
+|                         |                                             |               | bank     |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``sys_mix``             | keys per 64 cycles, mixed system run (route | 63            | ≥ 63     |
+|                         | and ACL churn, ROUTE_RECLAIM, bit flips,    |               |          |
+|                         | SLOT_RATIO changes, stalls, reset and       |               |          |
+|                         | reload), three seeds                        |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``sys_mix``             | latency with the output ready, mixed system | 42 / 43       | ≤ 48     |
+|                         | run: min / max                              |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+| ``param_vrf_top_vrf4k`` | ROUTE_RECLAIM over 8,192 VRF entries        | 60,914 cycles | reported |
+|                         | (VRF_COUNT 4096 build) under saturating     |               |          |
+|                         | lookups                                     |               |          |
++-------------------------+---------------------------------------------+---------------+----------+
+
+Per-bank fit of the synthetic table (layout model of the Synthetic route table, default sizes,
+scratch included): node banks 0–10 at 6.4, 12.5, 53.5, 67.3, 65.1, 76.4, 59.9, 61.2, 16.1,
+35.1, 29.3%; result bank 76.9%.
+
+Full-size default build (4,096 VRFs), ``make -C dv perf``, ``route_perf``, commit 2135b10:
+
++--------------------------------------------------------+--------------------+--------------------+
+| figure                                                 | measured           | target             |
++========================================================+====================+====================+
+| synthetic table loaded through the command port,       | 150,000 / 0        | 150,000 / 0        |
+| routes / OUT_OF_MEMORY                                 |                    |                    |
++--------------------------------------------------------+--------------------+--------------------+
+| keys accepted per 64 cycles during route churn (min    | 63                 | ≥ 63               |
+| over windows)                                          |                    |                    |
++--------------------------------------------------------+--------------------+--------------------+
+| latency accept → result, IPv4 / IPv6, output ready     | 40 / 40            | ≤ 48               |
++--------------------------------------------------------+--------------------+--------------------+
+| route command time, churn mix on the loaded table:     | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 |
+| mean / worst                                           |                    |                    |
++--------------------------------------------------------+--------------------+--------------------+
+| bank fill after the load (FREE_WORDS), fullest node    | 76.4% / 76.9%      | ≤ 85% every bank   |
+| bank (bank 5) / result bank                            |                    |                    |
++--------------------------------------------------------+--------------------+--------------------+
+
+``route_perf`` checked all 1,548,479 keys against the reference model; its bank fills equal the
+layout model's figures above. Its -O2 build took 33 minutes and the run 175 minutes wall (8,170
+CPU s; 14.6 M cycles) on a machine loaded by layout and other builds; commit 2135b10's RTL and
+testbench are the release's but for the allocator pool checker's and SRAM models'
+out-of-line helpers. ``fit_full``, a second full-size load (FREE_WORDS checked after every
+10,000 routes; not in ``PERF_TESTS``), run twice from that build's binary, has no result: the
+first run was stopped at the end of a session, the second by a 4-hour time-out (3 hours of CPU)
+during its load, which prints nothing until it ends.
+
+Coverage, proofs, mutants
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From ``.ci/run`` on a clean clone of commit e561a34, held to two cores (``taskset -c 0,1 bash
+.ci/run``). Per-file figures and the method are in Ilex-LPM code coverage (Figures).
+
+=================  =============================  ============================  ====================
+target             figure                         measured                      target
+=================  =============================  ============================  ====================
+``make coverage``  RTL line / branch coverage     99.4% / 99.1%                 ≥ 90%
+                   (branches merged over
+                   instances)
+``make coverage``  branch coverage per instance   84.7%                         reported
+                   (printed, not gated)
+``make coverage``  test-plan cover points hit     107 of 107                    all
+``make mutants``   deliberate one-line RTL        28 of 30 (m05, m30 waived)    30, at most 2 waived
+                   faults killed
+``make formal``    allocator, reclamation and     11 of 11 pass (5 unbounded,   all
+                   scratch proofs                 4 bounded, 2 cover)
+=================  =============================  ============================  ====================
+
+Mutants (``make mutants``, ``dv/mutants/``; deliberate test bugs, each applied to a copy): 30
+one-line faults on lines drawn once by ``dv/mutants/draw.sh``, shared among the units by their
+logic lines: ilx_lpm_upd 9, ilx_alloc 5, ilx_regs 5, ilx_lpm_pipe 3, ilx_top with the shared
+RAM, FIFO and SECDED files 3, ilx_acl_pipe 2, ilx_commit 2, ilx_key 1; 15 in control logic.
+Each runs against its unit's own test, except the one in ilx_top, which has no unit test and
+runs ``route_cases_v4``. Every unit's tests pass, so no unit's share is still to come. The
+runner prints the counts per unit and fails on a mutant that is neither killed nor waived, or
+on more than two waived. A mutant's copy is built with the flags of ``make test``'s build of
+its unit, so ccache serves every object that its one-line change leaves alone.
+
+Proof bounds: free-word conservation is proved to 24 cycles from reset, and to 18 with claims,
+map errors and rebuilds; the ACL pool repair (claims only under an open repair, repair counts,
+conservation) to 20 cycles, which is short of a whole error-open-claim-end sequence (the cover
+task reaches one); deferred-free release progress to 28. The other proofs are unbounded
+(k-induction). The allocator proofs use two superblocks. A claim into a superblock left out of
+the repair (``a_acl_claim_ecc``) lies past the 20-cycle bound; the cover task reaches it at step
+34.
+
+CI time
+~~~~~~~
+
+Limits: 30 minutes on eight cores, 100 minutes held to two. Held to two cores (``taskset -c 0,1
+bash .ci/run``, clean clone of commit e561a34, the other six cores running two layout runs and
+other builds at load 16 to 23): 5,002 s (83 minutes), passed; the test step 4,976 s wall and
+9,410 CPU s (five top-level builds 3,247, fifteen unit builds 864, 85 top-level runs 2,622, unit
+runs 282, eleven proofs 926, 30 mutants 1,300), coverage 19 s, 6.0 GB in ``build/`` at the end.
+On eight cores, CI's run of commit 2135b10 on a clean clone of this machine passed in 1,579 s
+(26 minutes); the commits after it change only the testbench's SRAM models and the allocator
+pool's checker (each compiles a helper once instead of at every call: the small build's C++
+from 91.8 to 82.8 MB) and the README.
+
+Build settings behind these times: the top-level builds compile their per-cycle code at -O1
+(-O2 in the full-size ``make perf`` build) with GCC's alias queries in value numbering capped at
+100 an access (without the cap, those queries take most of the compile time on Verilator's long
+functions; with it a per-cycle file compiles in a third of the time, to the same code size and
+run time), and the testbench's several hundred small class files in 24 groups, as each C++ file
+loads the model's precompiled header (about 170 MB); unit builds are unoptimised, as their runs
+take seconds, except the route engine's (-Os); the runtime library is at -O2 in the top-level
+builds (its assertion control is called on every assertion: 15% of ``route_exhaust``'s time at
+-O0), the same in each so that ccache compiles it once.
+
+Synthesis and timing
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth``: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept and each unit mapped
+by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC and BC corners with
+500 ps port delays, ideal clock, no wires. Run on commit 13fd9b5, whose ilx_top RTL is the
+release's: 87 minutes of Yosys (3.0 GB peak) on a shared machine; its OpenROAD timing step was
+stopped once for memory and run again alone on the same netlist (the command of the synth
+target's timing step).
+
++--------------------------------------------------------+----------------------+------------------+
+| figure (full-size default build)                       | measured             | target           |
++========================================================+======================+==================+
+| cells / SRAM macros                                    | 1,049,692 / 1,045    | reported         |
++--------------------------------------------------------+----------------------+------------------+
+| area, cells and macros (before buffering)              | 2,825,097 µm²        | reported         |
++--------------------------------------------------------+----------------------+------------------+
+| worst setup slack WC / BC, after gain buffering        | +727.5 / +1,442.6 ps | ≥ 0              |
++--------------------------------------------------------+----------------------+------------------+
+| worst hold slack WC / BC, after gain buffering         | +54.4 / +0.5 ps      | ≥ 0              |
++--------------------------------------------------------+----------------------+------------------+
+| worst setup slack WC / BC, after hold repair           | +727.5 / +1,442.6 ps | ≥ 0              |
++--------------------------------------------------------+----------------------+------------------+
+| worst hold slack WC / BC, after hold repair            | +54.4 / +0.5 ps      | ≥ 0              |
++--------------------------------------------------------+----------------------+------------------+
+| worst setup slack WC / BC, as mapped (high-fanout nets | −4,677.3 / −38.8 ps  | reported         |
+| unbuffered)                                            |                      |                  |
++--------------------------------------------------------+----------------------+------------------+
+| worst hold slack WC / BC, as mapped                    | +49.1 / −1.2 ps      | ≥ 0 after repair |
++--------------------------------------------------------+----------------------+------------------+
+
+Where the cells go (commit 13fd9b5, cells of each top-level unit with everything below it, from
+the hierarchy section of ``build/synth/stat.txt``; area with its SRAM macros):
+
+================  ================================  =======  ============================  =========
+unit              instances                         cells    of which                      area µm²
+================  ================================  =======  ============================  =========
+``ilx_lpm_pipe``  VRF stage, 11 node stages,        403,156  node stages 388,518; result   2,440,000
+                  result stage                               stage 10,443; VRF stage
+                                                             1,775
+``ilx_alloc``     19 buddy pools, 2 deferred-free   373,661  pools 333,740; their map RAM  84,800
+                  lists                                      wrappers 23,588; lists
+                                                             15,104
+``ilx_acl_pipe``  6 cut stages, bucket with 8 rule  127,441  bucket 77,190; cut stages     274,000
+                  banks                                      38,051
+``ilx_lpm_upd``   control, walk, node and result    71,721   control 20,596; walk 9,418    9,730
+                  copy, scratch
+``ilx_regs``      APB, queues, framer, ECC logs,    35,888   ECC logs 16,226; queues       6,440
+                  counters                                   6,951
+``ilx_commit``    slot arbiter, ACL staging, root   34,523   rule staging 23,965; stage    5,510
+                  flips                                      queues 8,568
+result FIFO       48 entries, register file         1,819                                  723
+``ilx_key``       intake, credits, epochs           1,410                                  222
+================  ================================  =======  ============================  =========
+
+Gain buffering put 227,887 buffers on 161,039 nets; hold repair found nothing to fix (31 minutes
+of OpenROAD timing, beside other builds). The worst hold path is again the result stage's flop
+into the result FIFO's register-file write data. ``ilx_commit`` alone at the default sizes
+(``make synth SYNTH_TOP=ilx_commit``) went from 71,674 cells with its rule staging queues in
+flops to 34,527 with them in one register file (8 macros); setup slack at WC after hold repair
++876 ps.
+
+Earlier runs and their worst paths: on commit 7acc492 the worst setup path at WC ran from the
+ACL command queue in ilx_regs through ilx_commit's command decode and an ACL pool's request
+arbitration back into ilx_commit's next state. Commit f2b72e7 missed setup by 239 ps
+(flush/reclaim walk state through the allocator port into the walk's claim-word sum, which now
+starts from registered claim responses); 4d72b8e met it at +717 ps; 4e1df5b missed it by 545 ps
+(walk request through the allocator port into a pool's ready and back; the allocator ports now
+take requests into a register). Units alone (``make synth SYNTH_TOP=<unit>``, commit 7acc492,
+default sizes) all meet setup at WC, from +933 ps (a level-3 node stage, 32K words) to +1,357 ps
+(``ilx_lpm_vrf_stage``). On commit 3a17fe1 the node stage alone at its defaults (level 0, 16K
+words, 35,745 cells, 64 macros) meets setup at WC by +937 ps and hold at BC by +31 ps (``make
+synth SYNTH_TOP=ilx_lpm_node_stage``).
+
+Layout
+~~~~~~
+
+``make pnr``: the stock OpenROAD flow on ASAP7, ``syn/config.mk`` with the unit chosen by
+``ILX_UNIT``, the reduced parameters of ``syn/reduced.mk`` where a unit has them, one SDC
+``syn/constraints.sdc``: 400 MHz, 500 ps delays on every port, WC and BC corners. The whole
+reduced block is far past 40,000 cells (648,657 after synthesis), so it goes unit by unit;
+``ilx_acl_pipe``, ``ilx_lpm_pipe``, ``ilx_lpm_upd`` and ``ilx_alloc`` go by their sub-units (the
+list is ``PNR_UNITS`` in the Makefile). ``ilx_commit`` goes whole at its reduced sizes
+(RULES_PER_BUCKET 4, CUT_DEPTH 512, RULE_ROWS 256 from ``syn/reduced.mk``; ACL_STAGE_DEPTH 4 and
+ACL_TABLES 64 at their defaults): 23,818 cells and 8 ``fakeregfile_32x46`` macros (``make synth
+SYNTH_TOP=ilx_commit SYNTH_PARAMS="CUT_DEPTH=512 RULE_ROWS=256 RULES_PER_BUCKET=4"``), since its
+rule staging queues share one register file; with them in flops it was 41,074 cells, 30,636 of
+them the four rule queues. ``ilx_regs`` (35,930 cells and 11 macros at the reduced sizes, 56,098
+before its ECC logs and completion FIFO moved into register files; 4,130 port bits) goes by its
+sub-units: the ECC logs, the framer, the APB registers, the counters and the completion merge,
+each at a utilization whose die edge holds its pins; its own glue (the command and completion
+FIFOs, the three command queues) is not laid out. ``ilx_result_stage_fifo`` (``syn/``) is a
+layout harness that joins the result stage to the result FIFO, whose write data the stage's
+flops drive directly. The route engine control runs at 18% core utilization so that its 5,084
+pins fit the die edge, the result stage and the harness at 30% so that the 166.6 µm result-bank
+macros fit the core. The ACL bucket's hold is repaired right after CTS with a 60 ps margin
+(``syn/pnr_post_cts_hold.tcl``): its rule-bank macros take their clock from one leaf buffer
+over a long wire, which global routing makes slower still, so the flow's own repair after CTS
+left 989 write-data endpoints up to 67 ps short after global route, and its repair there had
+not finished after more than an hour; with the margin, global route finds 87, fixed by 103
+buffers.
+
+Passing runs: ``make pnr PNR_UNITS=<unit>`` on commit 02e45e7 (``ilx_key``, ``ilx_alloc_dfl``),
+b512e5a, or 636868d (the ``ilx_regs`` sub-units), whose RTL and layout settings for these units
+are the release's (the RTL is unchanged since 13fd9b5; since 02e45e7 ``syn/config.mk`` changed
+only ``ilx_regs``' utilization, the ACL bucket's hold margin and the ``ilx_regs`` sub-units'
+utilizations), two or three units at a time on a machine shared with other builds:
+
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| unit                        | cells  | setup WNS WC | hold WNS WC / | router | unrouted | run    |
+|                             |        | / BC         | BC            | DRC    | nets     | time   |
++=============================+========+==============+===============+========+==========+========+
+| ``ilx_key``                 | 2,115  | +1,221.3 /   | +85.4 / +38.1 | 0      | 0        | 10 min |
+|                             |        | +1,372.9 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_alloc_dfl``           | 11,578 | +479.7 /     | +111.3 /      | 0      | 0        | 109    |
+|                             |        | +1,241.0 ps  | +51.1 ps      |        |          | min    |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_lpm_upd_result_copy`` | 2,334  | +1,073.2 /   | +97.3 / +42.5 | 0      | 0        | 43 min |
+|                             |        | +1,553.6 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_lpm_upd_node_copy``   | 2,393  | +1,327.6 /   | +97.9 / +42.9 | 0      | 0        | 16 min |
+|                             |        | +1,688.8 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_lpm_vrf_stage`` (64   | 2,173  | +1,181.2 /   | +54.8 / +24.7 | 0      | 0        | 15 min |
+| VRFs, 1 macro)              |        | +1,353.6 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_result_stage_fifo``   | 4,911  | +1,024.3 /   | +57.5 / +22.9 | 0      | 0        | 47 min |
+| (harness: result stage,     |        | +1,379.8 ps  | ps            |        |          |        |
+| RESULT_DEPTH 2048, into the |        |              |               |        |          |        |
+| result FIFO; 5 macros)      |        |              |               |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_acl_cut_stage``       | 7,098  | +1,189.2 /   | +70.9 / +32.5 | 0      | 0        | 36 min |
+| (level 0, CUT_DEPTH 512, 4  |        | +1,379.2 ps  | ps            |        |          |        |
+| macros)                     |        |              |               |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_lpm_result_stage``    | 2,602  | +1,063.3 /   | +60.7 / +25.1 | 0      | 0        | 36 min |
+| (RESULT_DEPTH 2048, 3       |        | +1,366.2 ps  | ps            |        |          |        |
+| macros)                     |        |              |               |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_alloc_pool`` (pool 0: | 8,514  | +1,067.7 /   | +81.4 / +36.3 | 0      | 0        | 115    |
+| 1,024 words, scratch block) |        | +1,305.4 ps  | ps            |        |          | min    |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_lpm_node_stage``      | 10,903 | +597.3 /     | +49.1 / +16.2 | 0      | 0        | 94 min |
+| (level 0, BANK_DEPTH 1024,  |        | +1,308.0 ps  | ps            |        |          |        |
+| 4 macros)                   |        |              |               |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_apb`` (25%)      | 2,855  | +1,251.4 /   | +84.5 / +37.7 | 0      | 0        | 18 min |
+|                             |        | +1,387.1 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_framer`` (25%)   | 2,706  | +964.3 /     | +81.6 / +36.2 | 0      | 0        | 14 min |
+|                             |        | +1,234.0 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_cpl_merge``      | 478    | +1,081.6 /   | +110.7 /      | 0      | 0        | 7 min  |
+| (15%)                       |        | +1,285.5 ps  | +50.3 ps      |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_counters`` (30%) | 2,739  | +1,619.7 /   | +92.9 / +41.7 | 0      | 0        | 16 min |
+|                             |        | +1,829.4 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+
+The harness ``ilx_result_stage_fifo`` holds the path with the least hold margin before placement
+(``make synth``: +0.5 ps at BC, the result stage's flop into the result FIFO's register-file
+write data, against the macro's 50 ps hold time). After layout, with the propagated clock and
+the flow's hold repair, every path of the harness meets hold at BC by at least +22.9 ps (its
+worst, ``res_c2`` to ``res_o`` inside the stage, ``6_ilx_worst_hold_BC.rpt``), so that path does
+too. ``ilx_alloc_dfl``'s flow lost its parent make during detailed routing (the router went on);
+the flow's remaining stages ran from the routed database by the flow's own Makefile (its
+``finish`` goal), and ``syn/pnr_check.sh`` checked them as ``make pnr`` does.
+
+Earlier passing runs, each alone on the commit named. ``ilx_pkg`` has changed since every one
+of them (RAM ids 49 to 51 of the rule staging and ECC log RAMs), so none of them stands for the
+release:
+
++-----------------------------+---------+--------+--------------+--------------+--------+----------+
+| unit                        | commit  | cells  | setup WNS WC | hold WNS WC  | router | unrouted |
+|                             |         |        | / BC         | / BC         | DRC    | nets     |
++=============================+=========+========+==============+==============+========+==========+
+| ``ilx_key``                 | earlier | 2,115  | +1,221 /     | +85 / +38 ps | 0      | 0        |
+|                             | than    |        | +1,373 ps    |              |        |          |
+|                             | acebb04 |        |              |              |        |          |
++-----------------------------+---------+--------+--------------+--------------+--------+----------+
+| ``ilx_acl_cut_stage``       | earlier | 7,098  | +1,189 /     | +71 / +33 ps | 0      | 0        |
+| (level 0, CUT_DEPTH 512, 4  | than    |        | +1,379 ps    |              |        |          |
+| macros)                     | acebb04 |        |              |              |        |          |
++-----------------------------+---------+--------+--------------+--------------+--------+----------+
+| ``ilx_lpm_result_stage``    | acebb04 | 2,592  | +1,170 /     | +59 / +25 ps | 0      | 0        |
+| (RESULT_DEPTH 2048, 3       |         |        | +1,368 ps    |              |        |          |
+| macros)                     |         |        |              |              |        |          |
++-----------------------------+---------+--------+--------------+--------------+--------+----------+
+| ``ilx_alloc_dfl``           | f7c346f | 11,578 | +480 /       | +111 / +51   | 0      | 0        |
+|                             |         |        | +1,241 ps    | ps           |        |          |
++-----------------------------+---------+--------+--------------+--------------+--------+----------+
+| ``ilx_lpm_upd_node_copy``   | f7c346f | 2,393  | +1,328 /     | +98 / +43 ps | 0      | 0        |
+|                             |         |        | +1,689 ps    |              |        |          |
++-----------------------------+---------+--------+--------------+--------------+--------+----------+
+| ``ilx_lpm_upd_result_copy`` | f7c346f | 2,334  | +1,073 /     | +97 / +43 ps | 0      | 0        |
+|                             |         |        | +1,554 ps    |              |        |          |
++-----------------------------+---------+--------+--------------+--------------+--------+----------+
+
+Units without a passing run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ilx_regs_ecc_log`` (18,459 cells after layout, 2 macros, 25%), two runs (636868d; d5b1ea9 with
+a 25 ps hold margin after CTS), each routed with no DRC violation, no unrouted net and setup met
+(+654.0 / +1,635.6 ps), and each missed hold at BC by 4.9 ps (TNS −19.5 ps): an ECC log's write
+pointer flop through one inverter into its register file's ``waddr_in``, whose clock arrives
+21.6 ps later, against the macro's 50 ps hold time (``6_ilx_worst_hold_BC.rpt``). The margin
+changed nothing (after CTS no endpoint was within it; routing made the macro's clock later), so
+the config no longer sets it. Next: hold repair after global route with a margin, or the write
+address from a flop beside the macro.
+
+``ilx_acl_bucket``, three runs on the release's RTL (b512e5a, bba2a06, d5b1ea9). The first left
+989 write-data endpoints up to 67 ps short of hold at BC after global route and was stopped
+after 76 minutes of the flow's repair there. The second, with the 60 ps hold margin after CTS,
+reached detailed routing with setup +636.9 ps WC and one endpoint 5.8 ps short of hold at BC
+after global route (``5_global_route.rpt``), and was stopped at 30% of the router's first
+iteration (3,558 violations, 14.4 GB) for time and memory. A third (d5b1ea9) with a 75 ps
+margin stopped in CTS: its hold repair reached the resizer's buffer limit (7,439 hold buffers,
+``RSZ-0060``), so the margin is back at 60 ps. Next: clock the rule-bank macros from buffers
+beside them (CTS sink clustering), so that their clock is not late.
+
+``ilx_lpm_upd_ctrl`` (22,355 to 23,024 cells), three runs: the first stopped at pin placement at
+30% (5,084 pins for 4,084 places), the second was killed by the out-of-memory killer in
+detailed routing, the third met setup and hold after global route and was stopped in the
+router's second iteration for time. ``ilx_commit`` (22,928 cells), two runs (13fd9b5 at the
+default utilization, 2135b10 at 30%): both met setup and hold after global route; the first
+was stopped at the start of detailed routing for memory, the second after 144 minutes of it,
+for time. ``ilx_regs`` whole (34,742 cells, 4,130 port bits) had two runs that met setup and
+hold after global route and did not finish routing (20% and 35% utilization, the router at
+14.3 and 10.5 GB); it now goes by its sub-units. The detailed router needs 9 to 14 GB for units
+of 11,000 to 35,000 cells at these low utilizations (its memory grows with the die), and about
+1 to 2 hours of three or four cores for the larger ones, so two run at a time at most.
+
+Runs on commit 13fd9b5 (whose ilx_top RTL is the release's), two at a time on a machine shared
+with other builds that held its memory (load 15 to 27 on 8 cores): none reached the end of
+detailed routing. Their figures after global route (estimated parasitics, from
+``5_global_route.rpt``):
+
++----------------------+-------------+--------------+--------------+-------------------------------+
+| unit                 | cells after | setup WNS WC | hold WNS WC  | how the run ended             |
+|                      | synthesis   |              | / BC         |                               |
++======================+=============+==============+==============+===============================+
+| ``ilx_regs``         | 34,742      | +773 ps      | +107 / +33   | CTS hold repair fixed 20      |
+| (reduced, 20%        |             |              | ps           | endpoints with 32 buffers;    |
+| utilization)         |             |              |              | detailed routing stopped in   |
+|                      |             |              |              | its first iteration (70%,     |
+|                      |             |              |              | 4,523 violations, 14.3 GB, 80 |
+|                      |             |              |              | minutes) to free the machine  |
++----------------------+-------------+--------------+--------------+-------------------------------+
+| ``ilx_lpm_upd_ctrl`` | 23,024      | +448 ps      | +277 / +41   | pins placed at 18%; detailed  |
+| (18% utilization)    |             |              | ps           | routing killed by the         |
+|                      |             |              |              | kernel's out-of-memory killer |
+|                      |             |              |              | at 10 GB (first iteration,    |
+|                      |             |              |              | 50%, 1,447 violations)        |
++----------------------+-------------+--------------+--------------+-------------------------------+
+| ``ilx_commit``       | 22,928      | +445 ps      | +181 / +38   | detailed routing stopped at   |
+| (reduced)            |             |              | ps           | its start to free memory      |
++----------------------+-------------+--------------+--------------+-------------------------------+
+
+A third run of ``ilx_lpm_upd_ctrl`` (18%, commit 02e45e7) met setup and hold after global route
+again; its detailed routing ended iteration 0 with 7,103 violations after 82 minutes (11.1 GB),
+and was stopped at 40% of iteration 1 (5,577 violations, 11.7 GB) for time: on the shared
+machine the router got about one core of its four.
+
+Second runs of ``ilx_commit`` (30%) and ``ilx_regs`` whole (35%) on commit 2135b10 (the
+release's RTL and these settings, but for ``ilx_regs`` going by sub-units since), two at a time
+beside other builds (load 16 to 30 on 8 cores), from ``5_global_route.rpt`` and the router's
+log:
+
+=============================  =================  ============  ==============  ====================
+unit                           cells after        setup WNS WC  hold WNS WC /   how the run ended
+                               synthesis                        BC
+=============================  =================  ============  ==============  ====================
+``ilx_commit`` (reduced, 30%)  22,928             +445.4 ps     +181.5 / +38.4  no hold violation at
+                                                                ps              CTS or global route;
+                                                                                detailed routing
+                                                                                ended iteration 0
+                                                                                with 6,813
+                                                                                violations after 90
+                                                                                minutes (9.8 GB
+                                                                                peak) and was
+                                                                                stopped at 40% of
+                                                                                iteration 1 (5,316
+                                                                                violations), 144
+                                                                                minutes in, for time
+``ilx_regs`` (reduced, 35%)    34,742             +698.3 ps     +177.3 / +28.7  CTS hold repair
+                                                                ps              fixed 9 endpoints
+                                                                                with 16 buffers;
+                                                                                detailed routing
+                                                                                stopped at 30% of
+                                                                                iteration 0 (2,498
+                                                                                violations, 10.5 GB
+                                                                                and growing) to keep
+                                                                                the machine's memory
+                                                                                for the other router
+=============================  =================  ============  ==============  ====================
+
+Gate level
+~~~~~~~~~~
+
+``make gls``, commit 85519e1, whose ilx_top RTL is the release's; 97 minutes wall on one core of
+a machine shared with layout runs, about 6 GB while Icarus compiles the netlist: the reduced
+netlist (621,412 cells, 110 macros) in Icarus with zero-delay cell models and the SRAM macro
+models without bit flips; both checks pass. Its synthesis and OpenROAD timing (the first step
+of ``make gls``, 69 minutes) give, for the reduced netlist before placement: setup WC +683.2 ps
+and hold BC +0.5 ps after buffering and hold repair (``build/gls/synth/report.txt``; the same
+result-FIFO write-data path as at full size, shown after layout above). The smoke test took 16
+minutes to compile and run, the X check 11.
+
+* ``dv/gls/ilx_gls_smoke_tb.sv``, driving only the top's ports: reset and init; nine
+  ROUTE_INSERTs (VRF 1: IPv4 /8, /24, /32 nested, IPv6 /32 and /64 nested; VRF 2: IPv4 /16 and
+  the IPv4 default, IPv6 /48; one REPLACED), each completion checked whole (status, tag, epoch 1
+  to 9); 14 lookups with stated results (every prefix, the VRF default, a miss with and without
+  a default, an empty VRF, bad_vrf); a ROUTE_DELETE (OK) and its repeat (NOT_FOUND), then 5
+  lookups under result backpressure; EPOCH, STATUS and the key, result and completion counters
+  read back. Passes in 720 cycles. The RTL run (``make gls_rtl``, Verilator, random initial
+  state) gives the same cycle counts: init done 131 cycles after reset release, first result 40
+  cycles after its key.
+* ``dv/gls/ilx_gls_xcheck_tb.sv``: started from X with reset asserted and released, every
+  control output stays known (key_ready, result_valid, cmd_tready, cpl_tvalid, pready, pslverr,
+  irq) over 341 cycles, and STATUS reads 0x9 with no unknown bit.
+
+The suite's class testbench (``route_smoke`` with its reference model and random traffic) did
+not fit on the netlist: its Verilator build with the ASAP7 cell models needed over 7 GB and had
+not finished Verilating after 21 minutes.
