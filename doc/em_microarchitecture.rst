@@ -3,38 +3,51 @@ Exact-match block microarchitecture
 
 Units of ``ilx_em_top``, their contracts, the cycle plan and the test plan.
 Types and widths are in ``rtl/em/ilx_em_pkg.sv``; port lists in each unit's
-file; what the ports and registers show is in the exact-match block interface
-(``doc/em_interface.rst``), which decides where the two differ.
+file; what the ports and registers show is in the exact-match block interface,
+which decides where the two differ.
 
 Units
 -----
 
-============== ==============================================================
-unit           owns
-============== ==============================================================
-ilx_em_top     wiring, ``ilx_slot_gen``, result FIFO (``ilx_fifo``, 10 deep,
-               bypass), reset synchronizer
-ilx_em_hash    five matrices in flops (5 x 14 x 142 = 9,940), seed expander,
-               70 lookup parity trees, 70 engine parity trees, SEED values
-ilx_em_pipe    intake, credits, reserved-cycle ready, the five way RAMs
-               (``ilx_ram_sp_ecc``, 175 + 9 bits) and their update ports,
-               correction, five compares, flush filter, select, ECC events
-ilx_em_upd     commands in order: probe, breadth-first search, move
-               sequencer, drain and seed load, flush scan, row clear and read,
-               init sweep; epoch, filter, entry counts, completions
-ilx_em_regs    APB4 map, command FIFO (as ``ilx_regs``: 16 beats, tlast
-               beside it), framer and field checks, completion FIFO, ECC logs
-               (``ilx_regs_ecc_log``), counters, irq; framing, APB access
-               rules and counters shared with ``ilx_regs`` (below)
-ilx_slot_gen   shared with ``ilx_top`` (taken out of ``ilx_commit``): own
-               counter or ``slot_phase_i``; reserved cycle from a flop
-============== ==============================================================
+Files are in ``rtl/em/``; the last four rows are shared with ``ilx_top`` and
+sit in ``rtl/common/`` (with the RAM, FIFO, SECDED and reset wrappers, the
+queue and the ECC log).
 
-``ilx_em_upd`` may be split by its designer (for example control, search,
-move sequencer, scans); the interfaces above stay. It is split into the
-control (``ilx_em_upd``), the drain scan (``ilx_em_upd_drain``), the flush
-scan (``ilx_em_upd_flush``) and the search with its move sequencer
-(``ilx_em_upd_search``, ``ilx_em_upd_move``).
+================== ================== ==========================================
+unit               inside             owns
+================== ================== ==========================================
+ilx_em_top         --                 wiring, ``ilx_slot_gen``, result FIFO
+                                      (``ilx_fifo``, 10 deep, bypass), reset
+                                      synchronizer
+ilx_em_hash        ilx_em_top         five matrices in flops (5 x 14 x 142 =
+                                      9,940), seed expander, 70 lookup parity
+                                      trees, 70 engine parity trees, SEED values
+ilx_em_pipe        ilx_em_top         intake, credits, reserved-cycle ready, the
+                                      five way RAMs (``ilx_ram_sp_ecc``, 175 + 9
+                                      bits) and their update ports, correction,
+                                      five compares, flush filter, select, ECC
+                                      events
+ilx_em_upd         ilx_em_top         commands in order: probe, row clear and
+                                      read, init sweep; epoch, filter, entry
+                                      counts, completions
+ilx_em_upd_search  ilx_em_upd         breadth-first search for inserts and drains
+ilx_em_upd_move    ilx_em_upd_search  move sequencer: the path from its empty end
+ilx_em_upd_drain   ilx_em_upd         EM_REHASH: drained-way scan, seed load
+ilx_em_upd_flush   ilx_em_upd         EM_FLUSH: filter start, scans, clear queues
+ilx_em_regs        ilx_em_top         command FIFO (as ``ilx_regs``: 16 beats,
+                                      tlast beside it), completion FIFO, ECC logs
+                                      (``ilx_regs_ecc_log``), counters, irq
+ilx_em_regs_framer ilx_em_regs        opcode table, decode and field checks
+ilx_em_regs_apb    ilx_em_regs        APB4 map of the block's own registers
+ilx_cmd_framer     ilx_em_regs_framer beat count, tlast, continuation, ECC_ERROR
+ilx_regs_apb_core  ilx_em_regs_apb    access rules, IRQ and ECC log registers
+ilx_regs_counters  ilx_em_regs        traffic counters, completions per status
+ilx_slot_gen       ilx_em_top         own counter or ``slot_phase_i``; reserved
+                                      cycle from a flop (also in ``ilx_commit``)
+================== ================== ==========================================
+
+The contracts below are at the ports of ``ilx_em_upd`` as a whole; how its
+search and control share a way port is in the way-port contract.
 
 Parameters: ``ilx_em_top`` has EM_ROWS (checked 1K..16K, a power of two),
 EM_SEARCH (16..256), OUT_CREDITS and SLOT_RATIO_RESET, and always 5 ways.
@@ -403,14 +416,29 @@ em_joint_ilx_top     both blocks side by side on one key stream, slot     joint_
 em_params            EM_ROWS 1K and 16K (the 16K build: load, rehash,     rows_1k; rows_16k; search_16;
                      insert times only), EM_SEARCH 16 and 256, SLOT_RATIO search_256; ratio_16; ratio_256;
                      16, 64 and 256, own counter and phase input          phase_own; phase_ext
-em_load_targets      16K build, fixed-seed synthetic table 32K IPv4 +     load_no_full; insert_time
-                     12K IPv6 + 10K labels: no TABLE_FULL; insert time    histogram; first_full_fill
-                     at that fill (mean <= 500, worst <= 4,000); fill at
-                     the first TABLE_FULL of random keys reported
+em_load_targets      fixed-seed synthetic table, IPv4 and IPv6 hosts and  load_no_full; insert_time
+                     labels in the ratio 32 : 12 : 10, to 67.5% of the    histogram; first_full_fill
+                     rows: no TABLE_FULL; insert time at that fill (mean
+                     <= 500, worst <= 4,000); fill at the first
+                     TABLE_FULL of random keys reported; at 16K rows in
+                     em_params and em_perf
 em_hash_unit         the vectors of the interface computed by the hash    every vector
                      unit (unit test of ilx_em_hash), seed load timing
 em_intake            acceptance >= 63/64 during each command kind;        accept per command kind
                      none lost, duplicated or reordered
+em_collide           key sets that share candidate rows: chains of 1 to 3 collide_cluster_full;
+                     moves, a closed cluster (TABLE_FULL after EM_SEARCH  collide_drain_full
+                     reads), a drain stopped at the cluster's member
+em_random            random mix of every command, key gaps and output     reset_under_traffic
+                     stalls, one reset under traffic; three seeds
+em_regs              APB map, access rules and pslverr cases, CONTROL,    irq_cmd_error
+                     STATUS, EPOCH, ENTRIES, SEED, counters, interrupt
+em_model             the reference model alone: placement invariants,     --
+                     fill at the first TABLE_FULL against the search
+                     budget
+em_perf              16K rows (make perf, outside the block run): the     --
+                     synthetic table, every way rehashed, insert time,
+                     first TABLE_FULL
 ==================== ==================================================== ==================================
 
 Targets (exact-match architecture §9; SLOT_RATIO 64, saturating keys, output
@@ -423,11 +451,13 @@ keys accepted >= 63 of 64 during inserts, deletes, flushes   em_intake,
 and rehashes, none lost, duplicated or reordered; jointly    em_joint_ilx_top
 with ilx_top
 latency <= 12, every kind                                    em_latency
-32K IPv4 + 12K IPv6 + 10K labels (16K build): no TABLE_FULL  em_load_targets
+32K IPv4 + 12K IPv6 + 10K labels (16K build): no TABLE_FULL  em_perf, em_params
 EM_REHASH of every way at that fill: all OK, no lookup       em_rehash_each_way
 wrong or missing; rehash time reported
-insert time at that fill: mean <= 500, worst <= 4,000        em_load_targets
-fill at the first TABLE_FULL, random keys: reported          em_load_targets
+insert time at that fill: mean <= 500, worst <= 4,000        em_load_targets,
+                                                             em_perf
+fill at the first TABLE_FULL, random keys: reported          em_load_targets,
+                                                             em_perf
 ============================================================ ====================
 
 Unit tests: ``ilx_em_hash`` (vectors, seed load, engine port), ``ilx_em_upd``
