@@ -6,8 +6,8 @@ IPv4 and IPv6 host routes and MPLS labels in a 5-way cuckoo table, one key per
 clock, with inserts, deletes, flushes and a hitless rehash under full-rate
 lookups. Types are the packed structs of ``rtl/em/ilx_em_pkg.sv``; bit
 positions are those of the packed layouts (first field at the top). The
-command framing, APB4 rules and ECC log follow the Ilex-LPM interface
-(``doc/interface.rst``); only what differs or is new is written out here.
+command framing, APB4 rules and ECC log follow the Ilex-LPM interface;
+only what differs or is new is written out here.
 
 Parameters
 ----------

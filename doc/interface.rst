@@ -2,7 +2,7 @@ Ilex-LPM interface
 ==================
 
 What is seen at the ports, registers and SRAM macro ports of ``ilx_top``.
-Types are the packed structs of ``rtl/ilx_pkg.sv``; bit positions below are
+Types are the packed structs of ``rtl/common/ilx_pkg.sv``; bit positions below are
 those of the packed layouts (MSB first in the struct, so the first field sits
 at the top).
 

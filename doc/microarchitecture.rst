@@ -2,7 +2,7 @@ Ilex-LPM microarchitecture
 ==========================
 
 Unit boundaries, the contracts between units and the cycle plan. Types and
-widths are in ``rtl/ilx_pkg.sv``; port lists are in each unit's file.
+widths are in ``rtl/common/ilx_pkg.sv``; port lists are in each unit's file.
 
 Units
 -----
