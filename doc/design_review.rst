@@ -43,16 +43,16 @@ R8    minor     ACL_WRITE_RULE with tlast on beat 1: beat 2   The header carries
                 is parsed as a new command.                   beats carry a continuation code no opcode     cmd_hostile
                                                               uses.
 R9    critical  Node stage cycle 3 held a 126-bit masked      Pointer sums are ORs (aligned blocks); ext    top route_latency (fixed 40 cycles);
-                popcount plus a 16-bit add, cycle 1 a 16K     popcount starts in cycle 2 with a mask from   lpm_pipe unit test; timing: make synth (see
-                tiled read plus full SECDED; a fourth cycle   the key; result-index popcount in a side      README)
+                popcount plus a 16-bit add, cycle 1 a 16K     popcount starts in cycle 2 with a mask from   lpm_pipe unit test; timing: make synth
+                tiled read plus full SECDED; a fourth cycle   the key; result-index popcount in a side      (Ilex-LPM results, Synthesis and timing)
                 per stage gives 51 > 48 cycles.               pipe; syndrome in cycle 1, correction in 2.
 R10   major     64 credits: after a sink stall with           46 credits and a 48-entry FIFO: backlog at    top route_latency (latency after a long
                 saturating keys the backlog never drains;     most 6, latency at most 46.                   stall); top checker (FIFO backlog bound)
                 latency stays up to 63 with the output
                 ready.
 R11   major     Route commands queued behind an ACL           The host keeps at most ACL_STAGE_DEPTH        top acl_commit_churn (route command time
-                replacement in the one command stream exceed  writes per bank outstanding; per-class        during a commit, reported; its intake check
-                40,000 cycles.                                dispatch queues let route commands pass a     fails, see README); top acl_replace
+                replacement in the one command stream exceed  writes per bank outstanding; per-class        during a commit, reported; intake 63 of 64
+                40,000 cycles.                                dispatch queues let route commands pass a     in every window); top acl_replace
                                                               commit.                                       (outstanding writes bound)
 R12   major     At SLOT_RATIO 16 intake is 60/64; at 256 the  Targets hold at the default ratio 64; the     top route_churn, route_churn_r16,
                 mean command time exceeds 4,000 for large     ends are tested for function and their        route_churn_r256
@@ -185,7 +185,7 @@ The exact-match plan (exact-match architecture) was reviewed the same way
 before design work; each fault was shown with its failing case and the plan
 fixed. X6 to X8 were found while writing the exact-match block interface and
 are fixed there. Test names are those of the exact-match microarchitecture's
-test plan; none of them has run yet (no RTL body exists).
+test plan; their results are in Ilex-LPM results (ilx_em_top).
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  failing case                                  fix                                           covered by
