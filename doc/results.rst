@@ -157,20 +157,19 @@ Coverage, proofs, mutants
 From ``.ci/run`` on a clean clone of commit e561a34, held to two cores (``taskset -c 0,1 bash
 .ci/run``). Per-file figures and the method are in Ilex-LPM code coverage (Figures).
 
-=================  =============================  ============================  ====================
-target             figure                         measured                      target
-=================  =============================  ============================  ====================
-``make coverage``  RTL line / branch coverage     99.4% / 99.1%                 ≥ 90%
-                   (branches merged over
-                   instances)
-``make coverage``  branch coverage per instance   84.7%                         reported
+=================  ================================  ===========================  ==================
+target             figure                            measured                     target
+=================  ================================  ===========================  ==================
+``make coverage``  RTL line / branch coverage        99.4% / 99.1%                ≥ 90%
+                   (branches merged over instances)
+``make coverage``  branch coverage per instance      84.7%                        reported
                    (printed, not gated)
-``make coverage``  test-plan cover points hit     107 of 107                    all
-``make mutants``   deliberate one-line RTL        28 of 30 (m05, m30 waived)    30, at most 2 waived
-                   faults killed
-``make formal``    allocator, reclamation and     11 of 11 pass (5 unbounded,   all
-                   scratch proofs                 4 bounded, 2 cover)
-=================  =============================  ============================  ====================
+``make coverage``  test-plan cover points hit        107 of 107                   all
+``make mutants``   deliberate one-line RTL faults    28 of 30 (m05, m30 waived)   30, at most 2
+                   killed                                                         waived
+``make formal``    allocator, reclamation and        11 of 11 pass (5 unbounded,  all
+                   scratch proofs                    4 bounded, 2 cover)
+=================  ================================  ===========================  ==================
 
 Mutants (``make mutants``, ``dv/mutants/``; deliberate test bugs, each applied to a copy): 30
 one-line faults on lines drawn once by ``dv/mutants/draw.sh``, shared among the units by their
@@ -247,26 +246,24 @@ target's timing step).
 Where the cells go (commit 13fd9b5, cells of each top-level unit with everything below it, from
 the hierarchy section of ``build/synth/stat.txt``; area with its SRAM macros):
 
-================  ================================  =======  ============================  =========
-unit              instances                         cells    of which                      area µm²
-================  ================================  =======  ============================  =========
-``ilx_lpm_pipe``  VRF stage, 11 node stages,        403,156  node stages 388,518; result   2,440,000
-                  result stage                               stage 10,443; VRF stage
-                                                             1,775
-``ilx_alloc``     19 buddy pools, 2 deferred-free   373,661  pools 333,740; their map RAM  84,800
-                  lists                                      wrappers 23,588; lists
-                                                             15,104
-``ilx_acl_pipe``  6 cut stages, bucket with 8 rule  127,441  bucket 77,190; cut stages     274,000
-                  banks                                      38,051
-``ilx_lpm_upd``   control, walk, node and result    71,721   control 20,596; walk 9,418    9,730
+================  ==============================  =======  ==============================  =========
+unit              instances                       cells    of which                        area µm²
+================  ==============================  =======  ==============================  =========
+``ilx_lpm_pipe``  VRF stage, 11 node stages,      403,156  node stages 388,518; result     2,440,000
+                  result stage                             stage 10,443; VRF stage 1,775
+``ilx_alloc``     19 buddy pools, 2               373,661  pools 333,740; their map RAM    84,800
+                  deferred-free lists                      wrappers 23,588; lists 15,104
+``ilx_acl_pipe``  6 cut stages, bucket with 8     127,441  bucket 77,190; cut stages       274,000
+                  rule banks                               38,051
+``ilx_lpm_upd``   control, walk, node and result  71,721   control 20,596; walk 9,418      9,730
                   copy, scratch
-``ilx_regs``      APB, queues, framer, ECC logs,    35,888   ECC logs 16,226; queues       6,440
-                  counters                                   6,951
-``ilx_commit``    slot arbiter, ACL staging, root   34,523   rule staging 23,965; stage    5,510
-                  flips                                      queues 8,568
-result FIFO       48 entries, register file         1,819                                  723
-``ilx_key``       intake, credits, epochs           1,410                                  222
-================  ================================  =======  ============================  =========
+``ilx_regs``      APB, queues, framer, ECC logs,  35,888   ECC logs 16,226; queues 6,951   6,440
+                  counters
+``ilx_commit``    slot arbiter, ACL staging,      34,523   rule staging 23,965; stage      5,510
+                  root flips                               queues 8,568
+result FIFO       48 entries, register file       1,819                                    723
+``ilx_key``       intake, credits, epochs         1,410                                    222
+================  ==============================  =======  ==============================  =========
 
 Gain buffering put 227,887 buffers on 161,039 nets; hold repair found nothing to fix (31 minutes
 of OpenROAD timing, beside other builds). The worst hold path is again the result stage's flop
@@ -482,33 +479,26 @@ release's RTL and these settings, but for ``ilx_regs`` going by sub-units since)
 beside other builds (load 16 to 30 on 8 cores), from ``5_global_route.rpt`` and the router's
 log:
 
-=============================  =================  ============  ==============  ====================
-unit                           cells after        setup WNS WC  hold WNS WC /   how the run ended
-                               synthesis                        BC
-=============================  =================  ============  ==============  ====================
-``ilx_commit`` (reduced, 30%)  22,928             +445.4 ps     +181.5 / +38.4  no hold violation at
-                                                                ps              CTS or global route;
-                                                                                detailed routing
-                                                                                ended iteration 0
-                                                                                with 6,813
-                                                                                violations after 90
-                                                                                minutes (9.8 GB
-                                                                                peak) and was
-                                                                                stopped at 40% of
-                                                                                iteration 1 (5,316
-                                                                                violations), 144
-                                                                                minutes in, for time
-``ilx_regs`` (reduced, 35%)    34,742             +698.3 ps     +177.3 / +28.7  CTS hold repair
-                                                                ps              fixed 9 endpoints
-                                                                                with 16 buffers;
-                                                                                detailed routing
-                                                                                stopped at 30% of
-                                                                                iteration 0 (2,498
-                                                                                violations, 10.5 GB
-                                                                                and growing) to keep
-                                                                                the machine's memory
-                                                                                for the other router
-=============================  =================  ============  ==============  ====================
+=============================  ===========  ===========  ===========  ==============================
+unit                           cells after  setup WNS    hold WNS WC  how the run ended
+                               synthesis    WC           / BC
+=============================  ===========  ===========  ===========  ==============================
+``ilx_commit`` (reduced, 30%)  22,928       +445.4 ps    +181.5 /     no hold violation at CTS or
+                                                         +38.4 ps     global route; detailed routing
+                                                                      ended iteration 0 with 6,813
+                                                                      violations after 90 minutes
+                                                                      (9.8 GB peak) and was stopped
+                                                                      at 40% of iteration 1 (5,316
+                                                                      violations), 144 minutes in,
+                                                                      for time
+``ilx_regs`` (reduced, 35%)    34,742       +698.3 ps    +177.3 /     CTS hold repair fixed 9
+                                                         +28.7 ps     endpoints with 16 buffers;
+                                                                      detailed routing stopped at
+                                                                      30% of iteration 0 (2,498
+                                                                      violations, 10.5 GB and
+                                                                      growing) to keep the machine's
+                                                                      memory for the other router
+=============================  ===========  ===========  ===========  ==============================
 
 Gate level
 ~~~~~~~~~~
@@ -538,3 +528,63 @@ minutes to compile and run, the X check 11.
 The suite's class testbench (``route_smoke`` with its reference model and random traffic) did
 not fit on the netlist: its Verilator build with the ASAP7 cell models needed over 7 GB and had
 not finished Verilating after 21 minutes.
+
+ilx_em_top
+----------
+
+Block tests
+~~~~~~~~~~~
+
+``make -C dv/em run`` on commit 3940c18 (the block's RTL as merged): reduced build ``small``,
+EM_ROWS 1K (5 ways of 1,024 rows), EM_SEARCH 128, SLOT_RATIO 64, assertions on, random
+initial state, fixed seeds; saturating keys unless a gap is named. 27 runs: 26 pass,
+``em_ecc_fifos`` fails (known issues). Each figure is a METRIC line of the run named; targets
+are those of the exact-match architecture (§9), a run fails when a figure with a target misses
+it. The builds ``rows16k``, ``search16``, ``search256``, ``ratio16`` and ``ratio256``
+(``em_params_*``) and ``make -C dv/em perf`` have no result yet.
+
+======================  ============================================  =================  ===========
+run                     figure                                        measured           target
+======================  ============================================  =================  ===========
+``em_intake``           keys accepted per 64 cycles (min over         63 / 63 / 63 / 63  ≥ 63
+                        windows) during 200 inserts / 200 deletes /
+                        a flush / a rehash, table at 60% of the rows
+``em_intake``           windows of 64 cycles checked: inserts /       27,568 / 25,535 /  reported
+                        deletes / flush / rehash                      68,164 / 216,877
+``em_intake``           EM_REHASH of way 1 at 60%                     216,940 cycles     reported
+``em_intake``           insert time of the 200 inserts sent back to   2,492.37 / 3,200   reported
+                        back (each waits behind those in the command  cycles
+                        FIFO): mean / worst
+``em_flush_lookups``    keys accepted per 64 cycles during the flush  63                 ≥ 63
+                        of 800 IPv4 keys of one table (4,400 keys
+                        loaded in three tables)
+``em_flush_lookups``    windows checked; flush time                   100,362; 100,425   reported
+                                                                      cycles
+``em_latency``          latency with the output ready, every kind:    7 / 7              7
+                        min / max
+every run               latency with the output ready, after output   9                  ≤ 12
+                        stalls: max over the 27 runs
+``em_load_targets``     synthetic table (IPv4 : IPv6 : labels = 32 :  0                  0
+                        12 : 10) to 67.5% of the rows: TABLE_FULL
+``em_load_targets``     insert time at that fill, output ready: mean  127.13 / 448       ≤ 500 /
+                        / worst                                       cycles             ≤ 4,000
+``em_load_targets``     fill at the first TABLE_FULL, random keys     93.93%             reported
+                                                                                         (aim ≥ 95%)
+``em_table_full``       fill at the first TABLE_FULL, random keys     94.32%             reported
+``em_rehash_each_way``  EM_REHASH of ways 0 / 1 / 2 / 3 / 4 in turn   83,099 / 77,609 /  reported,
+                        at 67.5%, random output stalls                78,400 / 79,637 /  all OK
+                                                                      74,327 cycles
+``em_rehash_each_way``  entries moved out of ways 0 / 1 / 2 / 3 / 4   987 / 986 / 968 /  reported
+                                                                      948 / 894
+``em_rehash_fail``      entries moved before TABLE_FULL, rehash at    469                reported
+                        86%
+``em_insert_moves``     inserts at 90% whose path moved 1 / 2 / 3 /   3 / 3 / 3 / 0      reported
+                        4 to 7 keys, each of seeds 1 and 2
+======================  ============================================  =================  ===========
+
+The reference model alone (``em_model``, 1K rows): first TABLE_FULL at 93.83% fill; inserts
+that moved 0 / 1 / 2 / 3 / 4 to 7 entries: 4,372 / 365 / 65 / 2 / 0; entries moved by the
+rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
+
+The hash unit alone, synthesized at 16K rows, is in the Exact-match block microarchitecture
+(Hash unit).
