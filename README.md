@@ -112,11 +112,11 @@ solvers, OpenROAD and the ASAP7 platform of OpenROAD-flow-scripts
 ```
 make -j$(nproc) lint elab test   # CI: .ci/run adds formal and mutants to it, then coverage
 make -j$(nproc) formal           # allocator, reclamation and scratch proofs
-make coverage                    # lines and branches (fails under 90%), cover points, from make test's data
+make coverage                    # lines, branches (fails under 90%), cover points: make test's data
 make -j$(nproc) mutants          # one-line RTL faults, each on a copy, behind its unmutated test
 make synth                       # full-size synthesis and OpenROAD timing at WC and BC
-make pnr                         # stock OpenROAD flow, unit by unit at the reduced sizes (not in CI)
-make gls                         # reduced netlist in Icarus: smoke test, X through reset (not in CI)
+make pnr                         # stock OpenROAD flow, unit by unit, reduced sizes (not in CI)
+make gls                         # reduced netlist in Icarus: smoke test, X check (not in CI)
 make gls_rtl                     # the same smoke test on the RTL
 make -C dv perf                  # ilx_top full-size table load and churn (long; not in CI)
 make -C dv/em run                # ilx_em_top block tests, "N passed, M failed"
@@ -126,13 +126,13 @@ make -C dv/unit/em_upd run       # ilx_em_upd unit test
 ```
 
 `make test` runs the unit testbenches (all but `em_upd`) and `ilx_top`'s top-level suite with
-assertions on, random initial state (two exceptions, known issues) and fixed seeds, as one job list for `make -jN` (`dv/test.mk`): builds
-first, then runs, longest first by `dv/run_times.txt`; with `formal` or `mutants` among the
-goals the proofs and mutants join the same list. Each run writes its coverage data beside its
-log for `make coverage`. A failing top-level test is listed in `dv/known_failures.txt`, so it
-reports without failing `make test`. Verilator's C++ goes through ccache where it is
-installed, so a mutant's copy recompiles only what its change touches. Build settings and CI
-times are in Ilex-LPM results (CI time).
+assertions on, random initial state (two exceptions, known issues) and fixed seeds, as one job
+list for `make -jN` (`dv/test.mk`): builds first, then runs, longest first by
+`dv/run_times.txt`; with `formal` or `mutants` among the goals the proofs and mutants join the
+same list. Each run writes its coverage data beside its log for `make coverage`. A failing
+top-level test is listed in `dv/known_failures.txt`, so it reports without failing `make
+test`. Verilator's C++ goes through ccache where it is installed, so a mutant's copy recompiles
+only what its change touches. Build settings and CI times are in Ilex-LPM results (CI time).
 
 ## Measured results
 
