@@ -323,9 +323,13 @@ Checkers (``rtl/checkers/``)
   observed; key_ready never high in a reserved cycle; credits never above
   OUT_CREDITS; results in key order.
 * upd: E2 at every probe (at most one readable row holds the key, two only
-  inside a move); writes of a path in order; no write to a way during a seed
-  load or its quiet window; the epoch advances only at the ack of a change,
-  by one; the filter is active only inside a flush.
+  inside a move); no write to a way during a seed load or its quiet window;
+  the epoch advances only at the ack of a change, by one; the filter is
+  active only inside a flush.
+* upd search: writes of a path in order; a drain writes its way only with the
+  final clear; requests held until acked.
+* top: credits cover the pipe and the result FIFO, so a result push always
+  finds room.
 * hash: seed load only for a way with no valid entry (the checker counts
   valid entries per way from the way ports' writes).
 * slot generator: at most one reserved cycle in any SLOT_RATIO window (own
