@@ -148,7 +148,7 @@ CPU s; 14.6 M cycles) on a machine loaded by layout and other builds; commit 213
 testbench are the release's but for the allocator pool checker's and SRAM models'
 out-of-line helpers. ``fit_full``, a second full-size load (FREE_WORDS checked after every
 10,000 routes; not in ``PERF_TESTS``), run twice from that build's binary, has no result: the
-first run was stopped at the end of a session, the second by a 4-hour time-out (3 hours of CPU)
+first run was stopped before its end, the second by a 4-hour time-out (3 hours of CPU)
 during its load, which prints nothing until it ends.
 
 Coverage, proofs, mutants

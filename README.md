@@ -202,7 +202,7 @@ A line and a reason each.
 - **Full-size timing is before placement only** (`make synth`): hierarchical mapping, ideal
   clock, no wires; as mapped, unbuffered high-fanout nets miss setup by 4.7 ns.
 - **`fit_full` has no result**: the second full-size load prints nothing until it ends, and
-  both runs stopped first (end of a session; a 4-hour time-out).
+  both runs stopped first (one stopped early, one at a 4-hour time-out).
 - **The parameter corners run on reduced builds**: a node bank is filled to OUT_OF_MEMORY only
   at 1K words (at 16K past half), and the full-size build runs only in `make -C dv perf`.
 - **ACL cut levels take three cycles**, not the architecture's two: the ACL result still meets
