@@ -25,7 +25,7 @@ MODELS := $(filter %_pkg.sv,$(wildcard $(RTL_ROOT)/dv/models/*.sv)) \
 TB_DIR := $(REPO)/dv/tb
 TB_SRCS := $(TB_DIR)/ilx_tb_if.sv $(TB_DIR)/ilx_tb_pkg.sv
 TB_TOP := $(TB_DIR)/ilx_tb_top.sv $(wildcard $(TB_DIR)/ilx_tb_mon*.sv) $(TB_DIR)/ilx_tb_cover.sv
-TB_DEPS := $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh)
+TB_DEPS := $(wildcard $(TB_DIR)/*.sv $(TB_DIR)/*.svh $(TB_DIR)/*.vlt)
 
 # Route tests (this directory); other areas add EXTRA_TB_SRCS (their packages, compiled
 # after ilx_tb_pkg), EXTRA_TEST_SRCS and EXTRA_TESTS.
@@ -71,7 +71,8 @@ BUILD_route_map_ecc := node2k
 # of its time on Verilator's long functions in alias queries: capped at 100 a memory access,
 # a per-cycle file compiles in a third of the time to the same code size, and runs as fast.
 # The reduced builds carry line and user (test-plan cover point) coverage: each run writes
-# <run>.dat beside its log, which `make coverage` merges. Every C++ file loads the model's
+# <run>.dat beside its log, which `make coverage` merges; line points only in rtl/, less
+# the checkers (dv/tb/coverage_off.vlt), as only those count. Every C++ file loads the model's
 # precompiled header (about 170 MB), so the testbench's several hundred small class files
 # are compiled in groups.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
@@ -80,7 +81,7 @@ VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
           $(if $(JOBS),--build-jobs $(JOBS)) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
           -CFLAGS --param=sccvn-max-alias-queries-per-access=100 -I$(TB_DIR) -I$(RTL_ROOT)/rtl \
           $(EXTRA_VFLAGS)
-COVERAGE_FLAGS := --coverage-line --coverage-user
+COVERAGE_FLAGS := --coverage-line --coverage-user $(TB_DIR)/coverage_off.vlt
 VOPT_default := --x-assign unique -MAKEFLAGS OPT_FAST=-O1 $(COVERAGE_FLAGS)
 # The full-size run is bound by simulator time per cycle: optimised per-cycle code, X
 # assignments left to the optimiser (the reduced builds keep them random).
