@@ -318,6 +318,7 @@ package param_route_pkg;
     int unsigned len;
     localparam int unsigned MEMBERS = 33;
     localparam int unsigned MAX_GROUPS = 64 * 64;
+    localparam int unsigned GROUP_WORDS = 64;  // 33 children: one 64-word block
 
     function new(string name, bit af, bit half = 0);
       super.new(name);
@@ -353,18 +354,25 @@ package param_route_pkg;
       int unsigned g = 0;
       int unsigned top_addr = 0;
       int unsigned n_vrfs;
+      int unsigned half_mark = route_pool_depth(bank) / 2 + SUPERBLOCK;
       live_block_t blocks[$];
       env.keys.gen.vrfs.delete();
       for (int v = 0; v < int'(TB_VRF_COUNT); v++) env.keys.gen.vrfs.push_back(VRF_W'(v));
       quiet_free_words(fw);
-      while (route_pool_depth(bank) - route_scratch_words(bank) - fw[bank] <=
-             route_pool_depth(bank) / 2 + SUPERBLOCK && g < MAX_GROUPS * TB_VRF_COUNT) begin
-        load_group(g / TB_VRF_COUNT, VRF_W'(g % TB_VRF_COUNT));
-        g++;
-        if (g % 16 == 0) begin
-          quiet_free_words(fw);
-          tb_info($sformatf("%0d groups loaded, bank %0d has %0d free words", g, bank, fw[bank]));
+      // Groups in batches that stay below the mark (a group's array is one 64-word block of
+      // the bank), FREE_WORDS read after each: the fill stops at the first group past it.
+      while (route_pool_depth(bank) - route_scratch_words(bank) - fw[bank] <= half_mark &&
+             g < MAX_GROUPS * TB_VRF_COUNT) begin
+        int unsigned batch;
+        batch = (half_mark + 1 - (route_pool_depth(bank) - route_scratch_words(bank) - fw[bank])) /
+            GROUP_WORDS;
+        if (batch == 0) batch = 1;
+        for (int k = 0; k < int'(batch) && g < MAX_GROUPS * TB_VRF_COUNT; k++) begin
+          load_group(g / TB_VRF_COUNT, VRF_W'(g % TB_VRF_COUNT));
+          g++;
         end
+        quiet_free_words(fw);
+        tb_info($sformatf("%0d groups loaded, bank %0d has %0d free words", g, bank, fw[bank]));
       end
       n_vrfs = (g < TB_VRF_COUNT) ? g : TB_VRF_COUNT;
       tb_metric({"fill_routes_", af_name(af)}, g * MEMBERS, "info");
