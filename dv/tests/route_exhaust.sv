@@ -148,10 +148,22 @@ package route_exhaust_pkg;
   // each hold a /12 under every one of the 64 first chunks: 64 level-1 nodes per table. The
   // first insert that finds no room in bank 1 gets OUT_OF_MEMORY with every pool as before;
   // other banks still have room, and flushing the tables gives every block back.
+  // FREE_WORDS is read before an insert only where bank 1 may be too full for it: elsewhere
+  // inserts go in batches, and the last read less the arrays added since stands for it.
   class route_exhaust_bank1_test extends ilx_route_test;
+    localparam int unsigned BATCH = 8;
+    // Below this many free words after an insert, bank 1 may have no free superblock for a
+    // 64-word array (the table being loaded holds parts of two).
+    localparam int unsigned TIGHT = 3 * SUPERBLOCK;
+
     function new();
       super.new("route_exhaust_bank1");
       max_cycles = 3_000_000;
+    endfunction
+
+    // Bank-1 words of a table with n level-1 nodes: one array, n rounded up to a buddy block.
+    function int unsigned table_words(int unsigned n);
+      return (n == 0) ? 0 : (1 << $clog2(n));
     endfunction
 
     virtual task run();
@@ -161,6 +173,11 @@ package route_exhaust_pkg;
       int unsigned fw[NUM_POOLS];
       int unsigned loaded;
       int unsigned vrf_used;
+      int unsigned v;
+      int unsigned chunk;
+      int unsigned words;  // bank-1 words of the routes loaded
+      int unsigned words_read;  // the same at the last FREE_WORDS read
+      int unsigned free_read;  // bank 1's FREE_WORDS at that read
       bit full;
       env.keys.gen.vrfs  = '{0, 1, 2, 3};
       env.keys.gap_pct   = 50;
@@ -169,12 +186,61 @@ package route_exhaust_pkg;
       loaded = 0;
       full = 0;
       vrf_used = 0;
-      for (int unsigned v = 0; v < TB_VRF_COUNT && !full; v++) begin
-        vrf_used = v + 1;
-        for (int unsigned chunk = 0; chunk < 64 && !full; chunk++) begin
+      v = 0;
+      chunk = 0;
+      words = 0;
+      words_read = 0;
+      free_read = fw0[1];
+      while (v < TB_VRF_COUNT && !full) begin
+        ilx_cmd q[$];
+        int unsigned n_words;
+        int unsigned n_v;
+        int unsigned n_chunk;
+        int unsigned after;
+        n_words = words;
+        n_v = v;
+        n_chunk = chunk;
+        // A batch while bank 1 keeps room for all of it.
+        while (q.size() < BATCH && n_v < TB_VRF_COUNT) begin
+          after = n_words - table_words(n_chunk) + table_words(n_chunk + 1);
+          if (free_read + words_read < after + TIGHT) break;
+          n_words = after;
+          q.push_back(env.host.insert(VRF_W'(n_v), 0, 12, {6'(n_chunk), 6'(n_v % 64), 52'h0},
+                                      NH_W'(loaded + q.size() + 1)));
+          q[$].allow_oom = 1;
+          env.keys.gen.add_target(VRF_W'(n_v), 0, 12, {6'(n_chunk), 6'(n_v % 64), 52'h0});
+          vrf_used = n_v + 1;
+          if (++n_chunk == 64) begin
+            n_chunk = 0;
+            n_v++;
+          end
+        end
+        if (q.size() != 0) begin
+          foreach (q[i]) begin
+            env.host.wait_done(q[i]);
+            if (q[i].status == ST_OUT_OF_MEMORY) begin
+              full = 1;
+              tb_error($sformatf("%s: OUT_OF_MEMORY with about %0d free words in bank 1",
+                                 q[i].describe(), free_read + words_read - words));
+            end else if (q[i].status != ST_OK) begin
+              tb_error($sformatf("%s: %s while filling", q[i].describe(), q[i].status.name()));
+            end else begin
+              loaded++;
+            end
+          end
+          words = n_words;
+          v = n_v;
+          chunk = n_chunk;
+          continue;
+        end
+        // Close to full: one insert at a time with the pools read before each.
+        begin
           logic [63:0] prefix;
           prefix = {6'(chunk), 6'(v % 64), 52'h0};
+          vrf_used = v + 1;
           quiet_free_words(fw_before);
+          free_read = fw_before[1];
+          words_read = words;
           c = env.host.insert(VRF_W'(v), 0, 12, prefix, NH_W'(loaded + 1));
           c.allow_oom = 1;
           env.keys.gen.add_target(VRF_W'(v), 0, 12, prefix);
@@ -196,6 +262,11 @@ package route_exhaust_pkg;
             tb_error($sformatf("%s: %s while filling", c.describe(), c.status.name()));
           end else begin
             loaded++;
+            words = words - table_words(chunk) + table_words(chunk + 1);
+            if (++chunk == 64) begin
+              chunk = 0;
+              v++;
+            end
           end
         end
       end
