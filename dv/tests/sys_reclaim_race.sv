@@ -1,13 +1,19 @@
 // ROUTE_RECLAIM right behind a command that supersedes an array, under saturating keys: the
 // superseded block is released while the reclaim starts (the short case of a system-mix run).
+// The 64 rounds go as four runs of 16, each over every gap, so that they run in parallel.
 package sys_reclaim_race_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
   import ilx_table_pkg::*;
 
   class sys_reclaim_race_test extends ilx_route_test;
-    function new();
-      super.new("sys_reclaim_race");
+    int unsigned first_round;
+    int unsigned rounds;
+
+    function new(string name, int unsigned first_round, int unsigned rounds);
+      super.new(name);
+      this.first_round = first_round;
+      this.rounds = rounds;
       max_cycles = 600_000;
     endfunction
 
@@ -37,7 +43,7 @@ package sys_reclaim_race_pkg;
       end
       // Next-hop change (a new result array, the old one superseded), then the reclaim at
       // once; the gap between the two moves the release across the reclaim's start.
-      for (int round = 0; round < 64; round++) begin
+      for (int round = int'(first_round); round < int'(first_round + rounds); round++) begin
         ilx_cmd upd, rc;
         int unsigned k = round % p.size();
         upd = env.host.insert(0, 0, 24, p[k], NH_W'(20'h200 + round));
@@ -59,5 +65,8 @@ package sys_reclaim_race_pkg;
     endtask
   endclass
 
-  sys_reclaim_race_test sys_reclaim_race_inst = new();
+  sys_reclaim_race_test sys_reclaim_race_1_inst = new("sys_reclaim_race_1", 0, 16);
+  sys_reclaim_race_test sys_reclaim_race_2_inst = new("sys_reclaim_race_2", 16, 16);
+  sys_reclaim_race_test sys_reclaim_race_3_inst = new("sys_reclaim_race_3", 32, 16);
+  sys_reclaim_race_test sys_reclaim_race_4_inst = new("sys_reclaim_race_4", 48, 16);
 endpackage
