@@ -244,9 +244,12 @@ route engine owns scratch and tracks its own release.
 Route engine plan
 -----------------
 
-``ilx_lpm_upd_plan`` decides a command's case from the probe path in four
-registered steps (masked bitmaps, popcounts, totals, case table). Node L holds
-the prefix (L = ceil(len/6) - 1); its entry index is i.
+``ilx_lpm_upd_ctrl`` sequences a command; its probe (``ilx_lpm_upd_probe``:
+the path request and what it returns) and its allocator batch
+(``ilx_lpm_upd_pools``: one request per pool in parallel, blocks held, block
+bases) are sub-units. ``ilx_lpm_upd_plan`` decides a command's case from the
+probe path in four registered steps (masked bitmaps, popcounts, totals, case
+table). Node L holds the prefix (L = ceil(len/6) - 1); its entry index is i.
 
 =================================== ============ ================= ==================
 case                                status       new blocks        visible write

@@ -28,6 +28,8 @@ rtl/ilx_lpm_upd.sv
 rtl/ilx_lpm_upd_ctrl.sv
 rtl/ilx_lpm_upd_node_copy.sv
 rtl/ilx_lpm_upd_plan.sv
+rtl/ilx_lpm_upd_pools.sv
+rtl/ilx_lpm_upd_probe.sv
 rtl/ilx_lpm_upd_result_copy.sv
 rtl/ilx_lpm_upd_scratch.sv
 rtl/ilx_lpm_upd_walk.sv

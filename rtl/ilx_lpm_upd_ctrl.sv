@@ -24,10 +24,7 @@ module ilx_lpm_upd_ctrl
     output logic probe_valid_o,
     input logic probe_ready_i,
     output ilx_probe_req_t probe_o,
-    // correctable words on the path need nothing: the pipe returns them corrected
-    /* verilator lint_off UNUSEDSIGNAL */
     input ilx_probe_rsp_t probe_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // copy engines
     output logic node_start_o[LEVELS],
     output node_job_t node_job_o[LEVELS],
@@ -136,16 +133,20 @@ module ilx_lpm_upd_ctrl
   logic is_flush;
   logic is_reclaim;
 
-  // Probe path
-  ilx_vrf_entry_t probe_vrf_q;
-  logic probe_vrf_uncorr_q;
-  logic probe_node_uncorr_q;
-  logic [LEVEL_W-1:0] probe_last_level_q;
-  ilx_node_t probe_last_node_q;
-  logic probe_keep_valid_q;
-  logic [LEVEL_W-1:0] probe_keep_level_q;
-  ilx_node_t probe_keep_node_q;
-  logic [NODE_PTR_W-1:0] probe_addr_q[LEVELS];
+  // Probe path (ilx_lpm_upd_probe)
+  logic probe_req;
+  logic probe_wait;
+  logic [LEVEL_W-1:0] probe_req_last_level;  // deepest level to read
+  logic probe_done;
+  ilx_vrf_entry_t probe_vrf;
+  logic probe_vrf_uncorr;
+  logic probe_node_uncorr;
+  logic [LEVEL_W-1:0] probe_last_level;
+  ilx_node_t probe_last_node;
+  logic probe_keep_valid;
+  logic [LEVEL_W-1:0] probe_keep_level;
+  ilx_node_t probe_keep_node;
+  logic [NODE_PTR_W-1:0] probe_addr[LEVELS];
 
   // Plan
   logic plan_start;
@@ -153,13 +154,15 @@ module ilx_lpm_upd_ctrl
   plan_t plan;
 
   // Pools: requests to present, responses awaited, blocks held
-  logic [NUM_LPM_POOLS-1:0] pool_pend_q;
-  logic [NUM_LPM_POOLS-1:0] pool_wait_q;
-  logic [NUM_LPM_POOLS-1:0] pool_held_q;
-  ilx_alloc_op_e pool_op_q;
-  logic pool_fail_q;
-  logic [BLOCK_PTR_W-1:0] base_q[NUM_LPM_POOLS];
+  // Pools (ilx_lpm_upd_pools): requests, responses, blocks held, block bases
+  logic pool_alloc_start;
+  logic [NUM_LPM_POOLS-1:0] pool_alloc_mask;
+  logic pool_free_start;
+  logic pool_clear_held;
+  logic scratch_take;
   logic pool_idle;
+  logic pool_fail;
+  logic [BLOCK_PTR_W-1:0] pool_base[NUM_LPM_POOLS];
 
   // Scratch
   logic move_q;  // building the move out of scratch
@@ -218,7 +221,7 @@ module ilx_lpm_upd_ctrl
         else if (!(is_flush && walk_busy_i)) state_d = S_PROBE_REQ;  // one walk at a time
       end
       S_PROBE_REQ: if (probe_ready_i) state_d = S_PROBE_WAIT;
-      S_PROBE_WAIT: if (probe_rsp_i.valid && probe_rsp_i.last) state_d = S_PLAN;
+      S_PROBE_WAIT: if (probe_done) state_d = S_PLAN;
       S_PLAN: state_d = S_PLAN_WAIT;
       S_PLAN_WAIT: if (plan_done) state_d = S_ROUTE;
       S_ROUTE: begin
@@ -230,7 +233,7 @@ module ilx_lpm_upd_ctrl
       end
       S_ALLOC: if (pool_idle) state_d = S_ALLOC_DONE;
       S_ALLOC_DONE: begin
-        if (!pool_fail_q) state_d = S_BUILD;
+        if (!pool_fail) state_d = S_BUILD;
         else if (!plan.scratch_ok) state_d = S_FREE;  // OOM: return what was taken
         else if (scratch_stuck_q[need_pool]) state_d = S_CPL;
         else state_d = S_SCRATCH_WAIT;
@@ -252,7 +255,7 @@ module ilx_lpm_upd_ctrl
       S_MOVE_ALLOC: begin
         // The old block is on the deferred list; the allocator retries until
         // it is released, and an early OOM is simply asked again.
-        if (pool_idle) state_d = pool_fail_q ? S_MOVE_WAIT : S_MOVE_BUILD;
+        if (pool_idle) state_d = pool_fail ? S_MOVE_WAIT : S_MOVE_BUILD;
       end
       S_MOVE_BUILD: state_d = S_MOVE_BUILD_WAIT;
       S_MOVE_BUILD_WAIT: if (!build_busy) state_d = build_err ? S_MOVE_FREE : S_DFL_WAIT;
@@ -319,7 +322,7 @@ module ilx_lpm_upd_ctrl
       else status_q <= ST_OK;
     end else if (state_q == S_ROUTE) begin
       status_q <= plan.status;
-    end else if ((state_q == S_ALLOC_DONE) && pool_fail_q &&
+    end else if ((state_q == S_ALLOC_DONE) && pool_fail &&
                  (!plan.scratch_ok || scratch_stuck_q[need_pool])) begin
       status_q <= ST_OUT_OF_MEMORY;
     end else if ((state_q == S_BUILD_WAIT) && !build_busy && build_err) begin
@@ -330,60 +333,35 @@ module ilx_lpm_upd_ctrl
   // ---------------------------------------------------------------------------
   // Probe
   // ---------------------------------------------------------------------------
-  assign probe_valid_o = (state_q == S_PROBE_REQ);
-  always_comb begin
-    probe_o            = '0;
-    probe_o.vrf        = cmd_q.vrf;
-    probe_o.af         = cmd_q.af;
-    probe_o.prefix     = prefix_q;
-    probe_o.last_level = (is_flush || (cmd_q.len == '0)) ? '0 : level_q;
-  end
+  assign probe_req = (state_q == S_PROBE_REQ);
+  assign probe_wait = (state_q == S_PROBE_WAIT);
+  assign probe_req_last_level = (is_flush || (cmd_q.len == '0)) ? '0 : level_q;
 
-  logic probe_capture;
-  logic probe_node_keeps;
-  logic [STRIDE-1:0] probe_chunk;
-  assign probe_capture = (state_q == S_PROBE_WAIT) && probe_rsp_i.valid;
-  assign probe_chunk = prefix_chunk(prefix_q, probe_rsp_i.level);
-  // The node keeps content when the path child is taken away.
-  assign probe_node_keeps = (probe_rsp_i.node.int_bitmap != '0) ||
-      ((probe_rsp_i.node.ext_bitmap & ~(EXT_BM_W'(1) << probe_chunk)) != '0);
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      probe_vrf_uncorr_q  <= 1'b0;
-      probe_node_uncorr_q <= 1'b0;
-      probe_keep_valid_q  <= 1'b0;
-    end else if (probe_valid_o && probe_ready_i) begin
-      probe_vrf_uncorr_q  <= 1'b0;
-      probe_node_uncorr_q <= 1'b0;
-      probe_keep_valid_q  <= 1'b0;
-    end else if (probe_capture) begin
-      if (probe_rsp_i.is_vrf) begin
-        probe_vrf_uncorr_q <= probe_rsp_i.ecc_uncorr;
-      end else begin
-        probe_node_uncorr_q <= probe_rsp_i.ecc_uncorr;
-        if (!probe_rsp_i.ecc_uncorr && (probe_rsp_i.level < level_q) && probe_node_keeps) begin
-          probe_keep_valid_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (probe_capture) begin
-      if (probe_rsp_i.is_vrf) begin
-        probe_vrf_q <= probe_rsp_i.vrf_entry;
-      end else begin
-        probe_addr_q[probe_rsp_i.level] <= probe_rsp_i.addr;
-        probe_last_node_q               <= probe_rsp_i.node;
-        probe_last_level_q              <= probe_rsp_i.level;
-        if (!probe_rsp_i.ecc_uncorr && (probe_rsp_i.level < level_q) && probe_node_keeps) begin
-          probe_keep_node_q  <= probe_rsp_i.node;
-          probe_keep_level_q <= probe_rsp_i.level;
-        end
-      end
-    end
-  end
+  ilx_lpm_upd_probe u_probe (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .req_i        (probe_req),
+      .vrf_i        (cmd_q.vrf),
+      .af_i         (cmd_q.af),
+      .prefix_i     (prefix_q),
+      .level_i      (level_q),
+      .last_level_i (probe_req_last_level),
+      .wait_i       (probe_wait),
+      .probe_valid_o(probe_valid_o),
+      .probe_ready_i(probe_ready_i),
+      .probe_o      (probe_o),
+      .probe_rsp_i  (probe_rsp_i),
+      .done_o       (probe_done),
+      .vrf_entry_o  (probe_vrf),
+      .vrf_uncorr_o (probe_vrf_uncorr),
+      .node_uncorr_o(probe_node_uncorr),
+      .last_level_o (probe_last_level),
+      .last_node_o  (probe_last_node),
+      .keep_valid_o (probe_keep_valid),
+      .keep_level_o (probe_keep_level),
+      .keep_node_o  (probe_keep_node),
+      .addr_o       (probe_addr)
+  );
 
   // ---------------------------------------------------------------------------
   // Plan
@@ -403,15 +381,15 @@ module ilx_lpm_upd_ctrl
       .cmd_prefix_i       (prefix_q),
       .cmd_nh_i           (cmd_q.next_hop),
       .cmd_default_valid_i(cmd_q.default_valid),
-      .probe_vrf_i        (probe_vrf_q),
-      .probe_vrf_uncorr_i (probe_vrf_uncorr_q),
-      .probe_node_uncorr_i(probe_node_uncorr_q),
-      .probe_last_level_i (probe_last_level_q),
-      .probe_last_node_i  (probe_last_node_q),
-      .probe_keep_valid_i (probe_keep_valid_q),
-      .probe_keep_level_i (probe_keep_level_q),
-      .probe_keep_node_i  (probe_keep_node_q),
-      .probe_addr_i       (probe_addr_q),
+      .probe_vrf_i        (probe_vrf),
+      .probe_vrf_uncorr_i (probe_vrf_uncorr),
+      .probe_node_uncorr_i(probe_node_uncorr),
+      .probe_last_level_i (probe_last_level),
+      .probe_last_node_i  (probe_last_node),
+      .probe_keep_valid_i (probe_keep_valid),
+      .probe_keep_level_i (probe_keep_level),
+      .probe_keep_node_i  (probe_keep_node),
+      .probe_addr_i       (probe_addr),
       .nh_rd_req_o        (nh_rd_req_o),
       .nh_rd_ack_i        (nh_rd_ack_i),
       .nh_rd_rsp_i        (nh_rd_rsp_i)
@@ -428,7 +406,41 @@ module ilx_lpm_upd_ctrl
   // ---------------------------------------------------------------------------
   // Allocator requests: all pools in parallel, one request each
   // ---------------------------------------------------------------------------
-  assign pool_idle = (pool_pend_q == '0) && (pool_wait_q == '0);
+  assign pool_alloc_start = ((state_q == S_ROUTE) && (state_d == S_ALLOC)) ||
+      ((state_q == S_MOVE_WAIT) && (state_d == S_MOVE_ALLOC));
+  // the move out of scratch allocates in the scratch block's pool only
+  assign pool_alloc_mask = (state_q == S_MOVE_WAIT) ? (NUM_LPM_POOLS'(1) << scratch_pool_q) :
+      plan.alloc_need;
+  // an abort gives back what was taken
+  assign pool_free_start = ((state_q == S_ALLOC_DONE) && (state_d == S_FREE)) ||
+      ((state_q == S_BUILD_WAIT) && (state_d == S_FREE)) ||
+      ((state_q == S_MOVE_BUILD_WAIT) && (state_d == S_MOVE_FREE));
+  // blocks made reachable by the visible write are no longer held here
+  assign pool_clear_held = (state_q == S_IDLE) || ((state_q == S_VIS_EPOCH) && epoch_moved);
+  assign scratch_take = (state_q == S_SCRATCH_WAIT) && (state_d == S_BUILD);
+
+  ilx_lpm_upd_pools #(
+      .NODE_DEPTH  (NODE_DEPTH),
+      .RESULT_DEPTH(RESULT_DEPTH)
+  ) u_pools (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .alloc_start_i    (pool_alloc_start),
+      .alloc_mask_i     (pool_alloc_mask),
+      .alloc_order_i    (plan.alloc_order),
+      .free_start_i     (pool_free_start),
+      .clear_held_i     (pool_clear_held),
+      .scratch_take_i   (scratch_take),
+      .scratch_pool_i   (need_pool),
+      .idle_o           (pool_idle),
+      .fail_o           (pool_fail),
+      .base_o           (pool_base),
+      .alloc_valid_o    (alloc_valid_o),
+      .alloc_ready_i    (alloc_ready_i),
+      .alloc_req_o      (alloc_req_o),
+      .alloc_rsp_valid_i(alloc_rsp_valid_i),
+      .alloc_rsp_i      (alloc_rsp_i)
+  );
 
   // Superseded block inside pool p's scratch block (top of the bank).
   logic [NUM_LPM_POOLS-1:0] super_in_scratch;
@@ -440,78 +452,7 @@ module ilx_lpm_upd_ctrl
         node_bank_depth(NODE_DEPTH, p)
     );
 
-    assign super_in_scratch[p]  = plan.super_base[p] >= Scratch;
-    assign alloc_valid_o[p]     = pool_pend_q[p];
-    assign alloc_req_o[p].op    = pool_op_q;
-    assign alloc_req_o[p].order = plan.alloc_order[p];
-    assign alloc_req_o[p].base  = base_q[p];
-
-    always_ff @(posedge clk) begin
-      if (alloc_rsp_valid_i[p] && pool_wait_q[p] && (pool_op_q == ALLOC_OP_ALLOC) &&
-          (alloc_rsp_i[p].status == ALLOC_OK)) begin
-        base_q[p] <= alloc_rsp_i[p].base;
-      end else if ((state_q == S_SCRATCH_WAIT) && (state_d == S_BUILD) &&
-                   (need_pool == LPM_POOL_W'(p))) begin
-        base_q[p] <= Scratch;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pool_pend_q <= '0;
-      pool_wait_q <= '0;
-      pool_held_q <= '0;
-      pool_op_q   <= ALLOC_OP_ALLOC;
-      pool_fail_q <= 1'b0;
-    end else begin
-      for (int p = 0; p < NUM_LPM_POOLS; p++) begin
-        if (alloc_valid_o[p] && alloc_ready_i[p]) begin
-          pool_pend_q[p] <= 1'b0;
-          pool_wait_q[p] <= 1'b1;
-        end
-        if (alloc_rsp_valid_i[p] && pool_wait_q[p]) begin
-          pool_wait_q[p] <= 1'b0;
-          if (pool_op_q == ALLOC_OP_ALLOC) begin
-            if (alloc_rsp_i[p].status == ALLOC_OK) pool_held_q[p] <= 1'b1;
-            else pool_fail_q <= 1'b1;
-          end else begin
-            pool_held_q[p] <= 1'b0;
-          end
-        end
-      end
-      // New batches; a batch starts only when the previous one has finished.
-      if (state_q == S_IDLE) begin
-        pool_held_q <= '0;
-      end
-      if ((state_q == S_ROUTE) && (state_d == S_ALLOC)) begin
-        pool_pend_q <= plan.alloc_need;
-        pool_op_q   <= ALLOC_OP_ALLOC;
-        pool_fail_q <= 1'b0;
-      end
-      if ((state_q == S_ALLOC_DONE) && (state_d == S_FREE)) begin
-        pool_pend_q <= pool_held_q;
-        pool_op_q   <= ALLOC_OP_FREE;
-      end
-      if ((state_q == S_BUILD_WAIT) && (state_d == S_FREE)) begin
-        pool_pend_q <= pool_held_q;
-        pool_op_q   <= ALLOC_OP_FREE;
-      end
-      if ((state_q == S_MOVE_WAIT) && (state_d == S_MOVE_ALLOC)) begin
-        pool_pend_q                 <= '0;
-        pool_pend_q[scratch_pool_q] <= 1'b1;
-        pool_op_q                   <= ALLOC_OP_ALLOC;
-        pool_fail_q                 <= 1'b0;
-      end
-      if ((state_q == S_MOVE_BUILD_WAIT) && (state_d == S_MOVE_FREE)) begin
-        pool_pend_q <= pool_held_q;
-        pool_op_q   <= ALLOC_OP_FREE;
-      end
-      // Blocks made reachable by the visible write are no longer held here.
-      if ((state_q == S_VIS_EPOCH) && epoch_moved) begin
-        pool_held_q <= '0;
-      end
-    end
+    assign super_in_scratch[p] = plan.super_base[p] >= Scratch;
   end
 
   // ---------------------------------------------------------------------------
@@ -531,7 +472,7 @@ module ilx_lpm_upd_ctrl
         move_q         <= 1'b0;
         scratch_used_q <= 1'b0;
       end
-      if ((state_q == S_SCRATCH_WAIT) && (state_d == S_BUILD)) begin
+      if (scratch_take) begin
         scratch_used_q <= 1'b1;
         scratch_pool_q <= need_pool;
       end
@@ -598,7 +539,7 @@ module ilx_lpm_upd_ctrl
     end
     assign node_start_o[k] = ((state_q == S_BUILD) || (state_q == S_MOVE_BUILD)) &&
         node_job_o[k].valid;
-    assign node_dst_o[k] = base_q[k][NODE_PTR_W-1:0];
+    assign node_dst_o[k] = pool_base[k][NODE_PTR_W-1:0];
 
     // New node at level k of a chain: the prefix's bit at L, else the path
     // child's ext bit and the next level's new block.
@@ -606,10 +547,10 @@ module ilx_lpm_upd_ctrl
       node_ins_o[k] = '0;
       if (LEVEL_W'(k) == level_q) begin
         node_ins_o[k].int_bitmap  = int_onehot;
-        node_ins_o[k].result_base = base_q[POOL_RESULT];
+        node_ins_o[k].result_base = pool_base[POOL_RESULT];
       end else if (k + 1 < LEVELS) begin
         node_ins_o[k].ext_bitmap = EXT_BM_W'(1) << prefix_chunk(prefix_q, LEVEL_W'(k));
-        node_ins_o[k].child_base = base_q[(k+1)%LEVELS][NODE_PTR_W-1:0];
+        node_ins_o[k].child_base = pool_base[(k+1)%LEVELS][NODE_PTR_W-1:0];
       end
     end
   end
@@ -627,7 +568,7 @@ module ilx_lpm_upd_ctrl
     end
   end
   assign res_start_o = ((state_q == S_BUILD) || (state_q == S_MOVE_BUILD)) && res_job_o.valid;
-  assign res_dst_o   = base_q[POOL_RESULT];
+  assign res_dst_o   = pool_base[POOL_RESULT];
 
   always_comb begin
     build_busy = res_busy_i;
@@ -647,9 +588,9 @@ module ilx_lpm_upd_ctrl
     vis_node = plan.vis_node;
     vis_vrf  = plan.vis_vrf;
     case (plan.vis_patch)
-      PATCH_CHILD:  vis_node.child_base = base_q[plan.vis_patch_pool][NODE_PTR_W-1:0];
-      PATCH_RESULT: vis_node.result_base = base_q[POOL_RESULT];
-      PATCH_ROOT:   vis_vrf.root_ptr = base_q[0][ROOT_PTR_W-1:0];
+      PATCH_CHILD:  vis_node.child_base = pool_base[plan.vis_patch_pool][NODE_PTR_W-1:0];
+      PATCH_RESULT: vis_node.result_base = pool_base[POOL_RESULT];
+      PATCH_ROOT:   vis_vrf.root_ptr = pool_base[0][ROOT_PTR_W-1:0];
       default:      ;
     endcase
   end
@@ -740,7 +681,7 @@ module ilx_lpm_upd_ctrl
   assign push_last      = (state_q == S_PUSH) && !push_any;
   assign walk_start_o   = (push_last && is_flush && plan.walk) || (state_q == S_RCL_START);
   assign walk_reclaim_o = is_reclaim;
-  assign walk_root_o    = NODE_PTR_W'(probe_vrf_q.root_ptr);
+  assign walk_root_o    = NODE_PTR_W'(probe_vrf.root_ptr);
   assign walk_vrf_o     = cmd_q.vrf;
   assign walk_af_o      = cmd_q.af;
   assign walk_epoch_o   = cpl_epoch_q;

@@ -1,7 +1,8 @@
 # ilx_lpm_upd unit test against behavioural neighbours.
 TOP := tb_lpm_upd
-RTL := ilx_pkg ilx_lpm_upd_pkg ilx_lpm_upd_plan ilx_lpm_upd_ctrl ilx_lpm_upd_node_copy \
-       ilx_lpm_upd_result_copy ilx_lpm_upd_walk ilx_lpm_upd_scratch ilx_lpm_upd \
+RTL := ilx_pkg ilx_lpm_upd_pkg ilx_lpm_upd_plan ilx_lpm_upd_pools ilx_lpm_upd_probe \
+       ilx_lpm_upd_ctrl ilx_lpm_upd_node_copy ilx_lpm_upd_result_copy ilx_lpm_upd_walk \
+       ilx_lpm_upd_scratch ilx_lpm_upd \
        checkers/ilx_lpm_upd_chk
 TB := tb_lpm_upd.sv
 TB_DEPS := tb_lpm_upd_tests.svh
