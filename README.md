@@ -129,10 +129,11 @@ It is one job list for `make -jN` (`dv/test.mk`): every unit and top-level build
 run, longest first by `dv/run_times.txt` (written by `make run-times` from the last run); with
 `formal` among the goals, the proofs join the runs in that list, by time with them, and
 with `mutants`, each mutant joins it behind the unmutated runs of its test. The
-builds carry line and user coverage (in the unit builds for `rtl/*.sv` only,
-`dv/unit/coverage_off.vlt`, as only those lines count), and each run writes its data beside its
-log, which `make coverage` merges without building or running anything. Testbench checks called
-from many places are class methods or functions kept out of line, since Verilator otherwise
+builds carry line and user coverage (line points for `rtl/` only, less the checkers:
+`dv/unit/coverage_off.vlt`, `dv/tb/coverage_off.vlt`, as only those lines count; the
+test-plan cover points are user points, which these leave in place), and each run writes its
+data beside its log, which `make coverage` merges without building or running anything.
+Testbench checks called from many places are class methods or functions kept out of line, since Verilator otherwise
 copies a module task into every call site. Verilator's C++ goes through
 ccache where it is installed, so a mutant's copy recompiles only the objects its one-line
 change touches. Every job count follows `make -j` (and `nproc` in `.ci/run`). C++ levels:
@@ -433,7 +434,6 @@ reports without failing `make test`.
   completes ECC_ERROR; a host that flips the table without rewriting that row puts the table in
   service without that rule. The status and the `HEAD0` damaged bit of an unreadable ECC log
   record are interface additions that no plan review has worked through.
-- **`rtl/ilx_lpm_upd_ctrl.sv` has 628 lines of logic**, past the split at about 600.
 - **The harness `syn/ilx_result_stage_fifo.sv` repeats ilx_top's 12-line result merge**; a change
   there must be made in both.
 - **The exact-match companion block (`ilx_em_top`) has no RTL here yet**: the repository holds
