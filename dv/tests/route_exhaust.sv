@@ -205,8 +205,10 @@ package route_exhaust_pkg;
           after = n_words - table_words(n_chunk) + table_words(n_chunk + 1);
           if (free_read + words_read < after + TIGHT) break;
           n_words = after;
-          q.push_back(env.host.insert(VRF_W'(n_v), 0, 12, {6'(n_chunk), 6'(n_v % 64), 52'h0},
-                                      NH_W'(loaded + q.size() + 1)));
+          q.push_back(
+              env.host.insert(
+              VRF_W'(n_v), 0, 12, {6'(n_chunk), 6'(n_v % 64), 52'h0}, NH_W'(loaded + q.size() + 1)
+              ));
           q[$].allow_oom = 1;
           env.keys.gen.add_target(VRF_W'(n_v), 0, 12, {6'(n_chunk), 6'(n_v % 64), 52'h0});
           vrf_used = n_v + 1;
@@ -220,8 +222,11 @@ package route_exhaust_pkg;
             env.host.wait_done(q[i]);
             if (q[i].status == ST_OUT_OF_MEMORY) begin
               full = 1;
-              tb_error($sformatf("%s: OUT_OF_MEMORY with about %0d free words in bank 1",
-                                 q[i].describe(), free_read + words_read - words));
+              tb_error($sformatf(
+                       "%s: OUT_OF_MEMORY with about %0d free words in bank 1",
+                       q[i].describe(),
+                       free_read + words_read - words
+                       ));
             end else if (q[i].status != ST_OK) begin
               tb_error($sformatf("%s: %s while filling", q[i].describe(), q[i].status.name()));
             end else begin
@@ -236,7 +241,7 @@ package route_exhaust_pkg;
         // Close to full: one insert at a time with the pools read before each.
         begin
           logic [63:0] prefix;
-          prefix = {6'(chunk), 6'(v % 64), 52'h0};
+          prefix   = {6'(chunk), 6'(v % 64), 52'h0};
           vrf_used = v + 1;
           quiet_free_words(fw_before);
           free_read = fw_before[1];
