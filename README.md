@@ -158,6 +158,13 @@ top-level runs 2,622, unit runs 282, eleven proofs 926, 30 mutants 1,300), cover
 this machine passed in 1,579 s (26 minutes); the commits after it change only the testbench's
 SRAM models and the allocator pool's checker (each compiles a helper once instead of at every
 call: the small build's C++ from 91.8 to 82.8 MB) and the README.
+Cuts since, each measured alone by hand (CPU s before → after, machine at load 13 to 25; CI not
+rerun): line points only in `rtl/` for the top-level builds, small build 825 → 729 (C++ 82.2 →
+76.7 MB), node16k build 1,009 → 877 (129.0 → 114.7 MB); `route_exhaust_bank1` reads FREE_WORDS
+only where bank 1 may be full, 178 → 105 (the same OUT_OF_MEMORY, after 672 routes);
+`sys_reclaim_race` as four runs of 16 rounds that go in parallel, 253 → 56 to 57 each;
+`param_fill_half_node16k` stops at the first group past half (130 groups, not 144), 505 → 438.
+`-fno-dfg` cut nothing in the unit builds (Verilator takes 3 to 15 s of them) and is not used.
 
 ## Measured results
 
