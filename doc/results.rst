@@ -201,6 +201,13 @@ On eight cores, CI's run of commit 2135b10 on a clean clone of this machine pass
 (26 minutes); the commits after it change only the testbench's SRAM models and the allocator
 pool's checker (each compiles a helper once instead of at every call: the small build's C++
 from 91.8 to 82.8 MB) and the README.
+Cuts since, each measured alone by hand (CPU s before and after, machine at load 13 to 25): line
+points only in ``rtl/`` for the top-level builds, small build 825 to 729 (C++ 82.2 to 76.7 MB),
+node16k build 1,009 to 877 (129.0 to 114.7 MB); ``route_exhaust_bank1`` reads FREE_WORDS only
+where bank 1 may be full, 178 to 105 (the same OUT_OF_MEMORY, after 672 routes);
+``sys_reclaim_race`` as four runs of 16 rounds that go in parallel, 253 to 56-57 each;
+``param_fill_half_node16k`` stops at the first group past half (130 groups, not 144), 505 to
+438. ``-fno-dfg`` cut nothing in the unit builds and is not used.
 
 Build settings behind these times: the top-level builds compile their per-cycle code at -O1
 (-O2 in the full-size ``make perf`` build) with GCC's alias queries in value numbering capped at

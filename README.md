@@ -129,7 +129,8 @@ make -C dv/unit/em_upd run       # ilx_em_upd unit test
 assertions on, random initial state (two exceptions, known issues) and fixed seeds, as one job
 list for `make -jN` (`dv/test.mk`): builds first, then runs, longest first by
 `dv/run_times.txt`; with `formal` or `mutants` among the goals the proofs and mutants join the
-same list. Each run writes its coverage data beside its log for `make coverage`. A failing
+same list. Each run writes its coverage data beside its log for `make coverage` (line points for
+`rtl/` only: `dv/unit/coverage_off.vlt`, `dv/tb/coverage_off.vlt`). A failing
 top-level test is listed in `dv/known_failures.txt`, so it reports without failing `make
 test`. Verilator's C++ goes through ccache where it is installed, so a mutant's copy recompiles
 only what its change touches. Build settings and CI times are in Ilex-LPM results (CI time).
@@ -194,7 +195,6 @@ A line and a reason each.
   without that rule.
 - **The ECC log's damaged-record status and `HEAD0` damaged bit** are interface additions that
   no plan review has worked through.
-- **`rtl/ilx_lpm_upd_ctrl.sv` has 628 lines of logic**, past the split at about 600.
 - **`syn/ilx_result_stage_fifo.sv` repeats `ilx_top`'s 12-line result merge**: the layout
   harness stands in for `ilx_top`'s result path, so a change to the merge is made in both.
 - **The gate-level test is a directed smoke test**: the class testbench on the ASAP7 cell
