@@ -956,6 +956,7 @@ module tb_em_upd #(
     else foreach (all_tests[i]) run_test(all_tests[i]);
     foreach (cover_hits[n]) $display("COVER %s %0d", n, cover_hits[n]);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) $fatal(1, "em_upd unit test failed");
     $finish;
   end
 

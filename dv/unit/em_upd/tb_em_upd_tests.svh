@@ -348,8 +348,9 @@ task automatic test_drain();
   compare_image("drain over uncorrectable search rows");
   repair_rows(damaged, damaged_held);
   compare_image("search rows repaired");
-  // mid-path: the first re-read, then after one copy (needs a deeper path: fuller table)
-  for (int n = 0; n < 2 && !tb_stop_request; n++) begin
+  // mid-path: the first re-read, then after one copy (a deeper path: fuller table, and a
+  // search long enough to reach depth 3)
+  for (int n = 0; n < (EM_SEARCH >= 64 ? 2 : 1) && !tb_stop_request; n++) begin
     em_node_t target;
     int way = -1;
     for (int tries = 0; tries < 4 && way < 0; tries++) begin
