@@ -7,8 +7,8 @@ TB_DEPS := tb_em_upd_tests.svh ../../em/tb/ilx_em_ref_model.svh ../../em/tb/ilx_
            ../../em/tb/ilx_em_tb_defs.svh
 # Testbench code: lint and style warnings are not reported (the design's lint is its own).
 WARN := -Wno-fatal -Wno-lint -Wno-style
-# rows1k: the top level's smallest build; small: a short search on a small table, where
-# searches run out of nodes and drains fail early.
+# rows1k: the top level's smallest build; small: a 16-row search on a 64-row table, where
+# tables fill to TABLE_FULL and drains fail within a few hundred commands.
 BUILDS := rows1k small
 PARAMS_rows1k := -GEM_ROWS=1024 -GEM_SEARCH=128
 PARAMS_small := -GEM_ROWS=64 -GEM_SEARCH=16

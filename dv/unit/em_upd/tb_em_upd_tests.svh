@@ -444,22 +444,24 @@ task automatic test_reset();
   int n;
   slot_mode = 1;
   slot_pct = 50;
-  // mid-search
+  // mid-search: an insert whose probe rows are all full, reset after half its search reads
   fill_to(0.85, 4, 16);
   for (int tries = 0; tries < 500; tries++) begin
     em_node_t path[$];
     em_node_t nodes[$];
     ilx_em_hkey_t k = new_key();
-    if (model.plan(k, path, nodes) < 2) continue;
+    int moves = model.plan(k, path, nodes);
+    if (moves == 0 || moves < -1) continue;  // no search: an empty or damaged probe row
     send(insert_cmd(k, 20'h1, 12'h2));
     n = 0;
-    while ((active == null || active.way_reads < 12) && n < 20000) begin
+    while ((active == null || active.way_reads < EM_WAYS + EM_SEARCH / 2) && n < 20000) begin
       @(posedge clk);
       n++;
     end
     cover_point("reset_mid_search");
     break;
   end
+  if (cover_count("reset_mid_search") == 0) tb_error("reset: no insert that searches");
   do_reset();
   for (int i = 0; i < 20; i++) send(insert_cmd(new_key(), 20'($urandom()), 12'($urandom())));
   wait_idle();
