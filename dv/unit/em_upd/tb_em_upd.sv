@@ -17,27 +17,27 @@ module tb_em_upd #(
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic                  rst_ni;
-  logic                  cmd_valid;
-  logic                  cmd_ready;
-  ilx_em_cmd_t           cmd;
-  logic                  cpl_valid;
-  logic                  cpl_ready;
-  ilx_em_cpl_t           cpl;
-  ilx_em_way_req_t       way_req       [EM_WAYS];
-  logic                  way_ack       [EM_WAYS];
-  ilx_em_way_rsp_t       way_rsp       [EM_WAYS];
-  ilx_em_hash_req_t      hash_req;
-  ilx_em_hash_rsp_t      hash_rsp;
-  ilx_em_seed_load_t     seed_load;
-  logic                  seed_ready;
-  logic                  seed_done;
-  logic                  hash_init_done;
-  logic [   EPOCH_W-1:0] epoch_out;
-  ilx_em_filter_t        filter;
-  logic                  busy;
-  logic                  init_done;
-  logic [EM_COUNT_W-1:0] entries_out   [EM_NUM_KINDS];
+  logic                               rst_ni;
+  logic                               cmd_valid;
+  logic                               cmd_ready;
+  ilx_em_cmd_t                        cmd;
+  logic                               cpl_valid;
+  logic                               cpl_ready;
+  ilx_em_cpl_t                        cpl;
+  ilx_em_way_req_t                    way_req        [     EM_WAYS];
+  logic                               way_ack        [     EM_WAYS];
+  ilx_em_way_rsp_t                    way_rsp        [     EM_WAYS];
+  ilx_em_hash_req_t                   hash_req;
+  ilx_em_hash_rsp_t                   hash_rsp;
+  ilx_em_seed_load_t                  seed_load;
+  logic                               seed_ready;
+  logic                               seed_done;
+  logic                               hash_init_done;
+  logic              [   EPOCH_W-1:0] epoch_out;
+  ilx_em_filter_t                     filter;
+  logic                               busy;
+  logic                               init_done;
+  logic              [EM_COUNT_W-1:0] entries_out    [EM_NUM_KINDS];
 
   ilx_em_upd #(
       .EM_ROWS  (EM_ROWS),
@@ -164,9 +164,9 @@ module tb_em_upd #(
   // Readable copies of k in the banks and whether their payloads agree.
   function automatic int copies(ilx_em_hkey_t k, output logic [NH_W+EM_DATA_W-1:0] payload,
                                 output bit mixed);
-    int rows[EM_WAYS];
+    int rows  [EM_WAYS];
     int n = 0;
-    mixed = 0;
+    mixed   = 0;
     payload = '0;
     env_rows(k, rows);
     for (int w = 0; w < EM_WAYS; w++) begin
@@ -248,8 +248,10 @@ module tb_em_upd #(
       bit was = touched_before[i] > 0;
       bit is = n > 0;
       if (mixed)
-        tb_error($sformatf("E2: %s in %0d rows with different payloads",
-                           em_ref_model::key_str(touched_keys[i]), n));
+        tb_error(
+            $sformatf(
+            "E2: %s in %0d rows with different payloads", em_ref_model::key_str(touched_keys[i]), n
+            ));
       if (n > 2)
         tb_error($sformatf("E2: %s in %0d rows", em_ref_model::key_str(touched_keys[i]), n));
       if (was && !is && filter.active && filter.kind == touched_keys[i].kind &&
@@ -309,7 +311,7 @@ module tb_em_upd #(
     touched_before.delete();
     touched_payload.delete();
     stray_changes = 0;
-    flush_first = 0;
+    flush_first   = 0;
     if (tb_errors - errors_at_test_start >= 20) tb_stop_request = 1;
 
     // init: every cycle is a slot, row r of every way written empty
@@ -322,7 +324,8 @@ module tb_em_upd #(
         tb_error($sformatf("init done with row %0d.%0d not written empty", w, r));
       if (epoch_out != '0) tb_error($sformatf("epoch %0d after reset", epoch_out));
       for (int k = 0; k < EM_NUM_KINDS; k++)
-      if (entries_out[k] != '0) tb_error($sformatf("ENTRIES[%0d] %0d after reset", k, entries_out[k]));
+      if (entries_out[k] != '0)
+        tb_error($sformatf("ENTRIES[%0d] %0d after reset", k, entries_out[k]));
       if (filter.active) tb_error("filter active after reset");
       cover_point("init_done");
     end
@@ -331,19 +334,33 @@ module tb_em_upd #(
 
     // way ports
     for (int w = 0; w < EM_WAYS; w++) begin
-      rsp_next[w] = '{valid: 1'b0, data: random_entry(), ecc_corr: $urandom_range(1, 0),
-                      ecc_uncorr: $urandom_range(1, 0)};
-      if (req_wait[w] && (!way_req[w].valid || way_req[w] != req_prev[w]) && hold_errors++ >= 3)
-        ;  // reported three times a test, then counted
+      rsp_next[w] = '{
+          valid: 1'b0,
+          data: random_entry(),
+          ecc_corr: $urandom_range(1, 0),
+          ecc_uncorr: $urandom_range(1, 0)
+      };
+      if (req_wait[w] && (!way_req[w].valid || way_req[w] != req_prev[w]) &&
+          hold_errors++
+          >= 3);  // reported three times a test, then counted
       else if (req_wait[w] && !way_req[w].valid)
-        tb_error($sformatf("way %0d request withdrawn before its ack: %s row %0d (%s)", w,
-                           req_prev[w].write ? "write" : "read", req_prev[w].row,
-                           active == null ? "no command" : active.cmd.opcode.name()));
+        tb_error($sformatf(
+                 "way %0d request withdrawn before its ack: %s row %0d (%s)",
+                 w,
+                 req_prev[w].write ? "write" : "read",
+                 req_prev[w].row,
+                 active == null ? "no command" : active.cmd.opcode.name()
+                 ));
       else if (req_wait[w] && way_req[w].valid && way_req[w] != req_prev[w])
-        tb_error($sformatf("way %0d request changed before its ack: %s row %0d, was %s row %0d (%s)",
-                           w, way_req[w].write ? "write" : "read", way_req[w].row,
-                           req_prev[w].write ? "write" : "read", req_prev[w].row,
-                           active == null ? "no command" : active.cmd.opcode.name()));
+        tb_error($sformatf(
+                 "way %0d request changed before its ack: %s row %0d, was %s row %0d (%s)",
+                 w,
+                 way_req[w].write ? "write" : "read",
+                 way_req[w].row,
+                 req_prev[w].write ? "write" : "read",
+                 req_prev[w].row,
+                 active == null ? "no command" : active.cmd.opcode.name()
+                 ));
       req_wait[w] = way_req[w].valid && !way_ack[w];
       req_prev[w] = way_req[w];
       if (!way_ack[w]) continue;
@@ -352,8 +369,12 @@ module tb_em_upd #(
         continue;
       end
       if (!in_init && active == null)
-        tb_error($sformatf("way %0d %s of row %0d with no command in progress", w,
-                           way_req[w].write ? "write" : "read", way_req[w].row));
+        tb_error($sformatf(
+                 "way %0d %s of row %0d with no command in progress",
+                 w,
+                 way_req[w].write ? "write" : "read",
+                 way_req[w].row
+                 ));
       if (active != null) begin
         if (active.cmd.reject != EM_ST_OK)
           tb_error($sformatf("way %0d accessed by a rejected command", w));
@@ -372,8 +393,7 @@ module tb_em_upd #(
       bank_flips[writes[i].way][writes[i].row] = '0;
     end
     changes = count_changes(writes) + int'(flush_first);
-    if (changes > 1)
-      tb_error($sformatf("%0d changes of the set in one slot", changes));
+    if (changes > 1) tb_error($sformatf("%0d changes of the set in one slot", changes));
     if (active != null && active.cmd.opcode == EM_FLUSH && flush_first && writes.size() != 0)
       tb_error("a flush writes in its first slot");
 
@@ -385,8 +405,13 @@ module tb_em_upd #(
     // epoch and filter: they change at the edge that ends the ack cycle of the change
     if (!in_init && epoch_known) begin
       if (epoch_out != epoch_prev + EPOCH_W'(epoch_delta_exp))
-        tb_error($sformatf("epoch %0d after %0d, expected %0d (changes acked: %0d)", epoch_out,
-                           epoch_prev, epoch_prev + EPOCH_W'(epoch_delta_exp), epoch_delta_exp));
+        tb_error($sformatf(
+                 "epoch %0d after %0d, expected %0d (changes acked: %0d)",
+                 epoch_out,
+                 epoch_prev,
+                 epoch_prev + EPOCH_W'(epoch_delta_exp),
+                 epoch_delta_exp
+                 ));
       if (filter.active && !filter_prev && !filter_rise_exp)
         tb_error("filter rose without a flush's first access in the cycle before");
       if (filter_rise_exp && !filter.active)
@@ -395,9 +420,13 @@ module tb_em_upd #(
         if (active == null || active.cmd.opcode != EM_FLUSH)
           tb_error("filter active outside a flush");
         else if (filter.kind != active.cmd.kind || filter.table_id != active.cmd.table_id)
-          tb_error($sformatf("filter on kind %0d table %0d, flush of kind %0d table %0d",
-                             filter.kind, filter.table_id, active.cmd.kind,
-                             active.cmd.table_id));
+          tb_error($sformatf(
+                   "filter on kind %0d table %0d, flush of kind %0d table %0d",
+                   filter.kind,
+                   filter.table_id,
+                   active.cmd.kind,
+                   active.cmd.table_id
+                   ));
         else if (!filter_prev && active.filter_seen) tb_error("filter rose twice in one flush");
         if (active != null && !filter_prev) active.filter_seen = 1;
       end
@@ -430,9 +459,16 @@ module tb_em_upd #(
     ilx_em_entry_t e = way_req[w].data;
     write_t wr;
     if (trace && !in_init)
-      $display("TRACE [cycle %0d] write %0d.%0d %s (tag %0d)", cycle, w, r,
-               e.valid ? em_ref_model::key_str(em_ref_model::entry_hkey(e)) : "empty",
-               active == null ? -1 : int'(active.cmd.tag));
+      $display(
+          "TRACE [cycle %0d] write %0d.%0d %s (tag %0d)",
+          cycle,
+          w,
+          r,
+          e.valid ? em_ref_model::key_str(
+              em_ref_model::entry_hkey(e)
+          ) : "empty",
+          active == null ? -1 : int'(active.cmd.tag)
+      );
     wr.way = w;
     wr.row = r;
     wr.old_entry = bank[w][r];
@@ -455,8 +491,15 @@ module tb_em_upd #(
         ilx_em_hkey_t k = em_ref_model::entry_hkey(e);
         env_rows(k, rows);
         if (rows[w] != r)
-          tb_error($sformatf("%s written to row %0d.%0d, its candidate there is %0d",
-                             em_ref_model::key_str(k), w, r, rows[w]));
+          tb_error($sformatf(
+                   "%s written to row %0d.%0d, its candidate there is %0d",
+                   em_ref_model::key_str(
+                       k
+                   ),
+                   w,
+                   r,
+                   rows[w]
+                   ));
         if (em_mask_value(e.kind, e.value) != e.value || e.kind == EM_KIND_RESERVED)
           tb_error($sformatf("row %0d.%0d written with an unmasked value or kind 3", w, r));
         touch_key(k);
@@ -484,8 +527,9 @@ module tb_em_upd #(
     if (in_init) tb_error($sformatf("read of row %0d.%0d during init", w, r));
     if (active != null) begin
       active.way_reads++;
-      if (active.searched && active.nodes.size() != 0 &&
-          em_ref_model::node_count(active.nodes, w, r) == 0)
+      if (active.searched && active.nodes.size() != 0 && em_ref_model::node_count(
+              active.nodes, w, r
+          ) == 0)
         active.bad_reads++;
       // damage armed for this row: it takes effect after this (the search's) read
       if (active.arm_uncorr.exists(key)) begin
@@ -644,8 +688,18 @@ module tb_em_upd #(
         cmd <= cmd_queue[0];
       end else begin
         cmd_valid <= 1'b0;
-        cmd <= ilx_em_cmd_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                              $urandom(), $urandom(), $urandom(), $urandom(), $urandom()});
+        cmd <= ilx_em_cmd_t'({
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom()
+        });
       end
     end
   endtask
@@ -661,8 +715,7 @@ module tb_em_upd #(
       tb_error($sformatf("%s: changed %0d, expected %0d", what, cpl.changed, e.changed));
     if (cpl.epoch != EPOCH_W'(e.epoch))
       tb_error($sformatf("%s: epoch %0d, expected %0d", what, cpl.epoch, EPOCH_W'(e.epoch)));
-    if (cpl.data != e.data)
-      tb_error($sformatf("%s: data %h, expected %h", what, cpl.data, e.data));
+    if (cpl.data != e.data) tb_error($sformatf("%s: data %h, expected %h", what, cpl.data, e.data));
     if (e.row_cmd) begin
       ilx_em_entry_t got = cpl.row_entry;
       ilx_em_entry_t exp = e.row_entry;
@@ -675,22 +728,29 @@ module tb_em_upd #(
     cover_point($sformatf("status_%s_%s", rec.cmd.opcode.name(), e.status.name()));
     if (trace) begin
       string path_text = "";
-      foreach (rec.path[i]) path_text = {path_text, $sformatf(" %0d.%0d", rec.path[i].way, rec.path[i].row)};
+      foreach (rec.path[i])
+      path_text = {path_text, $sformatf(" %0d.%0d", rec.path[i].way, rec.path[i].row)};
       $display("TRACE [cycle %0d] %s tag %0d: %s, model path (empty end first):%s", cycle,
                rec.cmd.opcode.name(), rec.cmd.tag, e.status.name(), path_text);
     end
     if (rec.cmd.reject != EM_ST_OK) begin
       cover_point($sformatf("reject_%s", e.status.name()));
-      if (rec.way_reads + rec.way_writes != 0) tb_error($sformatf("%s: rejected, yet accessed", what));
+      if (rec.way_reads + rec.way_writes != 0)
+        tb_error($sformatf("%s: rejected, yet accessed", what));
     end
     if (e.status == EM_ST_TABLE_FULL && rec.cmd.opcode == EM_INSERT && rec.way_writes != 0)
       tb_error($sformatf("%s: TABLE_FULL after %0d writes", what, rec.way_writes));
     if (rec.searched && rec.bad_reads != 0)
-      tb_error($sformatf("%s: %0d reads of rows outside the reference search list", what,
-                         rec.bad_reads));
+      tb_error($sformatf(
+               "%s: %0d reads of rows outside the reference search list", what, rec.bad_reads));
     if (rec.searched && rec.way_reads > EM_WAYS + rec.model_reads + EM_MAX_DEPTH + rec.model_moves)
-      tb_error($sformatf("%s: %0d reads, the reference search reads %0d (read-ahead 8, %0d moves)",
-                         what, rec.way_reads, rec.model_reads, rec.model_moves));
+      tb_error($sformatf(
+               "%s: %0d reads, the reference search reads %0d (read-ahead 8, %0d moves)",
+               what,
+               rec.way_reads,
+               rec.model_reads,
+               rec.model_moves
+               ));
     cpl_checked++;
   endfunction
 
@@ -732,8 +792,18 @@ module tb_em_upd #(
 
   function automatic ilx_em_cmd_t blank_cmd(ilx_em_opcode_e op);
     ilx_em_cmd_t c;
-    c = ilx_em_cmd_t'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-                       $urandom(), $urandom(), $urandom(), $urandom()});
+    c = ilx_em_cmd_t'({
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom(),
+      $urandom()
+    });
     c.opcode = op;
     c.tag = next_tag++;
     c.reject = EM_ST_OK;
@@ -761,7 +831,7 @@ module tb_em_upd #(
 
   function automatic ilx_em_cmd_t rehash_cmd(int way, logic [63:0] seed);
     ilx_em_cmd_t c = blank_cmd(EM_REHASH);
-    c.way = EM_WAY_W'(way);
+    c.way  = EM_WAY_W'(way);
     c.seed = seed;
     return c;
   endfunction
@@ -806,8 +876,12 @@ module tb_em_upd #(
       n++;
     end
     if (n >= limit) begin
-      tb_error($sformatf("no completion in %0d cycles (%0d commands pending, active %s)", limit,
-                         pending.size(), active == null ? "none" : active.cmd.opcode.name()));
+      tb_error($sformatf(
+               "no completion in %0d cycles (%0d commands pending, active %s)",
+               limit,
+               pending.size(),
+               active == null ? "none" : active.cmd.opcode.name()
+               ));
       tb_stop_request = 1;
     end
     repeat (2) @(posedge clk);
@@ -825,15 +899,26 @@ module tb_em_upd #(
     for (int r = 0; r < int'(EM_ROWS); r++)
     if (bank[w][r] != model.img[w][r] || bank_flips[w][r] != model.flips[w][r]) begin
       if (shown++ < 4)
-        tb_error($sformatf("%s: row %0d.%0d holds %s%h, model %s%h", where, w, r,
-                           bank_uncorr(w, r) ? "(uncorr) " : "", bank[w][r],
-                           model.uncorr(w, r) ? "(uncorr) " : "", model.img[w][r]));
+        tb_error($sformatf(
+                 "%s: row %0d.%0d holds %s%h, model %s%h",
+                 where,
+                 w,
+                 r,
+                 bank_uncorr(
+                     w, r
+                 ) ? "(uncorr) " : "",
+                 bank[w][r],
+                 model.uncorr(
+                     w, r
+                 ) ? "(uncorr) " : "",
+                 model.img[w][r]
+                 ));
     end
     if (shown > 4) tb_error($sformatf("%s: %0d rows differ in all", where, shown));
     for (int k = 0; k < EM_NUM_KINDS; k++)
     if (entries_out[k] != EM_COUNT_W'(model.entries[k]))
-      tb_error($sformatf("%s: ENTRIES[%0d] %0d, model %0d", where, k, entries_out[k],
-                         model.entries[k]));
+      tb_error($sformatf(
+               "%s: ENTRIES[%0d] %0d, model %0d", where, k, entries_out[k], model.entries[k]));
     if (epoch_out != EPOCH_W'(model.epoch))
       tb_error($sformatf("%s: epoch %0d, model %0d", where, epoch_out, model.epoch));
     for (int w = 0; w < EM_WAYS; w++)
@@ -855,8 +940,8 @@ module tb_em_upd #(
     next_arm_uncorr.delete();
     next_arm_replace.delete();
     hash_set = ilx_em_hash_model_pkg::em_reset_matrix_set();
-    in_init = 1;
-    rst_ni = 1'b1;
+    in_init  = 1;
+    rst_ni   = 1'b1;
     wait_init();
   endtask
 
@@ -879,8 +964,8 @@ module tb_em_upd #(
     int fulls = 0;
     while (real'(model.set_size()) < fill * real'(TABLE_ROWS) && fulls < full_limit &&
            !tb_stop_request) begin
-      for (int i = 0; i < batch; i++) send(insert_cmd(new_key(tables), 20'($urandom()),
-                                                      12'($urandom())));
+      for (int i = 0; i < batch; i++)
+      send(insert_cmd(new_key(tables), 20'($urandom()), 12'($urandom())));
       wait_idle();
       if (last_rec != null && last_rec.exp.status == EM_ST_TABLE_FULL) fulls++;
     end
@@ -920,7 +1005,8 @@ module tb_em_upd #(
       default: tb_error($sformatf("no test %s", name));
     endcase
     wait_idle();
-    if (hold_errors > 3) tb_error($sformatf("%0d way-port hold rule violations in all", hold_errors));
+    if (hold_errors > 3)
+      tb_error($sformatf("%0d way-port hold rule violations in all", hold_errors));
     if (tb_errors == errors_before) begin
       tests_passed++;
       $display("PASS %s (%0d commands, %0d cycles)", name, cmds_done, cycle);

@@ -33,7 +33,7 @@ task automatic test_statuses();
   int unsigned base[string];
   foreach (cells[i]) base[cells[i]] = cover_count(cells[i]);
   slot_mode = 1;
-  slot_pct = 40;
+  slot_pct  = 40;
 
   // rejected packets: completed with the framer's status, no access
   foreach (reject_codes[i]) begin
@@ -120,7 +120,7 @@ task automatic test_statuses();
   compare_image("table full");
 
   foreach (cells[i])
-  if (cover_count(cells[i]) == base[cells[i]]) tb_error($sformatf("not covered: %s", cells[i]));
+    if (cover_count(cells[i]) == base[cells[i]]) tb_error($sformatf("not covered: %s", cells[i]));
 endtask
 
 // Placement against the model at 80-95% fill, deletes and replaces mixed in, update slots
@@ -128,20 +128,24 @@ endtask
 task automatic test_placement();
   ilx_em_hkey_t keys[$];
   slot_mode = 1;
-  slot_pct = 35;
+  slot_pct  = 35;
   fill_to(0.80, 8, 16);
   while (real'(model.set_size()) < 0.93 * real'(TABLE_ROWS) && !tb_stop_request) begin
     for (int i = 0; i < 12; i++) send(insert_cmd(new_key(8), 20'($urandom()), 12'($urandom())));
     model.current_keys(keys);
-    send(delete_cmd(keys[$urandom_range(keys.size() - 1, 0)]));
-    send(insert_cmd(keys[$urandom_range(keys.size() - 1, 0)], 20'($urandom()), 12'($urandom())));
+    send(delete_cmd(keys[$urandom_range(keys.size()-1, 0)]));
+    send(insert_cmd(keys[$urandom_range(keys.size()-1, 0)], 20'($urandom()), 12'($urandom())));
     wait_idle();
     compare_image("placement");
     if (last_rec != null && last_rec.exp.status == EM_ST_TABLE_FULL) break;
   end
   model.self_check("placement");
-  tb_info($sformatf("placement: %0d entries (%0.1f%%), %0d moves", model.set_size(),
-                    100.0 * real'(model.set_size()) / real'(TABLE_ROWS), model.total_moves));
+  tb_info($sformatf(
+          "placement: %0d entries (%0.1f%%), %0d moves",
+          model.set_size(),
+          100.0 * real'(model.set_size()) / real'(TABLE_ROWS),
+          model.total_moves
+          ));
   if (model.total_moves == 0) tb_error("placement: no insert moved an entry");
 endtask
 
@@ -149,7 +153,7 @@ endtask
 task automatic test_table_full();
   int fulls = 0;
   slot_mode = 1;
-  slot_pct = 60;
+  slot_pct  = 60;
   fill_to(0.88, 4, 16);
   for (int i = 0; i < 2000 && fulls < 6 && !tb_stop_request; i++) begin
     run(insert_cmd(new_key(), 20'($urandom()), 12'($urandom())));
@@ -160,14 +164,18 @@ task automatic test_table_full();
       compare_image("after TABLE_FULL");
     end
   end
-  tb_info($sformatf("table_full: %0d TABLE_FULL at %0d entries (%0.1f%%)", fulls,
-                    model.set_size(), 100.0 * real'(model.set_size()) / real'(TABLE_ROWS)));
+  tb_info($sformatf(
+          "table_full: %0d TABLE_FULL at %0d entries (%0.1f%%)",
+          fulls,
+          model.set_size(),
+          100.0 * real'(model.set_size()) / real'(TABLE_ROWS)
+          ));
   if (fulls == 0) tb_error("table_full: no TABLE_FULL");
   // the table still takes deletes and inserts
   for (int i = 0; i < 20; i++) begin
     ilx_em_hkey_t keys[$];
     model.current_keys(keys);
-    run(delete_cmd(keys[$urandom_range(keys.size() - 1, 0)]));
+    run(delete_cmd(keys[$urandom_range(keys.size()-1, 0)]));
     run(insert_cmd(new_key(), 20'($urandom()), 12'($urandom())));
   end
   compare_image("table_full end");
@@ -186,7 +194,7 @@ function automatic bit find_path_case(int min_moves, int index, output ilx_em_hk
     if (moves < min_moves || index >= path.size()) continue;
     if (em_ref_model::node_count(nodes, path[index].way, path[index].row) != 1) continue;
     target = path[index];
-    dest = path[index-1];
+    dest   = path[index-1];
     return 1;
   end
   return 0;
@@ -201,8 +209,13 @@ task automatic repair_rows(int row_keys[$], ilx_em_entry_t held[$]);
     if (!held[i].valid) continue;
     run(insert_cmd(em_ref_model::entry_hkey(held[i]), held[i].next_hop, held[i].data));
     if (last_rec.exp.status != EM_ST_OK)
-      tb_info($sformatf("repair: re-insert of %s: %s", em_ref_model::key_str(
-                        em_ref_model::entry_hkey(held[i])), last_rec.exp.status.name()));
+      tb_info($sformatf(
+              "repair: re-insert of %s: %s",
+              em_ref_model::key_str(
+                  em_ref_model::entry_hkey(held[i])
+              ),
+              last_rec.exp.status.name()
+              ));
   end
 endtask
 
@@ -213,7 +226,7 @@ endtask
 // Uncorrectable re-read in mid-path: after one copy, and at the first re-read.
 task automatic test_midpath();
   slot_mode = 1;
-  slot_pct = 50;
+  slot_pct  = 50;
   fill_to(0.90, 4, 16);
   for (int n = 0; n < 6 && !tb_stop_request; n++) begin
     ilx_em_hkey_t k;
@@ -241,7 +254,7 @@ endtask
 // A re-read that hashes elsewhere: the row holds another valid entry by then.
 task automatic test_reread_elsewhere();
   slot_mode = 1;
-  slot_pct = 50;
+  slot_pct  = 50;
   fill_to(0.90, 4, 16);
   for (int n = 0; n < 4 && !tb_stop_request; n++) begin
     ilx_em_hkey_t k;
@@ -256,11 +269,15 @@ task automatic test_reread_elsewhere();
     do begin
       other = held;
       other.value = em_mask_value(other.kind, tb_rand128());
-    end while (model.row_of(em_ref_model::entry_hkey(other), dest.way) == dest.row ||
-               model.present_now(em_ref_model::entry_hkey(other)));
+    end while (model.row_of(
+        em_ref_model::entry_hkey(other), dest.way
+    ) == dest.row || model.present_now(
+        em_ref_model::entry_hkey(other)
+    ));
     next_arm_replace[row_key(target.way, target.row)] = other;
     run(insert_cmd(k, 20'($urandom()), 12'($urandom())));
-    if (last_rec.exp.status != EM_ST_ECC_ERROR) tb_error("reread_elsewhere: the model did not stop");
+    if (last_rec.exp.status != EM_ST_ECC_ERROR)
+      tb_error("reread_elsewhere: the model did not stop");
     cover_point(after_copy ? "reread_elsewhere_after_copy" : "reread_elsewhere_first");
     compare_image("reread elsewhere");
     repair_row(target.way, target.row, held);
@@ -296,8 +313,11 @@ function automatic bit plan_drain_case(int way, int index, output em_node_t targ
     c.path_of(nodes, p, chain);
     chain.push_back('{way: way, row: r, parent: -1, depth: 0});
     // chain: empty end first, then the entries copied, (way, r) last
-    if (index < chain.size() - 1 && !seen.exists(row_key(chain[index].way, chain[index].row)) &&
-        em_ref_model::node_count(nodes, chain[index].way, chain[index].row) == 1) begin
+    if (index < chain.size() - 1 && !seen.exists(
+            row_key(chain[index].way, chain[index].row)
+        ) && em_ref_model::node_count(
+            nodes, chain[index].way, chain[index].row
+        ) == 1) begin
       target = chain[index];
       return 1;
     end
@@ -315,7 +335,7 @@ task automatic test_drain();
   int damaged[$];
   ilx_em_entry_t damaged_held[$];
   slot_mode = 1;
-  slot_pct = 60;
+  slot_pct  = 60;
   fill_to(0.60, 4, 16);
   for (int w = 0; w < EM_WAYS && !tb_stop_request; w++) begin
     run(rehash_cmd(w, tb_rand64() | 64'h1));
@@ -324,17 +344,17 @@ task automatic test_drain();
   end
   // an uncorrectable word in the draining way, halfway down
   for (int r = EM_ROWS / 2; r < int'(EM_ROWS); r++)
-  if (model.img[2][r].valid) begin
-    held = model.img[2][r];
-    make_uncorr(2, r);
-    run(rehash_cmd(2, tb_rand64() | 64'h1));
-    if (last_rec.exp.status != EM_ST_ECC_ERROR) tb_error("drain: no ECC_ERROR in the model");
-    compare_image("drain with an uncorrectable word in the way");
-    repair_row(2, r, held);
-    run(rehash_cmd(2, tb_rand64() | 64'h1));
-    compare_image("drain after the repair");
-    break;
-  end
+    if (model.img[2][r].valid) begin
+      held = model.img[2][r];
+      make_uncorr(2, r);
+      run(rehash_cmd(2, tb_rand64() | 64'h1));
+      if (last_rec.exp.status != EM_ST_ECC_ERROR) tb_error("drain: no ECC_ERROR in the model");
+      compare_image("drain with an uncorrectable word in the way");
+      repair_row(2, r, held);
+      run(rehash_cmd(2, tb_rand64() | 64'h1));
+      compare_image("drain after the repair");
+      break;
+    end
   // uncorrectable rows in the other ways: skipped by the searches
   for (int i = 0; i < 12; i++) begin
     int w = $urandom_range(EM_WAYS - 1, 1);
@@ -364,7 +384,8 @@ task automatic test_drain();
     held = model.img[target.way][target.row];
     next_arm_uncorr[row_key(target.way, target.row)] = 1;
     run(rehash_cmd(way, tb_rand64() | 64'h1));
-    if (last_rec.exp.status != EM_ST_ECC_ERROR) tb_error("drain mid-path: no ECC_ERROR in the model");
+    if (last_rec.exp.status != EM_ST_ECC_ERROR)
+      tb_error("drain mid-path: no ECC_ERROR in the model");
     cover_point(n == 0 ? "drain_midpath_first" : "drain_midpath_after_copy");
     compare_image("drain mid-path");
     repair_row(target.way, target.row, held);
@@ -377,18 +398,20 @@ endtask
 // A drain that cannot succeed: TABLE_FULL partway, the moved entries in their new rows.
 task automatic test_drain_fail();
   slot_mode = 1;
-  slot_pct = 70;
+  slot_pct  = 70;
   fill_to(0.86, 4, 16);
   run(rehash_cmd(0, tb_rand64() | 64'h1));
   if (last_rec.exp.status != EM_ST_TABLE_FULL || last_rec.exp.data == 0)
-    tb_error($sformatf("drain_fail: model gives %s after %0d moved", last_rec.exp.status.name(),
-                       last_rec.exp.data));
+    tb_error(
+        $sformatf(
+        "drain_fail: model gives %s after %0d moved", last_rec.exp.status.name(), last_rec.exp.data
+        ));
   compare_image("drain TABLE_FULL");
   // the way keeps its old matrix: inserts and deletes go on as the model says
   for (int i = 0; i < 30; i++) begin
     ilx_em_hkey_t keys[$];
     model.current_keys(keys);
-    send(delete_cmd(keys[$urandom_range(keys.size() - 1, 0)]));
+    send(delete_cmd(keys[$urandom_range(keys.size()-1, 0)]));
     send(insert_cmd(new_key(), 20'($urandom()), 12'($urandom())));
   end
   wait_idle();
@@ -401,7 +424,7 @@ task automatic test_flush();
   ilx_em_hkey_t keys[$];
   ilx_em_entry_t held_a, held_b;
   int row_a = -1, row_b = -1;
-  slot_mode = 2;
+  slot_mode  = 2;
   slot_ratio = 5;
   fill_to(0.40, 3, 16);
   run(flush_cmd(EM_KIND_IPV6, 1));
@@ -421,7 +444,7 @@ task automatic test_flush();
     make_uncorr(2, row_a);
     make_uncorr(2, row_b);
     slot_mode = 1;
-    slot_pct = 30;
+    slot_pct  = 30;
     run(flush_cmd(EM_KIND_LABEL, 2));
     cover_point("flush_uncorr_skip");
     compare_image("flush over uncorrectable rows");
@@ -443,7 +466,7 @@ endtask
 task automatic test_reset();
   int n;
   slot_mode = 1;
-  slot_pct = 50;
+  slot_pct  = 50;
   // mid-search: an insert whose probe rows are all full, reset after half its search reads
   fill_to(0.85, 4, 16);
   for (int tries = 0; tries < 500; tries++) begin
@@ -511,13 +534,12 @@ task automatic test_random();
       int pick = $urandom_range(99, 0);
       if (pick < 55 || keys.size() == 0)
         send(insert_cmd(new_key(6), 20'($urandom()), 12'($urandom())));
-      else if (pick < 70) send(delete_cmd(keys[$urandom_range(keys.size() - 1, 0)]));
+      else if (pick < 70) send(delete_cmd(keys[$urandom_range(keys.size()-1, 0)]));
       else if (pick < 78)
-        send(insert_cmd(keys[$urandom_range(keys.size() - 1, 0)], 20'($urandom()),
-                        12'($urandom())));
+        send(insert_cmd(keys[$urandom_range(keys.size()-1, 0)], 20'($urandom()), 12'($urandom())));
       else if (pick < 80) send(delete_cmd(new_key(6)));
-      else if (pick < 86) send(row_cmd(pick[0], $urandom_range(EM_WAYS - 1, 0),
-                                       $urandom_range(EM_ROWS - 1, 0)));
+      else if (pick < 86)
+        send(row_cmd(pick[0], $urandom_range(EM_WAYS - 1, 0), $urandom_range(EM_ROWS - 1, 0)));
       else if (pick < 88) begin
         send(flush_cmd(ilx_em_kind_e'($urandom_range(2, 0)), 12'($urandom_range(5, 0))));
         flushed++;
@@ -539,7 +561,7 @@ endtask
 // test): replace rewrites both, delete clears both (exact-match interface, EM_INSERT).
 task automatic test_duplicate();
   slot_mode = 1;
-  slot_pct = 50;
+  slot_pct  = 50;
   fill_to(0.30, 4, 16);
   // the engine's E2 assertion rightly flags the planted copy: assertions are off for the
   // probes of this test only, the testbench's checks stay on
@@ -571,7 +593,7 @@ task automatic test_search_ecc();
   int damaged[$];
   ilx_em_entry_t damaged_held[$];
   slot_mode = 1;
-  slot_pct = 50;
+  slot_pct  = 50;
   fill_to(0.88, 4, 16);
   for (int i = 0; i < 60; i++) begin
     int w = $urandom_range(EM_WAYS - 1, 0);
