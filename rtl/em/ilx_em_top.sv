@@ -10,38 +10,38 @@ module ilx_em_top
     parameter int unsigned OUT_CREDITS      = EM_DEF_OUT_CREDITS,
     parameter int unsigned SLOT_RATIO_RESET = EM_DEF_SLOT_RATIO
 ) (
-    input  logic                           clk,
-    input  logic                           rst_ni,
+    input  logic                        clk,
+    input  logic                        rst_ni,
     // keys and results
-    input  logic                           key_valid_i,
-    output logic                           key_ready_o,
-    input  ilx_em_key_t                    key_i,
-    output logic                           result_valid_o,
-    input  logic                           result_ready_i,
-    output ilx_em_result_t                 result_o,
+    input  logic                        key_valid_i,
+    output logic                        key_ready_o,
+    input  ilx_em_key_t                 key_i,
+    output logic                        result_valid_o,
+    input  logic                        result_ready_i,
+    output ilx_em_result_t              result_o,
     // commands and completions (AXI4-Stream)
-    input  logic                           cmd_tvalid_i,
-    output logic                           cmd_tready_o,
-    input  logic           [   AXIS_W-1:0] cmd_tdata_i,
-    input  logic                           cmd_tlast_i,
-    output logic                           cpl_tvalid_o,
-    input  logic                           cpl_tready_i,
-    output logic           [   AXIS_W-1:0] cpl_tdata_o,
-    output logic                           cpl_tlast_o,
+    input  logic                        cmd_tvalid_i,
+    output logic                        cmd_tready_o,
+    input  logic           [AXIS_W-1:0] cmd_tdata_i,
+    input  logic                        cmd_tlast_i,
+    output logic                        cpl_tvalid_o,
+    input  logic                        cpl_tready_i,
+    output logic           [AXIS_W-1:0] cpl_tdata_o,
+    output logic                        cpl_tlast_o,
     // APB4
-    input  logic                           psel_i,
-    input  logic                           penable_i,
-    input  logic                           pwrite_i,
-    input  logic           [         11:0] paddr_i,
-    input  logic           [         31:0] pwdata_i,
-    input  logic           [          3:0] pstrb_i,
-    input  logic           [          2:0] pprot_i,
-    output logic           [         31:0] prdata_o,
-    output logic                           pready_o,
-    output logic                           pslverr_o,
-    output logic                           irq_o,
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic           [      11:0] paddr_i,
+    input  logic           [      31:0] pwdata_i,
+    input  logic           [       3:0] pstrb_i,
+    input  logic           [       2:0] pprot_i,
+    output logic           [      31:0] prdata_o,
+    output logic                        pready_o,
+    output logic                        pslverr_o,
+    output logic                        irq_o,
     // ilx_top's slot_phase_o: high in the cycle before each of its slot cycles
-    input  logic                           slot_phase_i
+    input  logic                        slot_phase_i
 );
   localparam int unsigned WAYS = EM_DEF_WAYS;
   localparam int unsigned CREDIT_W = $clog2(OUT_CREDITS + 1);
@@ -69,46 +69,46 @@ module ilx_em_top
   // Unit interconnect
   // ---------------------------------------------------------------------------
   // registers <-> update engine
-  logic                                regs_upd_cmd_valid;
-  logic                                upd_regs_cmd_ready;
-  ilx_em_cmd_t                         regs_upd_cmd;
-  logic                                upd_regs_cpl_valid;
-  logic                                regs_upd_cpl_ready;
-  ilx_em_cpl_t                         upd_regs_cpl;
-  logic        [    SLOT_RATIO_W-1:0]  regs_slot_ratio;
-  logic                                regs_phase_ext;
+  logic regs_upd_cmd_valid;
+  logic upd_regs_cmd_ready;
+  ilx_em_cmd_t regs_upd_cmd;
+  logic upd_regs_cpl_valid;
+  logic regs_upd_cpl_ready;
+  ilx_em_cpl_t upd_regs_cpl;
+  logic [SLOT_RATIO_W-1:0] regs_slot_ratio;
+  logic regs_phase_ext;
   // update engine <-> pipe
-  ilx_em_way_req_t                     upd_pipe_way_req     [WAYS];
-  logic                                pipe_upd_way_ack     [WAYS];
-  ilx_em_way_rsp_t                     pipe_upd_way_rsp     [WAYS];
-  logic        [         EPOCH_W-1:0]  upd_epoch;
-  ilx_em_filter_t                      upd_pipe_filter;
-  logic                                upd_busy;
-  logic                                upd_init_done;
-  logic        [      EM_COUNT_W-1:0]  upd_regs_entries     [EM_NUM_KINDS];
+  ilx_em_way_req_t upd_pipe_way_req[WAYS];
+  logic pipe_upd_way_ack[WAYS];
+  ilx_em_way_rsp_t pipe_upd_way_rsp[WAYS];
+  logic [EPOCH_W-1:0] upd_epoch;
+  ilx_em_filter_t upd_pipe_filter;
+  logic upd_busy;
+  logic upd_init_done;
+  logic [EM_COUNT_W-1:0] upd_regs_entries[EM_NUM_KINDS];
   // update engine <-> hash
-  ilx_em_hash_req_t                    upd_hash_req;
-  ilx_em_hash_rsp_t                    hash_upd_rsp;
-  ilx_em_seed_load_t                   upd_hash_seed;
-  logic                                hash_upd_seed_ready;
-  logic                                hash_upd_seed_done;
-  logic                                hash_init_done;
-  logic        [       EM_SEED_W-1:0]  hash_regs_seed       [WAYS];
+  ilx_em_hash_req_t upd_hash_req;
+  ilx_em_hash_rsp_t hash_upd_rsp;
+  ilx_em_seed_load_t upd_hash_seed;
+  logic hash_upd_seed_ready;
+  logic hash_upd_seed_done;
+  logic hash_init_done;
+  logic [EM_SEED_W-1:0] hash_regs_seed[WAYS];
   // pipe <-> hash
-  logic                                pipe_hash_valid;
-  ilx_em_hkey_t                        pipe_hash_hkey;
-  ilx_em_rows_t                        hash_pipe_rows;
+  logic pipe_hash_valid;
+  ilx_em_hkey_t pipe_hash_hkey;
+  ilx_em_rows_t hash_pipe_rows;
   // pipe -> result FIFO, registers
-  logic                                pipe_result_valid;
-  ilx_em_result_t                      pipe_result;
-  logic                                pipe_regs_key_accept;
-  logic                                pipe_regs_hit;
-  logic                                pipe_regs_lookup_err;
-  ilx_ecc_evt_t                        ecc_evt              [EM_NUM_ECC_SRC];
+  logic pipe_result_valid;
+  ilx_em_result_t pipe_result;
+  logic pipe_regs_key_accept;
+  logic pipe_regs_hit;
+  logic pipe_regs_lookup_err;
+  ilx_ecc_evt_t ecc_evt[EM_NUM_ECC_SRC];
   // slot generator -> pipe
-  logic                                slot_reserved;
+  logic slot_reserved;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                slot_phase_own;  // ilx_top's slot_phase_o; no port here
+  logic slot_phase_own;  // ilx_top's slot_phase_o; no port here
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -211,46 +211,46 @@ module ilx_em_top
       .OUT_CREDITS     (OUT_CREDITS),
       .SLOT_RATIO_RESET(SLOT_RATIO_RESET)
   ) u_regs (
-      .clk                   (clk),
-      .rst_ni                (rst_n),
-      .init_done_i           (upd_init_done),
-      .psel_i                (psel_i),
-      .penable_i             (penable_i),
-      .pwrite_i              (pwrite_i),
-      .paddr_i               (paddr_i),
-      .pwdata_i              (pwdata_i),
-      .pstrb_i               (pstrb_i),
-      .pprot_i               (pprot_i),
-      .prdata_o              (prdata_o),
-      .pready_o              (pready_o),
-      .pslverr_o             (pslverr_o),
-      .irq_o                 (irq_o),
-      .cmd_tvalid_i          (cmd_tvalid_i),
-      .cmd_tready_o          (cmd_tready_o),
-      .cmd_tdata_i           (cmd_tdata_i),
-      .cmd_tlast_i           (cmd_tlast_i),
-      .cpl_tvalid_o          (cpl_tvalid_o),
-      .cpl_tready_i          (cpl_tready_i),
-      .cpl_tdata_o           (cpl_tdata_o),
-      .cpl_tlast_o           (cpl_tlast_o),
-      .regs_upd_cmd_valid_o  (regs_upd_cmd_valid),
-      .upd_regs_cmd_ready_i  (upd_regs_cmd_ready),
-      .regs_upd_cmd_o        (regs_upd_cmd),
-      .upd_regs_cpl_valid_i  (upd_regs_cpl_valid),
-      .regs_upd_cpl_ready_o  (regs_upd_cpl_ready),
-      .upd_regs_cpl_i        (upd_regs_cpl),
-      .regs_slot_ratio_o     (regs_slot_ratio),
-      .regs_phase_ext_o      (regs_phase_ext),
-      .upd_busy_i            (upd_busy),
-      .upd_epoch_i           (upd_epoch),
-      .upd_filter_active_i   (upd_pipe_filter.active),
-      .upd_entries_i         (upd_regs_entries),
-      .hash_seed_i           (hash_regs_seed),
-      .pipe_key_accept_i     (pipe_regs_key_accept),
-      .pipe_hit_i            (pipe_regs_hit),
-      .pipe_lookup_err_i     (pipe_regs_lookup_err),
-      .result_deliver_i      (result_valid_o & result_ready_i),
-      .ecc_evt_i             (ecc_evt)
+      .clk                 (clk),
+      .rst_ni              (rst_n),
+      .init_done_i         (upd_init_done),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .prdata_o            (prdata_o),
+      .pready_o            (pready_o),
+      .pslverr_o           (pslverr_o),
+      .irq_o               (irq_o),
+      .cmd_tvalid_i        (cmd_tvalid_i),
+      .cmd_tready_o        (cmd_tready_o),
+      .cmd_tdata_i         (cmd_tdata_i),
+      .cmd_tlast_i         (cmd_tlast_i),
+      .cpl_tvalid_o        (cpl_tvalid_o),
+      .cpl_tready_i        (cpl_tready_i),
+      .cpl_tdata_o         (cpl_tdata_o),
+      .cpl_tlast_o         (cpl_tlast_o),
+      .regs_upd_cmd_valid_o(regs_upd_cmd_valid),
+      .upd_regs_cmd_ready_i(upd_regs_cmd_ready),
+      .regs_upd_cmd_o      (regs_upd_cmd),
+      .upd_regs_cpl_valid_i(upd_regs_cpl_valid),
+      .regs_upd_cpl_ready_o(regs_upd_cpl_ready),
+      .upd_regs_cpl_i      (upd_regs_cpl),
+      .regs_slot_ratio_o   (regs_slot_ratio),
+      .regs_phase_ext_o    (regs_phase_ext),
+      .upd_busy_i          (upd_busy),
+      .upd_epoch_i         (upd_epoch),
+      .upd_filter_active_i (upd_pipe_filter.active),
+      .upd_entries_i       (upd_regs_entries),
+      .hash_seed_i         (hash_regs_seed),
+      .pipe_key_accept_i   (pipe_regs_key_accept),
+      .pipe_hit_i          (pipe_regs_hit),
+      .pipe_lookup_err_i   (pipe_regs_lookup_err),
+      .result_deliver_i    (result_valid_o & result_ready_i),
+      .ecc_evt_i           (ecc_evt)
   );
 
   // ---------------------------------------------------------------------------
@@ -258,11 +258,11 @@ module ilx_em_top
   // that reads back uncorrectable keeps its place: tag, epoch and bad_kind as
   // read, ecc set, no hit and no payload.
   // ---------------------------------------------------------------------------
-  ilx_em_result_t fifo_result;
-  logic           fifo_uncorr;
-  logic           fifo_push_ready;
+  ilx_em_result_t                                      fifo_result;
+  logic                                                fifo_uncorr;
+  logic                                                fifo_push_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(EM_RESULT_FIFO_DEPTH+1)-1:0] fifo_count;
+  logic           [$clog2(EM_RESULT_FIFO_DEPTH+1)-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ilx_fifo #(
