@@ -30,6 +30,9 @@ ilx_em_pipe        ilx_em_top         intake, credits, reserved-cycle ready, the
 ilx_em_upd         ilx_em_top         commands in order: probe, row clear and
                                       read, init sweep; epoch, filter, entry
                                       counts, completions
+ilx_em_upd_ports   ilx_em_upd         way ports: control or search request per
+                                      way, acks, the control's read responses
+ilx_em_upd_probe   ilx_em_upd         probe compare per way, decision flags
 ilx_em_upd_search  ilx_em_upd         breadth-first search for inserts and drains
 ilx_em_upd_move    ilx_em_upd_search  move sequencer: the path from its empty end
 ilx_em_upd_drain   ilx_em_upd         EM_REHASH: drained-way scan, seed load
@@ -325,7 +328,10 @@ Checkers (``rtl/checkers/``)
 * upd: E2 at every probe (at most one readable row holds the key, two only
   inside a move); no write to a way during a seed load or its quiet window;
   the epoch advances only at the ack of a change, by one; the filter is
-  active only inside a flush.
+  active only inside a flush; every request at a way port held until
+  acked.
+* upd ports: the control's request held until acked; an ack goes to one
+  requester.
 * upd search: writes of a path in order; a drain writes its way only with the
   final clear; requests held until acked.
 * top: credits cover the pipe and the result FIFO, so a result push always
