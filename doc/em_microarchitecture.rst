@@ -27,16 +27,17 @@ ilx_em_pipe        ilx_em_top         intake, credits, reserved-cycle ready, the
                                       bits) and their update ports, correction,
                                       five compares, flush filter, select, ECC
                                       events
-ilx_em_upd         ilx_em_top         commands in order: probe, row clear and
+ilx_em_upd         ilx_em_top         update engine: control and search
+ilx_em_upd_ctrl    ilx_em_upd         commands in order: probe, row clear and
                                       read, init sweep; epoch, filter, entry
                                       counts, completions
-ilx_em_upd_ports   ilx_em_upd         way ports: control or search request per
+ilx_em_upd_ports   ilx_em_upd_ctrl    way ports: control or search request per
                                       way, acks, the control's read responses
-ilx_em_upd_probe   ilx_em_upd         probe compare per way, decision flags
+ilx_em_upd_probe   ilx_em_upd_ctrl    probe compare per way, decision flags
+ilx_em_upd_drain   ilx_em_upd_ctrl    EM_REHASH: drained-way scan, seed load
+ilx_em_upd_flush   ilx_em_upd_ctrl    EM_FLUSH: filter start, scans, clear queues
 ilx_em_upd_search  ilx_em_upd         breadth-first search for inserts and drains
 ilx_em_upd_move    ilx_em_upd_search  move sequencer: the path from its empty end
-ilx_em_upd_drain   ilx_em_upd         EM_REHASH: drained-way scan, seed load
-ilx_em_upd_flush   ilx_em_upd         EM_FLUSH: filter start, scans, clear queues
 ilx_em_regs        ilx_em_top         command FIFO (as ``ilx_regs``: 16 beats,
                                       tlast beside it), completion FIFO, ECC logs
                                       (``ilx_regs_ecc_log``), counters, irq

@@ -27,6 +27,7 @@ rtl/em/ilx_em_upd_drain.sv
 rtl/em/ilx_em_upd_flush.sv
 rtl/em/ilx_em_upd_ports.sv
 rtl/em/ilx_em_upd_probe.sv
+rtl/em/ilx_em_upd_ctrl.sv
 rtl/em/ilx_em_upd.sv
 rtl/em/ilx_em_regs_framer.sv
 rtl/em/ilx_em_regs_apb.sv

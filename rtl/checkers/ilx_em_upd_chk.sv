@@ -204,7 +204,7 @@ module ilx_em_upd_chk
 endmodule
 // verilator lint_on SYNCASYNCNET
 
-bind ilx_em_upd ilx_em_upd_chk #(
+bind ilx_em_upd_ctrl ilx_em_upd_chk #(
     .EM_ROWS(EM_ROWS),
     .WAYS   (WAYS)
 ) u_upd_chk (
