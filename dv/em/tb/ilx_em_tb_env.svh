@@ -251,6 +251,10 @@ class em_env;
   bit check_phase;  // PHASE_EXT 1: ready low only after a phase pulse
   bit phase_prev;
   int unsigned accept_target = 63;  // keys per 64 cycles
+  // CONTROL.SLOT_RATIO in force: the build's reset value, or +SLOT_RATIO=N written after
+  // each init, or a test's own write (set_slot_ratio).
+  int unsigned slot_ratio = TB_SLOT_RATIO;
+  int unsigned ratio_arg;
 
   function new(virtual ilx_em_tb_if vif);
     this.vif = vif;
@@ -372,9 +376,23 @@ class em_env;
     end while (st[0] !== 1'b1);
     init_done = 1;
     tb_cover("init_done");
+    slot_ratio = TB_SLOT_RATIO;  // CONTROL's reset value
+    if (ratio_arg != 0) set_slot_ratio(ratio_arg);
+  endtask
+
+  // CONTROL.SLOT_RATIO at run time (PHASE_EXT 0), read back.
+  task set_slot_ratio(int unsigned ratio, bit phase_ext = 0);
+    logic [31:0] value = 32'(ratio) | (32'(phase_ext) << 16);
+    apb.wr(REG_CONTROL, value);
+    expect_reg(REG_CONTROL, value, "CONTROL after the SLOT_RATIO write");
+    slot_ratio = ratio;
+    tb_cover($sformatf("ratio_%0d", ratio));
+    if (phase_ext) tb_cover("phase_ext");
   endtask
 
   task start();
+    if ($value$plusargs("SLOT_RATIO=%d", ratio_arg) && (ratio_arg < 16 || ratio_arg > 256))
+      tb_error($sformatf("+SLOT_RATIO=%0d is outside 16..256", ratio_arg));
     vif.rst_ni = 1'b1;
     #(1ps);
     vif.rst_ni = 1'b0;

@@ -80,7 +80,7 @@ package em_ecc_fifos_pkg;
       env.host.cpl_hold = 1;
       fifo_mon.accesses.delete();
       for (int i = 0; i < 3; i++) queued.push_back(env.host.row_cmd(0, 2, i));
-      env.wait_cycles(TB_SLOT_RATIO * 20);
+      env.wait_cycles(env.slot_ratio * 20);
       word = last_write(cpl_path, was_read);
       if (word < 0) tb_error("no completion FIFO write seen");
       else begin

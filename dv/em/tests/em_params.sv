@@ -1,6 +1,6 @@
 // Parameter range: the 16K-row build (load to 67.5% with insert times, one rehash),
-// EM_SEARCH at its ends (first TABLE_FULL and its read count), SLOT_RATIO 16 and 256
-// (acceptance), and the slot phase input (PHASE_EXT 1) against the own counter.
+// EM_SEARCH at its ends (first TABLE_FULL and its read count), SLOT_RATIO 16 and 256 as
+// CONTROL writes (acceptance), and the slot phase input (PHASE_EXT 1).
 package em_params_pkg;
   import ilx_pkg::*;
   import ilx_em_pkg::*;
@@ -56,12 +56,15 @@ package em_params_pkg;
   endclass
 
   class em_params_ratio_test extends em_intake_test;
-    function new(string name);
+    int unsigned ratio;
+
+    function new(string name, int unsigned ratio);
       super.new(name);
+      this.ratio = ratio;
     endfunction
 
     virtual task run();
-      tb_cover($sformatf("ratio_%0d", TB_SLOT_RATIO));
+      env.set_slot_ratio(ratio);
       super.run();
     endtask
   endclass
@@ -77,10 +80,8 @@ package em_params_pkg;
       env.drive_phase = 1;
       env.phase_ratio = 64;
       env.phase_count = 17;
-      env.apb.wr(REG_CONTROL, 32'(1 << 16) | 32'(TB_SLOT_RATIO));
-      env.expect_reg(REG_CONTROL, 32'(1 << 16) | 32'(TB_SLOT_RATIO), "CONTROL with PHASE_EXT");
+      env.set_slot_ratio(env.slot_ratio, 1);
       env.check_phase = 1;
-      tb_cover("phase_ext");
       super.run();
     endtask
   endclass
@@ -88,7 +89,7 @@ package em_params_pkg;
   em_params_16k_test em_params_16k_inst = new();
   em_params_search_test em_params_search16_inst = new("em_params_search16");
   em_params_search_test em_params_search256_inst = new("em_params_search256");
-  em_params_ratio_test em_params_ratio16_inst = new("em_params_ratio16");
-  em_params_ratio_test em_params_ratio256_inst = new("em_params_ratio256");
+  em_params_ratio_test em_params_ratio16_inst = new("em_params_ratio16", 16);
+  em_params_ratio_test em_params_ratio256_inst = new("em_params_ratio256", 256);
   em_params_phase_ext_test em_params_phase_ext_inst = new();
 endpackage

@@ -137,7 +137,7 @@ package em_perf_pkg;
               table_gen.count_labels,
               table_gen.digest()
               ));
-      if (TB_EM_ROWS != EM_MAX_ROWS || TB_SLOT_RATIO != 64)
+      if (TB_EM_ROWS != EM_MAX_ROWS || env.slot_ratio != 64)
         tb_info("not the 16K build at SLOT_RATIO 64: figures are not the targets' conditions");
       fork
         watch_keys();

@@ -29,7 +29,7 @@ package em_regs_pkg;
       env.expect_reg(REG_PARAM_ROWS, TB_EM_ROWS, "PARAM_ROWS");
       env.expect_reg(REG_PARAM_EM, {7'd0, 9'(TB_EM_SEARCH), 8'(TB_OUT_CREDITS), 8'(EM_WAYS)},
                      "PARAM_EM");
-      env.expect_reg(REG_CONTROL, 32'(TB_SLOT_RATIO), "CONTROL after reset");
+      env.expect_reg(REG_CONTROL, 32'(env.slot_ratio), "CONTROL after reset");
       env.expect_reg(REG_STATUS, 32'h9, "STATUS idle (init done, command path empty)", 32'hF);
       env.expect_reg(REG_EPOCH, 0, "EPOCH after reset");
       env.expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after reset");
@@ -43,12 +43,12 @@ package em_regs_pkg;
       expect_err(1, REG_CONTROL, 32'd64, 4'h3, "pstrb");
       expect_err(1, REG_CONTROL, 32'd15, 4'hF, "ratio_15");
       expect_err(1, REG_CONTROL, 32'd257, 4'hF, "ratio_257");
-      env.expect_reg(REG_CONTROL, 32'(TB_SLOT_RATIO), "CONTROL after refused writes");
+      env.expect_reg(REG_CONTROL, 32'(env.slot_ratio), "CONTROL after refused writes");
       env.apb.wr(REG_CONTROL, 32'd16);
       env.expect_reg(REG_CONTROL, 32'd16, "CONTROL = 16");
       env.apb.wr(REG_CONTROL, 32'd256);
       env.expect_reg(REG_CONTROL, 32'd256, "CONTROL = 256");
-      env.apb.wr(REG_CONTROL, 32'(TB_SLOT_RATIO));
+      env.apb.wr(REG_CONTROL, 32'(env.slot_ratio));
       // Traffic, then counters.
       env.keys.enabled = 1;
       env.keys.gap_pct = 20;

@@ -31,7 +31,7 @@ package em_reset_rehash_pkg;
       env.wait_idle();
       env.keys.gap_pct = 0;
       c = env.host.rehash(0, 64'h1111_2222_3333_4444);
-      env.wait_cycles(TB_SLOT_RATIO * 300);  // in mid-drain
+      env.wait_cycles(env.slot_ratio * 300);  // in mid-drain
       if (c.done) tb_error("rehash done before the reset meant to interrupt it");
       env.reset();
       tb_cover("reset_mid_drain");
