@@ -121,6 +121,7 @@ class em_scoreboard;
     obs = f.accept_cycle + 2;
     if (f.key.kind == EM_KIND_RESERVED) begin
       n_bad_kind++;
+      tb_cover("bad_kind");
       if (r.hit !== 1'b0 || r.errors.bad_kind !== 1'b1 || r.errors.ecc !== 1'b0 ||
           r.next_hop != '0 || r.data != '0)
         tb_error($sformatf(
@@ -187,6 +188,9 @@ class em_scoreboard;
       exp_data = '0;
     end
     if (r.hit) n_hits++;
+    // Test-plan points: a checked hit per kind, a checked miss.
+    if (!lenient_ok && r.hit === exp_hit && r.next_hop == exp_nh)
+      tb_cover(exp_hit ? $sformatf("hit_kind_%0d", f.hkey.kind) : "miss");
     if (r.errors.ecc) n_ecc++;
     // A result damaged in the result FIFO keeps its place: tag, epoch, bad_kind as read;
     // ecc 1, hit 0, payload 0.

@@ -13,6 +13,8 @@ package em_smoke_pkg;
           "hit_kind_0",
           "hit_kind_1",
           "hit_kind_2",
+          "miss",
+          "bad_kind",
           "masked_value_equal",
           "rows_equal"
       };
@@ -34,7 +36,6 @@ package em_smoke_pkg;
       env.wait_cycles(200);
       foreach (keys[i]) begin
         env.insert(keys[i], 20'h100 + 20'(i), 12'h10 + 12'(i), c);
-        tb_cover($sformatf("hit_kind_%0d", i));
       end
       env.wait_cycles(300);
       // The IPv4 key with value bits [95:0] set names the same entry: REPLACED.
