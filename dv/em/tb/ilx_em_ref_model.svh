@@ -63,6 +63,7 @@ class em_ref_model;
   em_node_t last_path[$];  // p (empty end) first, level-1 node last
   int last_reads;
   int total_moves;
+  int drain_deep_moves;  // drained entries whose path moved other entries first
   int ecc_stops;
 
   function new(int unsigned rows_n, int unsigned search_max);
@@ -573,6 +574,7 @@ class em_ref_model;
       end
       write_row(way, r, '0);
       total_moves += chain.size() - 2;
+      if (chain.size() > 2) drain_deep_moves++;
       moved++;
     end
     set_seed(way, seed);

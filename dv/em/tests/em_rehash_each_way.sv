@@ -33,7 +33,7 @@ package em_rehash_each_way_pkg;
         c = env.host.rehash(w, seed);
         env.wait_done(c, 4_000_000);
         if (c.status() == EM_ST_OK) tb_cover($sformatf("rehash_ok_way%0d", w));
-        if (env.model.total_moves > 0) tb_cover("drain_move_depth_ge_2");
+        if (env.model.drain_deep_moves > 0) tb_cover("drain_move_depth_ge_2");
         tb_metric($sformatf("em_rehash_way%0d_cycles", w), c.duration(), "info");
         tb_metric($sformatf("em_rehash_way%0d_moved", w), held, "info");
         env.expect_seeds($sformatf("after the rehash of way %0d", w));
