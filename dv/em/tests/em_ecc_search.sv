@@ -26,9 +26,11 @@ package em_ecc_search_pkg;
         int pick = -1;
         if (!env.find_mover(1, 4, 3000, k, path, nodes)) break;
         env.model.rows_of(k, rows);
-        // A row the search reads (depth 2 or more), not a candidate of k.
+        // A row the search reads (depth 2 or more, before the empty node), not a candidate
+        // of k.
         foreach (nodes[i]) begin
           bit probe_row = 0;
+          if (nodes[i] == path[0]) break;
           if (nodes[i].depth < 2) continue;
           foreach (rows[w]) if (nodes[i].way == w && nodes[i].row == rows[w]) probe_row = 1;
           if (!probe_row && env.model.img[nodes[i].way][nodes[i].row].valid) begin
