@@ -59,7 +59,8 @@ class em_scoreboard;
     unsure = 0;
     foreach (host.flushes[i]) begin
       if (host.flushes[i].kind != k.kind || host.flushes[i].table_id != k.table_id) continue;
-      if (e < host.flushes[i].epoch) continue;
+      // Commands are serial: only keys observed at the flush's own epoch can meet its filter.
+      if (e != host.flushes[i].epoch) continue;
       if (host.flushes[i].done_cycle == 0 || host.flushes[i].done_cycle > cycle) begin
         if (host.flushes[i].done_cycle != 0 && host.flushes[i].done_cycle < cycle + 64) unsure = 1;
         return 1;
