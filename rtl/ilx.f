@@ -35,17 +35,20 @@ rtl/ilx_lpm_vrf_stage.sv
 rtl/common/ilx_ram_1r1w.sv
 rtl/common/ilx_ram_sp_ecc.sv
 rtl/ilx_regs.sv
+rtl/common/ilx_regs_apb_core.sv
 rtl/ilx_regs_apb.sv
-rtl/ilx_regs_counters.sv
+rtl/common/ilx_regs_counters.sv
 rtl/ilx_regs_cpl_merge.sv
 rtl/common/ilx_regs_ecc_log.sv
+rtl/common/ilx_cmd_framer.sv
 rtl/ilx_regs_framer.sv
-rtl/ilx_regs_queue.sv
-rtl/ilx_regs_rr_arb.sv
+rtl/common/ilx_regs_queue.sv
+rtl/common/ilx_regs_rr_arb.sv
 rtl/common/ilx_rst_sync.sv
 rtl/common/ilx_secded_cor.sv
 rtl/common/ilx_secded_enc.sv
 rtl/common/ilx_secded_syn.sv
+rtl/common/ilx_slot_gen.sv
 rtl/ilx_top.sv
 rtl/checkers/ilx_acl_bucket_chk.sv
 rtl/checkers/ilx_acl_pipe_chk.sv
@@ -59,4 +62,5 @@ rtl/checkers/ilx_key_chk.sv
 rtl/checkers/ilx_lpm_pipe_chk.sv
 rtl/checkers/ilx_lpm_upd_chk.sv
 rtl/checkers/ilx_regs_chk.sv
+rtl/checkers/ilx_slot_gen_chk.sv
 rtl/checkers/ilx_top_chk.sv
