@@ -4,13 +4,12 @@
 # `formal` among the goals the proofs join the runs' list, ordered by time with them.
 # A job leaves <id>.log, <id>.rc and <id>.time (wall seconds) in $(JOB_DIR); a run whose
 # build failed fails. Job ids: build.unit.<unit>.<build>, unit.<unit>.<build>,
-# build.dv.<build>, dv.<test>@<seed>, formal.<proof>, mutant.<id>.
+# build.dv.<build>, dv.<test>@<seed> (ilx_top), build.em.<build>, em.<test>@<seed>
+# (ilx_em_top, dv/em), formal.<proof>, mutant.<id>.
 TEST_DIR := $(abspath $(BUILD))/test
 JOB_DIR := $(TEST_DIR)/jobs
 RUN_TIMES := dv/run_times.txt
-# The exact-match block's tests (dv/em, dv/unit/em_*) are left out: they need its RTL, which
-# is not in this repository yet.
-TEST_DIRS ?= $(filter-out dv/unit/em_%,$(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))) dv
+TEST_DIRS ?= $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile)) dv dv/em
 TEST_UNITS := $(patsubst dv/unit/%,%,$(filter dv/unit/%,$(TEST_DIRS)))
 sub_make := $(MAKE) -s --no-print-directory
 query := MAKEFLAGS= $(MAKE) -s --no-print-directory
@@ -22,10 +21,12 @@ ifneq ($(filter all test formal mutants run-times,$(or $(MAKECMDGOALS),all)),)
 UNIT_RUNS := $(foreach u,$(TEST_UNITS),$(addprefix unit.$u.,\
                $(shell $(query) -C dv/unit/$u builds BUILD_DIR=$(TEST_DIR)/unit/$u)))
 DV_RUN_BUILDS := $(if $(filter dv,$(TEST_DIRS)),$(shell $(query) -C dv runs BUILD_DIR=$(TEST_DIR)/dv))
+EM_RUN_BUILDS := $(if $(filter dv/em,$(TEST_DIRS)),$(shell $(query) -C dv/em runs BUILD_DIR=$(TEST_DIR)/em))
 PROOFS := $(shell $(query) -C formal proofs)
 endif
 DV_RUNS := $(foreach rb,$(DV_RUN_BUILDS),dv.$(firstword $(subst :, ,$(rb))))
-TEST_RUNS := $(UNIT_RUNS) $(DV_RUNS)
+EM_RUNS := $(foreach rb,$(EM_RUN_BUILDS),em.$(firstword $(subst :, ,$(rb))))
+TEST_RUNS := $(UNIT_RUNS) $(DV_RUNS) $(EM_RUNS)
 PROOF_JOBS := $(addprefix formal.,$(PROOFS))
 # Builds by own time plus longest run, then runs and proofs by time (60 s for a job that the
 # table lacks). $1: "<run>:<build>" pairs, $2: jobs without a build.
@@ -38,7 +39,8 @@ $(shell printf '%s %s\n' $(subst :, ,$1) $(foreach j,$2,$j -) | awk -v table=$(R
   END { for (b in prio) print 0, prio[b], b }' | sort -k1,1n -k2,2nr -k3,3 | cut -d' ' -f3)
 endef
 TEST_PAIRS := $(foreach j,$(UNIT_RUNS),$j:build.$j) \
-              $(foreach rb,$(DV_RUN_BUILDS),dv.$(firstword $(subst :, ,$(rb))):build.dv.$(lastword $(subst :, ,$(rb))))
+              $(foreach rb,$(DV_RUN_BUILDS),dv.$(firstword $(subst :, ,$(rb))):build.dv.$(lastword $(subst :, ,$(rb)))) \
+              $(foreach rb,$(EM_RUN_BUILDS),em.$(firstword $(subst :, ,$(rb))):build.em.$(lastword $(subst :, ,$(rb))))
 TEST_SCHEDULE := $(call order_jobs,$(TEST_PAIRS),$(if $(filter formal,$(MAKECMDGOALS)),$(PROOF_JOBS)))
 FORMAL_SCHEDULE := $(if $(filter test,$(MAKECMDGOALS)),$(TEST_SCHEDULE),$(call order_jobs,,$(PROOF_JOBS)))
 
@@ -66,6 +68,13 @@ $(JOB_DIR)/dv.%.rc: FORCE
 $(foreach rb,$(DV_RUN_BUILDS),$(eval build_of.dv.$(firstword $(subst :, ,$(rb))) := \
   build.dv.$(lastword $(subst :, ,$(rb)))))
 $(foreach r,$(DV_RUNS),$(eval $(JOB_DIR)/$r.rc: $(JOB_DIR)/$(build_of.$r).rc))
+$(JOB_DIR)/build.em.%.rc: FORCE
+	+@$(call job,build.em.$*,$(sub_make) -C dv/em build.$* BUILD_DIR=$(TEST_DIR)/em)
+$(JOB_DIR)/em.%.rc: FORCE
+	+@$(call job,em.$*,$(sub_make) -C dv/em run.$* BUILD_DIR=$(TEST_DIR)/em,$(build_of.em.$*))
+$(foreach rb,$(EM_RUN_BUILDS),$(eval build_of.em.$(firstword $(subst :, ,$(rb))) := \
+  build.em.$(lastword $(subst :, ,$(rb)))))
+$(foreach r,$(EM_RUNS),$(eval $(JOB_DIR)/$r.rc: $(JOB_DIR)/$(build_of.$r).rc))
 $(JOB_DIR)/formal.%.rc: FORCE
 	+@$(call job,formal.$*,$(sub_make) -C formal $* BUILD_DIR=$(abspath $(BUILD))/formal)
 
@@ -109,12 +118,12 @@ test: $(TEST_SCHEDULE:%=$(JOB_DIR)/%.rc)
 	      awk '{p += $$1; f += $$3; n++} END {if (n) print p " passed, " f " failed"}'); \
 	    res=FAIL; case "$$rc $$counts" in "0 "*" 0 failed") res=PASS;; esac; \
 	    echo "$$res dv/unit/$$u $$b: $${counts:-no summary} ($$secs s)";; \
-	  dv.*) r=$${id#dv.}; t=$${r%@*}; dat=$(TEST_DIR)/dv/logs/$$r.dat; \
-	    [ -f $(TEST_DIR)/dv/logs/$$r.log ] && log=$(TEST_DIR)/dv/logs/$$r.log; \
-	    if [ "$$rc" = 0 ] && [ "$$(cat $(TEST_DIR)/dv/logs/$$r.res 2>/dev/null)" = PASS ]; then res=PASS; \
+	  dv.*|em.*) d=$${id%%.*}; r=$${id#*.}; t=$${r%@*}; logs=$(TEST_DIR)/$$d/logs; dat=$$logs/$$r.dat; \
+	    [ -f $$logs/$$r.log ] && log=$$logs/$$r.log; \
+	    if [ "$$rc" = 0 ] && [ "$$(cat $$logs/$$r.res 2>/dev/null)" = PASS ]; then res=PASS; \
 	    elif grep -q "^$$t\b" $(KNOWN_FAILURES); then res=KNOWN; \
 	      echo "known failure: $$r ($$(grep "^$$t\b" $(KNOWN_FAILURES) | cut -d' ' -f2-))"; \
-	    else res=FAIL; echo "FAIL dv $$r ($$secs s)"; fi;; \
+	    else res=FAIL; echo "FAIL $$d $$r ($$secs s)"; fi;; \
 	  esac; \
 	  echo "$$id $$res $$dat" >> $(TEST_DIR)/runs.txt; \
 	  case $$res in \
@@ -123,7 +132,7 @@ test: $(TEST_SCHEDULE:%=$(JOB_DIR)/%.rc)
 	    *) failed=$$((failed + 1)); echo "  log $$log"; grep -E "FAIL|Error|error" $$log | head -10;; \
 	  esac; \
 	done; \
-	echo "top level: $(words $(DV_RUNS)) runs; known failures: $$known"; \
+	echo "top level: $(words $(DV_RUNS)) runs of ilx_top, $(words $(EM_RUNS)) of ilx_em_top; known failures: $$known"; \
 	echo "$$passed passed, $$failed failed" | tee $(TEST_DIR)/result.txt; \
 	[ $$failed = 0 ]
 
@@ -138,7 +147,7 @@ run-times:
 	   for f in $(JOB_DIR)/*.time; do \
 	     id=$$(basename $$f .time); cpu=; \
 	     [ -f $(JOB_DIR)/$$id.cpu ] && cpu=$$(awk 'END {printf "%d", $$2 + $$3}' $(JOB_DIR)/$$id.cpu); \
-	     [ -z "$$cpu" ] && cpu=$$(cat $(JOB_DIR)/$$id.log $(TEST_DIR)/dv/logs/$${id#dv.}.log 2>/dev/null | \
+	     [ -z "$$cpu" ] && cpu=$$(cat $(JOB_DIR)/$$id.log $(TEST_DIR)/$${id%%.*}/logs/$${id#*.}.log 2>/dev/null | \
 	       sed -n 's/.*Verilator: cpu \([0-9.]*\) s.*/\1/p' | awk '{s += $$1} END {if (NR) printf "%d", s}'); \
 	     echo "$$id $${cpu:-$$(cat $$f)}"; \
 	   done | sort; \
