@@ -17,11 +17,19 @@ MODELS := dv/models/ilx_sram_fault_pkg.sv \
 MACRO_LIBS := $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib \
                                 $(PLATFORM_DIR)/lib/NLDM/fakeregfile_*.lib))
 
-# Shipped builds: default parameters and the reduced layout build.
-BUILDS := default reduced
+# Shipped builds: default parameters and the reduced layout build; the exact-match block
+# (ilx_em_top, rtl/ilx_em.f) at its default size and at 1K rows, as em_<build>.
+BUILDS := default reduced em_default em_reduced
 PARAMS_default :=
 PARAMS_reduced := $(REDUCED_PARAMS)
+PARAMS_em_default :=
+PARAMS_em_reduced := EM_ROWS=1024
 gparams = $(addprefix -G,$(PARAMS_$(1)))
+EM_RTL_F := rtl/ilx_em.f
+EM_RTL_SYNTH := $(filter-out rtl/checkers/%,$(filter %.sv,$(shell sed 's|//.*||' $(EM_RTL_F))))
+top_of = $(if $(filter em_%,$1),ilx_em_top,$(TOP))
+rtl_f_of = $(if $(filter em_%,$1),$(EM_RTL_F),$(RTL_F))
+rtl_synth_of = $(if $(filter em_%,$1),$(EM_RTL_SYNTH),$(RTL_SYNTH))
 
 # Wide constant-bound loops (allocator summaries) unroll past Yosys' default.
 SLANG_SYNTH_OPTS := --unroll-limit=1000000
@@ -49,14 +57,14 @@ lint: $(LINT_STAMPS)
 $(BUILD)/lint/%.verilator: FORCE
 	@mkdir -p $(@D)
 	@echo "lint verilator $*"
-	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) $(call gparams,$*) \
-	  -f $(RTL_F) $(MODELS) > $@.log 2>&1 || { cat $@.log; exit 1; }
+	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $(call top_of,$*) $(call gparams,$*) \
+	  -f $(call rtl_f_of,$*) $(MODELS) > $@.log 2>&1 || { cat $@.log; exit 1; }
 	@touch $@
 
 $(BUILD)/lint/%.slang: FORCE
 	@mkdir -p $(@D)
 	@echo "lint slang $*"
-	@$(SLANG) -Werror --top $(TOP) $(call gparams,$*) -f $(RTL_F) $(MODELS) > $@.log 2>&1 || \
+	@$(SLANG) -Werror --top $(call top_of,$*) $(call gparams,$*) -f $(call rtl_f_of,$*) $(MODELS) > $@.log 2>&1 || \
 	  { cat $@.log; exit 1; }
 	@touch $@
 
@@ -86,8 +94,9 @@ $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(@D)
 	@echo "elab $*"
 	@$(YOSYS) -l $(BUILD)/elab/$*.log -p "$(foreach l,$(MACRO_LIBS),read_liberty -lib $(l);) \
-	  read_slang -D SYNTHESIS $(SLANG_SYNTH_OPTS) --top $(TOP) $(call gparams,$*) $(RTL_SYNTH); \
-	  hierarchy -check -top $(TOP); proc; \
+	  read_slang -D SYNTHESIS $(SLANG_SYNTH_OPTS) --top $(call top_of,$*) $(call gparams,$*) \
+	    $(call rtl_synth_of,$*); \
+	  hierarchy -check -top $(call top_of,$*); proc; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  check -assert" > /dev/null || { tail -40 $(BUILD)/elab/$*.log; exit 1; }
 	@grep -q "Found and reported 0 problems" $(BUILD)/elab/$*.log || \
