@@ -121,6 +121,7 @@ make pnr                         # stock OpenROAD flow, unit by unit at the redu
 make gls                         # reduced netlist in Icarus: smoke test, and from X through reset (not in CI)
 make gls_rtl                     # the same smoke test on the RTL (Verilator)
 make -C dv perf                  # full-size table load and churn (long; not in CI)
+make -C dv/em perf               # exact-match block at 16K rows: synthetic table, rehashes, insert times (not in CI)
 ```
 
 `make test` runs every unit testbench and the top-level suite (`dv/Makefile`) with assertions on,
@@ -436,21 +437,20 @@ reports without failing `make test`.
 - **`rtl/ilx_lpm_upd_ctrl.sv` has 628 lines of logic**, past the split at about 600.
 - **The harness `syn/ilx_result_stage_fifo.sv` repeats ilx_top's 12-line result merge**; a change
   there must be made in both.
-- **The exact-match companion block (`ilx_em_top`) has no RTL here yet**: the repository holds
-  its interface and microarchitecture (`doc/em_interface.rst`, `doc/em_microarchitecture.rst`,
-  plan review rows X1 to X8), its type package `rtl/em/ilx_em_pkg.sv` (no module of the block),
-  its register header, and its reference model, testbench and tests (`dv/em/`, the hash unit
-  test `dv/unit/em_hash/`, the joint test with ilx_top `dv/em/joint/`). The tests build only
-  with the block's RTL, so `make test` leaves them out (`dv/test.mk`) and none has run in this
-  repository. Known faults in the tests themselves: `em_ecc_fifos` goes on when the command it
-  damages was held outside the command FIFO's RAM (it should stop), and `em_table_full`
-  requires a cover point that its 40 extra inserts need not reach; `em_ecc_midpath`'s expected
-  outcome (ECC_ERROR with nothing written for a re-read made uncorrectable after its first
-  read) is unconfirmed. The joint test needs `slot_phase_o` on ilx_top, which it does not have
-  yet. The interface also leaves open: which way and row an ECC_ERROR names when several
-  candidates are uncorrectable, the fields a row command returns for an empty row, whether a
-  drain's count includes the entry it was moving when an ECC stop came, and the ENTRIES counts
-  after clearing an uncorrectable row.
+- **The exact-match block's suite (`dv/em/`) stops at two RTL checker assertions**: `make test`
+  runs it (29 runs at 1K rows: builds `small`, `search16`, `search256`; SLOT_RATIO 16 and 256
+  are CONTROL writes at run time) and `make -C dv/em perf` its 16K runs (`em_perf`,
+  `em_load_targets`, `em_params_16k`). 20 of the 29 runs stop at the first insert that searches,
+  at the search checker's request-hold assertion, and are listed in `dv/known_failures.txt`;
+  with RTL assertions off (`+NO_RTL_ASSERTIONS`) all 29 pass against the reference model. The
+  Verilator -Wall lint of `ilx_em_top` (`make lint`, `em_default` and `em_reduced`) fails on two
+  warnings in `rtl/em/ilx_em_top.sv` (an unused signal, and a combinational loop through the way
+  acks that Yosys elab does not find). The joint test with ilx_top (`dv/em/joint/`) needs
+  `slot_phase_o` on ilx_top, which it does not have yet, and is not in `make test`. The interface
+  also leaves open: which way and row an ECC_ERROR names when several candidates are
+  uncorrectable, the fields a row command returns for an empty row, whether a drain's count
+  includes the entry it was moving when an ECC stop came, and the ENTRIES counts after clearing
+  an uncorrectable row.
 - **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
   (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
   Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
