@@ -47,7 +47,9 @@ package em_ecc_midpath_pkg;
                ));
     endtask
 
-    // One case: `after_copy` 0 fails the first re-read, 1 the second.
+    // One case: `after_copy` 0 fails the first re-read, 1 the second. Expected outcomes are
+    // the interface's ECC cases: before the first copy of a path ECC_ERROR with nothing
+    // written; after a copy the copied entry's source cleared, then ECC_ERROR.
     task one_case(bit after_copy, output bit built);
       em_cmd c;
       ilx_em_hkey_t k;
