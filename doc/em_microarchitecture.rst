@@ -24,13 +24,17 @@ ilx_em_upd     commands in order: probe, breadth-first search, move
                init sweep; epoch, filter, entry counts, completions
 ilx_em_regs    APB4 map, command FIFO (as ``ilx_regs``: 16 beats, tlast
                beside it), framer and field checks, completion FIFO, ECC logs
-               (``ilx_regs_ecc_log``), counters, irq
+               (``ilx_regs_ecc_log``), counters, irq; framing, APB access
+               rules and counters shared with ``ilx_regs`` (below)
 ilx_slot_gen   shared with ``ilx_top`` (taken out of ``ilx_commit``): own
                counter or ``slot_phase_i``; reserved cycle from a flop
 ============== ==============================================================
 
 ``ilx_em_upd`` may be split by its designer (for example control, search,
-move sequencer, scans); the interfaces above stay.
+move sequencer, scans); the interfaces above stay. It is split into the
+control (``ilx_em_upd``), the drain scan (``ilx_em_upd_drain``), the flush
+scan (``ilx_em_upd_flush``) and the search with its move sequencer
+(``ilx_em_upd_search``, ``ilx_em_upd_move``).
 
 Parameters: ``ilx_em_top`` has EM_ROWS (checked 1K..16K, a power of two),
 EM_SEARCH (16..256), OUT_CREDITS and SLOT_RATIO_RESET, and always 5 ways.
@@ -52,7 +56,10 @@ Contracts
   observation cycle; a read's ``ilx_em_way_rsp_t`` EM_UPD_RD_LAT = 2 cycles
   later, corrected, through the lookup ECC path (its ECC event too). A new
   request may be presented in the cycle after ack. All five ports may be
-  acked in one slot.
+  acked in one slot. Inside ``ilx_em_upd`` the search's request takes a port
+  before the control's, except that a control request already presented and
+  not acked stays until its ack (a drain's scan read of way d, then the
+  search's clear of (d, r)).
 * ``upd_epoch_o`` and ``upd_pipe_filter_o`` come from flops that change only
   at the edge ending an ack cycle of the write that makes the change (the
   flush: of its first access). The pipe samples both in the observation
@@ -113,17 +120,28 @@ Hash unit
   (``hash_init_done_o``) before any key is accepted; the five reset seeds are
   expanded one after another. The expander's state and counters are reset.
 * Expander: state (s0, s1) in 128 flops; the state step has no add (XOR,
-  rotations, a shift): one step a cycle. Output ``rotl(s0 + s1, 17) + s0`` in
-  two registered stages, one 64-bit add each (estimated at about 1.4 ns at
-  the slow corner). One word a cycle: 8 warm-up steps, then 42 words
-  (3 per matrix row, row i gets words 3i..3i+2, bits j = 0..141); at 1K rows
-  only the first 10 rows (30 words). About 52 cycles per seed, 260 after
-  reset.
+  rotations, a shift): one step a cycle. ``s1 = seed + 0x9E37..`` is its own
+  registered stage. Output ``rotl(s0 + s1, 17) + s0`` in two registered
+  stages, one 64-bit add each (estimated at about 1.4 ns at the slow corner);
+  the word register then writes the matrix (fan-out to every row). One word a
+  cycle: 8 warm-up steps, then 42 words (3 per matrix row, row i gets words
+  3i..3i+2, bits j = 0..141); at 1K rows only the first 10 rows (30 words).
+  Take to done: 54 cycles at 16K rows, 42 at 1K; init 271 and 211 cycles
+  (unit test).
+* Seed load handshake: ready = init done, expander idle and no done this
+  cycle; taken on valid and ready; done is one cycle from a flop, in the
+  cycle after the last word's write edge, so the new matrix is in force for
+  keys hashed from the done cycle on. One load at a time.
 * Rows are written straight into the way's matrix: the way is empty, so keys
   hashed with a partly new matrix find nothing there either way. SEED[w]
   changes with done.
 * Lookup trees (70) take the intake key; engine trees (70) take the engine
   key. ``hash_pipe_rows_o`` and ``hash_upd_rsp_o`` are registered.
+* Synthesized alone at 16K rows (``make synth SYNTH_TOP=ilx_em_hash``,
+  ``RTL_SYNTH`` the two packages and the module; ASAP7 slow corner, before
+  placement, 500 ps port delays):
+  80,041 cells, worst setup slack 1,399 ps, on a lookup key bit through its
+  parity tree; the adds are not the worst paths.
 
 Update-port rule
 ----------------
@@ -261,11 +279,29 @@ row, no table), for every read with an error, lookup or engine. The result
 FIFO's event (RAM id 5) comes from ``ilx_em_top``; command and completion
 FIFOs (6, 7) and the log RAMs (8, 9) are in ``ilx_em_regs``.
 ``ilx_regs_ecc_log`` is used with 8 port sources and no table sources; its
-check that the log RAM ids follow the port sources fixes them at 8 and 9,
-which it gets from the exact-match package once that check takes its ids from
-parameters (a small change to the shared log). An uncorrectable candidate
+log RAM ids (8, 9) are parameters, checked to follow the port sources. An
+uncorrectable candidate
 with no readable match sets ``ecc`` in the result; with a readable match it
 does not.
+
+Command path and registers
+--------------------------
+
+::
+
+  cmd ─► command FIFO 16 x 256 (RAM id 6) ─► framer ─► queue (2) ─► ilx_em_upd
+         tlast store 16 x 1 (flops) ───────┘  opcode table, field checks,
+                                              value masked by kind
+  ilx_em_upd ─► completion FIFO 16 x 264 (RAM id 7) ─► beat, ecc = bit 88 ─► cpl
+
+A bad packet leaves the framer at its last beat as an ``ilx_em_cmd_t`` with
+``reject`` set, in order with the good ones. STATUS.cmd_empty also counts
+commands taken by the engine and not yet completed, so it never shows a gap
+between the queue and ``upd_busy_o``. Shared with ``ilx_regs`` (rtl/common/):
+``ilx_cmd_framer`` (beat count, tlast, continuation code, drop through tlast,
+ECC_ERROR), ``ilx_regs_apb_core`` (access rules, IRQ and ECC log registers at
+the common addresses), ``ilx_regs_counters``, ``ilx_regs_queue`` and the ECC
+log; each block keeps its own opcode table, decode and register map.
 
 Checkers (``rtl/checkers/``)
 ----------------------------
@@ -281,6 +317,10 @@ Checkers (``rtl/checkers/``)
   valid entries per way from the way ports' writes).
 * slot generator: at most one reserved cycle in any SLOT_RATIO window (own
   counter); reserved only in a cycle after ``slot_phase_i`` (phase input).
+* regs: tlast store in step with the command FIFO; a good command has an
+  opcode, a masked value and legal fields; an uncorrectable beat's packet
+  leaves ECC_ERROR; completions in command order with their command's opcode
+  and tag.
 * FIFOs and handshakes: as in ``ilx_top``.
 
 Proofs (SymbiYosys, small build: 3 ways x 4 rows, 8-bit keys, EM_SEARCH 8):
