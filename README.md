@@ -437,20 +437,17 @@ reports without failing `make test`.
 - **`rtl/ilx_lpm_upd_ctrl.sv` has 628 lines of logic**, past the split at about 600.
 - **The harness `syn/ilx_result_stage_fifo.sv` repeats ilx_top's 12-line result merge**; a change
   there must be made in both.
-- **The exact-match block's suite (`dv/em/`) stops at two RTL checker assertions**: `make test`
-  runs it (29 runs at 1K rows: builds `small`, `search16`, `search256`; SLOT_RATIO 16 and 256
-  are CONTROL writes at run time) and `make -C dv/em perf` its 16K runs (`em_perf`,
-  `em_load_targets`, `em_params_16k`). 20 of the 29 runs stop at the first insert that searches,
-  at the search checker's request-hold assertion, and are listed in `dv/known_failures.txt`;
-  with RTL assertions off (`+NO_RTL_ASSERTIONS`) all 29 pass against the reference model. The
-  Verilator -Wall lint of `ilx_em_top` (`make lint`, `em_default` and `em_reduced`) fails on two
-  warnings in `rtl/em/ilx_em_top.sv` (an unused signal, and a combinational loop through the way
-  acks that Yosys elab does not find). The joint test with ilx_top (`dv/em/joint/`) needs
-  `slot_phase_o` on ilx_top, which it does not have yet, and is not in `make test`. The interface
-  also leaves open: which way and row an ECC_ERROR names when several candidates are
-  uncorrectable, the fields a row command returns for an empty row, whether a drain's count
-  includes the entry it was moving when an ECC stop came, and the ENTRIES counts after clearing
-  an uncorrectable row.
+- **The exact-match block's lint fails**: the Verilator -Wall lint of `ilx_em_top` (`make lint`,
+  `em_default` and `em_reduced`) stops on two warnings in `rtl/em/ilx_em_top.sv`: an unused
+  signal, and a combinational loop through the way acks that Yosys elab does not find. Its
+  suite runs in `make test` (29 runs at 1K rows, builds `small`, `search16`, `search256`;
+  SLOT_RATIO 16 and 256 are CONTROL writes at run time); its 16K runs (`em_perf`,
+  `em_load_targets`, `em_params_16k`, `make -C dv/em perf`) have not been run on this RTL. The
+  joint test with ilx_top (`dv/em/joint/`) is not in `make test` and has not run. The interface
+  leaves open: which way and row an ECC_ERROR names when several candidates are uncorrectable,
+  the fields a row command returns for an empty row, whether a drain's count includes the entry
+  it was moving when an ECC stop came, and the ENTRIES counts after clearing an uncorrectable
+  row.
 - **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
   (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
   Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
