@@ -96,14 +96,14 @@ across units with layout parasitics; `fit_full` to its end.
 |---|---|
 | `rtl/` | RTL, `rtl/ilx.f` file list, `rtl/checkers/` bound assertion modules |
 | `dv/models/` | SRAM macro models with bit-flip control (`ilx_sram_fault_pkg`) |
-| `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, key intake credits, lookup pipe, route engine, allocator, commit and its slot-ratio clamp, ACL pipe, registers, command framer under queue stalls) |
+| `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, key intake credits, lookup pipe, route engine, allocator, commit and its slot-ratio clamp, the slot generator shared with the exact-match block, ACL pipe, registers, command framer under queue stalls) |
 | `dv/mutants/` | deliberate test bugs: the table of one-line RTL faults, the script that drew their lines, the runner, the quick form of the ACL pipe unit test |
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
 | `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
 | `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` and its layout harness (`ilx_result_stage_fifo`: the result stage feeding the result FIFO) |
 | `dv/gls/` | Icarus testbenches of the synthesized netlist: a smoke test at the ports, and from X through reset |
 | `sw/ilx_regs.h` | register header |
-| `doc/em_*.rst`, `rtl/em/ilx_em_pkg.sv`, `sw/ilx_em_regs.h`, `dv/em/`, `dv/unit/em_hash/` | the exact-match companion block: interface and microarchitecture (with test plan), its type package, register header, reference model, testbench and tests; its RTL is not in this repository yet (known issues) |
+| `doc/em_*.rst`, `rtl/em/ilx_em_pkg.sv`, `sw/ilx_em_regs.h`, `dv/em/`, `dv/unit/em_hash/` | the exact-match companion block: interface and microarchitecture (with test plan), its type package, register header, reference model, testbench and tests; of its RTL only the hash unit `rtl/em/ilx_em_hash.sv` and the shared slot generator `rtl/common/ilx_slot_gen.sv` are here yet (known issues) |
 
 ## Build and test
 
