@@ -107,18 +107,31 @@ std_libs = $(NLDM)/asap7sc7p5t_AO_RVT_$(1)_nldm_211120.lib.gz \
            $(NLDM)/asap7sc7p5t_SEQ_RVT_$(1)_nldm_220123.lib
 CORNER_LIB_WC := SS
 CORNER_LIB_BC := FF
-SYNTH_TOP ?= $(TOP)
+# Plain `make synth` runs both blocks at full size, one after the other (ilx_em_top in
+# $(BUILD)/synth_em); SYNTH_TOP=<module> with SYNTH_PARAMS runs one. Exact-match modules
+# (ilx_em_*) read its file list.
+EM_TOP := ilx_em_top
+EM_F := rtl/ilx_em.f
+# Listed files not yet present are left out: a top that needs one fails at hierarchy -check.
+EM_RTL_SYNTH := $(wildcard $(filter-out rtl/checkers/%,$(filter %.sv,$(shell sed 's|//.*||' $(EM_F)))))
+SYNTH_TOP ?=
 SYNTH_PARAMS ?=
 SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_RTL = $(if $(filter ilx_em_%,$(SYNTH_TOP)),$(EM_RTL_SYNTH),$(RTL_SYNTH))
 TIMING_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
                $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
                $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
 
+ifeq ($(SYNTH_TOP),)
+synth:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP)
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(EM_TOP) SYNTH_DIR=$(BUILD)/synth_em
+else
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth $(SYNTH_TOP) (log $(SYNTH_DIR)/yosys.log)"
 	@SYNTH_TOP=$(SYNTH_TOP) SYNTH_OUT=$(SYNTH_DIR) SYNTH_PARAMS="$(SYNTH_PARAMS)" \
-	  ABC_SCRIPT=$(ORFS_SCRIPTS)/abc_speed.script STD_LIBS="$(call std_libs,SS)" MACRO_LIBS="$(MACRO_LIBS)" RTL_FILES="$(RTL_SYNTH)" \
+	  ABC_SCRIPT=$(ORFS_SCRIPTS)/abc_speed.script STD_LIBS="$(call std_libs,SS)" MACRO_LIBS="$(MACRO_LIBS)" RTL_FILES="$(SYNTH_RTL)" \
 	  $(YOSYS) -q -l $(SYNTH_DIR)/yosys.log -c syn/synth.tcl
 	@echo "timing WC, BC (log $(SYNTH_DIR)/timing.log)"
 	@TIMING_LEFS="$(TIMING_LEFS)" WC_LIBS="$(call std_libs,SS) $(MACRO_LIBS)" \
@@ -143,6 +156,7 @@ synth:
 	  grep -q "^$$section" $(SYNTH_DIR)/report.txt || \
 	    { echo "synth report lacks '$$section'"; exit 1; }; \
 	done
+endif
 
 # --- gls: the reduced netlist in Icarus, a top-level smoke test and from X through reset --
 GLS_DIR ?= $(BUILD)/gls
@@ -193,7 +207,8 @@ gls_rtl:
 	  grep -q "^TEST gls_smoke PASSED" $(GLS_DIR)/rtl/smoke.log
 
 $(GLS_NETLIST):
-	@$(MAKE) --no-print-directory synth SYNTH_PARAMS="$(REDUCED_PARAMS)" SYNTH_DIR=$(GLS_DIR)/synth
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(REDUCED_PARAMS)" \
+	  SYNTH_DIR=$(GLS_DIR)/synth
 
 # --- pnr: the stock OpenROAD flow, unit by unit at the reduced sizes (syn/config.mk) --
 FLOW_HOME ?= /opt/orfs/flow

@@ -29,6 +29,7 @@ repair_timing -hold -skip_last_gasp
 slacks $report "after hold repair"
 close $report
 foreach corner {WC BC} {
-  report_checks -scenes $corner -path_delay max -format full -digits 1
-  report_checks -scenes $corner -path_delay min -format full -digits 1
+  # Net names show which register a path starts and ends at (mapped flops are unnamed).
+  report_checks -scenes $corner -path_delay max -format full -fields {net} -digits 1
+  report_checks -scenes $corner -path_delay min -format full -fields {net} -digits 1
 }
