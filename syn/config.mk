@@ -12,9 +12,18 @@ export PLATFORM = asap7
 # A unit is an RTL module, or a layout harness in syn/ that joins two of them across a path
 # that only the whole block holds.
 ILX_UNIT_SV := $(firstword $(wildcard $(ILX_SYN_DIR)$(ILX_UNIT).sv $(foreach d,rtl rtl/common rtl/em,$(ILX_REPO)/$d/$(ILX_UNIT).sv)))
-# Design files from rtl/ilx.f (bound checkers are simulation only), and the harness.
-export VERILOG_FILES = $(addprefix $(ILX_REPO)/,$(filter-out rtl/checkers/%,\
-  $(filter %.sv,$(shell sed 's|//.*||' $(ILX_REPO)/rtl/ilx.f)))) \
+# Exact-match units and harnesses (ilx_em_*) take rtl/ilx_em.f and EM_REDUCED_PARAMS, the
+# others rtl/ilx.f and REDUCED_PARAMS. Listed files not yet present are left out (a unit that
+# needs one then fails to link).
+ILX_EM_UNIT := $(filter ilx_em_%,$(ILX_UNIT))
+ILX_UNIT_F := $(if $(ILX_EM_UNIT),rtl/ilx_em.f,rtl/ilx.f)
+ILX_EM_OWN_PARAMS := $(EM_REDUCED_PARAMS_$(ILX_UNIT))  # a unit's own sizes replace the block's
+ILX_EM_PARAMS := $(ILX_EM_OWN_PARAMS) $(filter-out \
+  $(foreach p,$(ILX_EM_OWN_PARAMS),$(firstword $(subst =, ,$(p)))=%),$(EM_REDUCED_PARAMS))
+ILX_UNIT_REDUCED := $(if $(ILX_EM_UNIT),$(ILX_EM_PARAMS),$(REDUCED_PARAMS))
+# Design files from the file list (bound checkers are simulation only), and the harness.
+export VERILOG_FILES = $(wildcard $(addprefix $(ILX_REPO)/,$(filter-out rtl/checkers/%,\
+  $(filter %.sv,$(shell sed 's|//.*||' $(ILX_REPO)/$(ILX_UNIT_F)))))) \
   $(filter $(ILX_SYN_DIR)%,$(ILX_UNIT_SV))
 # The unit takes those reduced sizes that it declares as parameters.
 ILX_UNIT_PARAMS := $(shell sed -n 's/^ *parameter  *int  *unsigned  *\([A-Z_]*\) .*/\1/p' \
@@ -25,7 +34,7 @@ ILX_LEVEL0_DEPTH := $(patsubst NODE_DEPTH=%,%,$(filter NODE_DEPTH=%,$(REDUCED_PA
 ILX_SUB_PARAMS_ilx_lpm_node_stage = BANK_DEPTH=$(ILX_LEVEL0_DEPTH)
 ILX_SUB_PARAMS_ilx_alloc_pool = DEPTH=$(ILX_LEVEL0_DEPTH) SCRATCH_EN=1 \
   SCRATCH_BASE=$(shell echo $$(($(ILX_LEVEL0_DEPTH) - 64))) SCRATCH_ORDER=6
-export VERILOG_TOP_PARAMS = $(strip $(subst =, ,$(filter $(addsuffix =%,$(ILX_UNIT_PARAMS)),$(REDUCED_PARAMS)) \
+export VERILOG_TOP_PARAMS = $(strip $(subst =, ,$(filter $(addsuffix =%,$(ILX_UNIT_PARAMS)),$(ILX_UNIT_REDUCED)) \
   $(ILX_SUB_PARAMS_$(ILX_UNIT))))
 export SDC_FILE = $(ILX_SYN_DIR)constraints.sdc
 
