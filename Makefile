@@ -223,13 +223,20 @@ PNR_UNITS ?= ilx_key ilx_commit ilx_regs_ecc_log ilx_regs_framer ilx_regs_apb \
              ilx_regs_counters ilx_regs_cpl_merge ilx_acl_cut_stage ilx_acl_bucket ilx_lpm_vrf_stage \
              ilx_lpm_node_stage ilx_lpm_result_stage ilx_result_stage_fifo ilx_lpm_upd_ctrl \
              ilx_lpm_upd_node_copy ilx_lpm_upd_result_copy ilx_alloc_pool ilx_alloc_dfl
+# Exact-match units at EM_REDUCED_PARAMS (syn/reduced.mk): ilx_em_pipe (20 macros),
+# ilx_em_hash at 64 rows, ilx_em_regs. ilx_em_upd (45,489 cells even at EM_SEARCH 16) goes by
+# its sub-units: search with the move sequencer, drain and flush scans; its own control logic
+# has no module of its own yet, so it is timed by make synth only.
+EM_PNR_UNITS ?= ilx_em_hash ilx_em_pipe ilx_em_upd_search ilx_em_upd_drain ilx_em_upd_flush \
+                ilx_em_regs
+ALL_PNR_UNITS = $(PNR_UNITS) $(EM_PNR_UNITS)
 PNR_DIR ?= $(BUILD)/pnr
 NUM_CORES ?= $(shell nproc)
 .PHONY: pnr
-pnr: $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u).rc)
-	@failed=0; for u in $(PNR_UNITS); do \
+pnr: $(foreach u,$(ALL_PNR_UNITS),$(PNR_DIR)/$(u).rc)
+	@failed=0; for u in $(ALL_PNR_UNITS); do \
 	  cat $(PNR_DIR)/$$u.txt; [ "$$(cat $(PNR_DIR)/$$u.rc)" = 0 ] || failed=$$((failed + 1)); \
-	done; echo "pnr: $(words $(PNR_UNITS)) units, $$failed failed"; [ $$failed = 0 ]
+	done; echo "pnr: $(words $(ALL_PNR_UNITS)) units, $$failed failed"; [ $$failed = 0 ]
 
 $(PNR_DIR)/%.rc: FORCE
 	@mkdir -p $(@D)
