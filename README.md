@@ -253,7 +253,7 @@ A line and a reason each.
   `em_load_targets`, `em_params_16k`) has no result; the 1K `em_params_*` runs (EM_SEARCH 16
   and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass.
 - **CI time of the block measured per job only**: `dv/em` and `em_hash` 1,311 CPU s (three
-  builds 834, 29 runs 347, `dv/run_times.txt`), `em_upd` about 600 more; no CI run yet.
+  builds 834, 29 runs 351, `dv/run_times.txt`), `em_upd` about 600 more; no CI run yet.
 - **First TABLE_FULL comes below the 95% aim** (93.93% and 94.32% at 1K rows): with EM_SEARCH
   128 the reference search itself reaches 92.8% at 16K rows (Exact-match block
   microarchitecture, Search budget).
