@@ -37,3 +37,4 @@ rtl/checkers/ilx_em_pipe_chk.sv
 rtl/checkers/ilx_em_upd_chk.sv
 rtl/checkers/ilx_em_top_chk.sv
 rtl/checkers/ilx_em_upd_search_chk.sv
+rtl/checkers/ilx_em_set_chk.sv
