@@ -1,5 +1,6 @@
-# SymbiYosys proofs and covers of the allocator, the deferred-free lists and the route
-# engine's scratch tracking: `make run` (each proof is also a target of its own).
+# SymbiYosys proofs and covers of the allocator, the deferred-free lists, the route
+# engine's scratch tracking and the exact-match update engine: `make run` (each proof is
+# also a target of its own).
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BUILD_DIR ?= $(REPO_ROOT)/build/formal
 SBY ?= sby
@@ -8,7 +9,8 @@ SBY ?= sby
 PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count alloc_pool.count_errors \
           alloc_pool.cover alloc_pool.acl alloc_pool.acl_cover \
           alloc_dfl.safety4 alloc_dfl.safety32 alloc_dfl.progress4 \
-          upd_scratch.prove4
+          upd_scratch.prove4 \
+          em_upd.insert em_upd.drain
 
 proof_file = $(word 1,$(subst ., ,$(1)))
 proof_task = $(word 2,$(subst ., ,$(1)))

@@ -8,8 +8,8 @@ module ilx_em_set_chk
 #(
     parameter int unsigned EM_ROWS            = EM_DEF_ROWS,
     parameter int unsigned WAYS               = EM_DEF_WAYS,
-    parameter bit          TRACK_FIRST_INSERT = 1'b1,  // simulation: track the first insert's key
-    parameter bit          FULL_SCAN          = 1'b0   // count the tracked key over every row each cycle
+    parameter bit          TRACK_FIRST_INSERT = 1'b1,         // track the first insert's key
+    parameter bit          FULL_SCAN          = 1'b0          // count the key's rows each cycle
 ) (
     input logic                            clk,
     input logic                            rst_ni,
@@ -30,7 +30,7 @@ module ilx_em_set_chk
     input logic                            hash_upd_seed_done_i,
     input logic              [EPOCH_W-1:0] upd_epoch_o,
     input logic                            upd_init_done_o,
-    input ilx_em_hkey_t                    track_hkey_i            // used when !TRACK_FIRST_INSERT
+    input ilx_em_hkey_t                    track_hkey_i                  // or this key
 );
   localparam int unsigned ROW_W = $clog2(EM_ROWS);
   localparam int unsigned PAYLOAD_W = NH_W + EM_DATA_W;
@@ -57,13 +57,13 @@ module ilx_em_set_chk
   // ---------------------------------------------------------------------------
   // Shadow of the ways: the data of every acked write (no reset, as the RAM)
   // ---------------------------------------------------------------------------
-  ilx_em_entry_t             shadow_q [WAYS][EM_ROWS];
+  ilx_em_entry_t             shadow_q[WAYS] [EM_ROWS];
   logic          [ WAYS-1:0] wr;
-  logic          [ROW_W-1:0] wr_row   [WAYS];
+  logic          [ROW_W-1:0] wr_row  [WAYS];
 
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
-      wr[w] = pipe_upd_way_ack_i[w] & upd_pipe_way_req_o[w].valid & upd_pipe_way_req_o[w].write;
+      wr[w]     = pipe_upd_way_ack_i[w] & upd_pipe_way_req_o[w].valid & upd_pipe_way_req_o[w].write;
       wr_row[w] = upd_pipe_way_req_o[w].row[ROW_W-1:0];
     end
   end
@@ -77,25 +77,25 @@ module ilx_em_set_chk
   // ---------------------------------------------------------------------------
   // The command in progress (one at a time) and the epoch at its accept
   // ---------------------------------------------------------------------------
-  logic               cmd_accept;
-  logic               cpl_take;
-  logic               busy_q;
-  ilx_em_cmd_t        cmd_q;
-  logic [EPOCH_W-1:0] accept_epoch_q;
-  logic               clear_hits_track_q;  // row clear of the row holding the tracked key
-  logic               track_valid_q;
-  ilx_em_hkey_t       track_q;
-  ilx_em_hkey_t       track;
-  logic               track_valid;
-  logic               cmd_is_track;
-  logic               changed_now;
+  logic                       cmd_accept;
+  logic                       cpl_take;
+  logic                       busy_q;
+  ilx_em_cmd_t                cmd_q;
+  logic         [EPOCH_W-1:0] accept_epoch_q;
+  logic                       clear_hits_track_q;  // row clear of the row holding the tracked key
+  logic                       track_valid_q;
+  ilx_em_hkey_t               track_q;
+  ilx_em_hkey_t               track;
+  logic                       track_valid;
+  logic                       cmd_is_track;
+  logic                       changed_now;
 
-  assign cmd_accept = regs_upd_cmd_valid_i & upd_regs_cmd_ready_o;
-  assign cpl_take = upd_regs_cpl_valid_o & regs_upd_cpl_ready_i;
-  assign track = TRACK_FIRST_INSERT ? track_q : track_hkey_i;
-  assign track_valid = TRACK_FIRST_INSERT ? track_valid_q : 1'b1;
+  assign cmd_accept   = regs_upd_cmd_valid_i & upd_regs_cmd_ready_o;
+  assign cpl_take     = upd_regs_cpl_valid_o & regs_upd_cpl_ready_i;
+  assign track        = TRACK_FIRST_INSERT ? track_q : track_hkey_i;
+  assign track_valid  = TRACK_FIRST_INSERT ? track_valid_q : 1'b1;
   assign cmd_is_track = track_valid && cmd_hkey(cmd_q) == track;
-  assign changed_now = busy_q && upd_epoch_o != accept_epoch_q;
+  assign changed_now  = busy_q && upd_epoch_o != accept_epoch_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,12 +108,13 @@ module ilx_em_set_chk
     end else begin
       if (cpl_take) busy_q <= 1'b0;
       if (cmd_accept) begin
-        busy_q             <= 1'b1;
-        cmd_q              <= regs_upd_cmd_i;
-        accept_epoch_q     <= upd_epoch_o;
+        busy_q <= 1'b1;
+        cmd_q <= regs_upd_cmd_i;
+        accept_epoch_q <= upd_epoch_o;
         clear_hits_track_q <= regs_upd_cmd_i.way < EM_WAY_W'(WAYS) && shadow_q[
             regs_upd_cmd_i.way][regs_upd_cmd_i.row[ROW_W-1:0]].valid && entry_hkey(
-            shadow_q[regs_upd_cmd_i.way][regs_upd_cmd_i.row[ROW_W-1:0]]) == track;
+            shadow_q[regs_upd_cmd_i.way][regs_upd_cmd_i.row[ROW_W-1:0]]
+        ) == track;
         if (!track_valid_q && regs_upd_cmd_i.opcode == EM_INSERT &&
             regs_upd_cmd_i.reject == EM_ST_OK) begin
           track_valid_q <= 1'b1;
@@ -137,11 +138,12 @@ module ilx_em_set_chk
   always_comb begin
     cmd_removes_track = 1'b0;
     case (cmd_q.opcode)
-      EM_DELETE:    cmd_removes_track = cmd_is_track;
-      EM_FLUSH:     cmd_removes_track = track_valid && cmd_q.kind == track.kind &&
+      EM_DELETE: cmd_removes_track = cmd_is_track;
+      EM_FLUSH:
+      cmd_removes_track = track_valid && cmd_q.kind == track.kind &&
                                         cmd_q.table_id == track.table_id;
       EM_CLEAR_ROW: cmd_removes_track = clear_hits_track_q;
-      default:      cmd_removes_track = 1'b0;
+      default: cmd_removes_track = 1'b0;
     endcase
     in_set_now  = in_set_q;
     payload_now = payload_q;
@@ -174,10 +176,10 @@ module ilx_em_set_chk
   // Tracked key's candidate rows, from the engine hash port (the matrices in
   // force); a way's row is unknown from its seed load until the key is hashed again
   // ---------------------------------------------------------------------------
-  logic                 hash_req_track_q;
-  logic [EM_NODE_W-1:0] hash_req_id_q;
-  logic [     WAYS-1:0] rows_known_q;
-  ilx_em_rows_t         rows_q;
+  logic                         hash_req_track_q;
+  logic         [EM_NODE_W-1:0] hash_req_id_q;
+  logic         [     WAYS-1:0] rows_known_q;
+  ilx_em_rows_t                 rows_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,7 +207,7 @@ module ilx_em_set_chk
   // edge (different ways) are judged together against the rows before the edge.
   // ---------------------------------------------------------------------------
   logic [WAYS-1:0] wr_copy;  // write i copies an entry held at copy_src[i]
-  loc_t            copy_src       [WAYS];
+  loc_t            copy_src                                                        [WAYS];
   logic [WAYS-1:0] copy_same_payload;
   logic [WAYS-1:0] copy_open;  // its source is not rewritten at the same edge
   logic [WAYS-1:0] wr_legal;
@@ -226,11 +228,15 @@ module ilx_em_set_chk
           for (int w = 0; w < WAYS; w++) begin
             for (int r = 0; r < EM_ROWS; r++) begin
               if (!wr_copy[i] && !(w == i && r == int'(wr_row[i])) && shadow_q[w][r].valid &&
-                  entry_hkey(shadow_q[w][r]) == entry_hkey(upd_pipe_way_req_o[i].data)) begin
-                wr_copy[i]           = 1'b1;
-                copy_src[i]          = '{way: EM_WAY_W'(w), row: ROW_W'(r)};
+                  entry_hkey(
+                      shadow_q[w][r]
+                  ) == entry_hkey(
+                      upd_pipe_way_req_o[i].data
+                  )) begin
+                wr_copy[i] = 1'b1;
+                copy_src[i] = '{way: EM_WAY_W'(w), row: ROW_W'(r)};
                 copy_same_payload[i] = entry_payload(shadow_q[w][r]) ==
-                                       entry_payload(upd_pipe_way_req_o[i].data);
+                    entry_payload(upd_pipe_way_req_o[i].data);
               end
             end
           end
@@ -240,7 +246,9 @@ module ilx_em_set_chk
         if (wr_copy[i]) begin
           copy_open[i] = 1'b1;
           for (int j = 0; j < WAYS; j++) begin
-            if (wr[j] && copy_src[i] == loc_t'{way: EM_WAY_W'(j), row: wr_row[j]}) copy_open[i] = 1'b0;
+            if (wr[j] && copy_src[i] == loc_t'{way: EM_WAY_W'(j), row: wr_row[j]}) begin
+              copy_open[i] = 1'b0;
+            end
           end
         end
       end
@@ -250,8 +258,8 @@ module ilx_em_set_chk
         if (wr[i]) begin
           automatic ilx_em_entry_t old = shadow_q[i][wr_row[i]];
           automatic ilx_em_entry_t new_entry = upd_pipe_way_req_o[i].data;
-          automatic loc_t dst = '{way: EM_WAY_W'(i), row: wr_row[i]};
-          automatic logic src_of_copy = last_src_valid_q && last_src_q == dst;
+          automatic loc_t          dst = '{way: EM_WAY_W'(i), row: wr_row[i]};
+          automatic logic          src_of_copy = last_src_valid_q && last_src_q == dst;
           for (int j = 0; j < WAYS; j++) begin
             if (wr_copy[j] && copy_src[j] == dst) src_of_copy = 1'b1;
           end
@@ -259,15 +267,14 @@ module ilx_em_set_chk
             wr_legal[i] = !old.valid || src_of_copy ||
                           (busy_q && cmd_q.opcode == EM_INSERT &&
                            entry_hkey(old) == cmd_hkey(cmd_q) &&
-                           entry_hkey(new_entry) == cmd_hkey(cmd_q));
+                entry_hkey(new_entry) == cmd_hkey(cmd_q));
           end else begin
             wr_legal[i] = !old.valid || src_of_copy ||
                           (busy_q && cmd_q.opcode == EM_DELETE &&
                            entry_hkey(old) == cmd_hkey(cmd_q)) ||
-                          (busy_q && cmd_q.opcode == EM_FLUSH && old.kind == cmd_q.kind &&
-                           old.table_id == cmd_q.table_id) ||
-                          (busy_q && cmd_q.opcode == EM_CLEAR_ROW && cmd_q.way == dst.way &&
-                           cmd_q.row[ROW_W-1:0] == dst.row);
+                (busy_q && cmd_q.opcode == EM_FLUSH && old.kind == cmd_q.kind && old.table_id ==
+                 cmd_q.table_id) || (busy_q && cmd_q.opcode == EM_CLEAR_ROW &&
+                                     cmd_q.way == dst.way && cmd_q.row[ROW_W-1:0] == dst.row);
           end
         end
       end
@@ -278,6 +285,8 @@ module ilx_em_set_chk
     if (!rst_ni) begin
       last_src_valid_q <= 1'b0;
       last_src_q       <= '0;
+    end else if (!upd_init_done_o) begin
+      last_src_valid_q <= 1'b0;  // the init sweep is no move
     end else if (copy_open != '0) begin
       last_src_valid_q <= 1'b1;
       for (int i = 0; i < WAYS; i++) begin
@@ -285,7 +294,9 @@ module ilx_em_set_chk
       end
     end else begin
       for (int i = 0; i < WAYS; i++) begin
-        if (wr[i] && last_src_q == loc_t'{way: EM_WAY_W'(i), row: wr_row[i]}) last_src_valid_q <= 1'b0;
+        if (wr[i] && last_src_q == loc_t'{way: EM_WAY_W'(i), row: wr_row[i]}) begin
+          last_src_valid_q <= 1'b0;
+        end
       end
     end
   end
@@ -293,11 +304,11 @@ module ilx_em_set_chk
   // ---------------------------------------------------------------------------
   // Tracked key: rows holding it, and whether a candidate row holds it with its payload
   // ---------------------------------------------------------------------------
-  logic [           2:0] track_count;  // rows holding the tracked key (saturates at 7)
-  logic [           2:0] track_count_q;
-  logic                  track_at_candidate;
-  logic                  copy_of_track_open;
-  logic [ PAYLOAD_W-1:0] last_src_payload;
+  logic [          2:0] track_count;  // rows holding the tracked key (saturates at 7)
+  logic [          2:0] track_count_q;
+  logic                 track_at_candidate;
+  logic                 copy_of_track_open;
+  logic [PAYLOAD_W-1:0] last_src_payload;
 
   function automatic logic holds_track(input ilx_em_entry_t e, input ilx_em_hkey_t k);
     return e.valid && entry_hkey(e) == k;
@@ -337,12 +348,15 @@ module ilx_em_set_chk
   always_comb begin
     track_at_candidate = 1'b0;
     for (int w = 0; w < WAYS; w++) begin
-      if (rows_known_q[w] && holds_track(shadow_q[w][rows_q[w][ROW_W-1:0]], track) &&
-          entry_payload(shadow_q[w][rows_q[w][ROW_W-1:0]]) == payload_now)
+      if (rows_known_q[w] && holds_track(
+              shadow_q[w][rows_q[w][ROW_W-1:0]], track
+          ) && entry_payload(
+              shadow_q[w][rows_q[w][ROW_W-1:0]]
+          ) == payload_now)
         track_at_candidate = 1'b1;
     end
     copy_of_track_open = last_src_valid_q &&
-                         holds_track(shadow_q[last_src_q.way][last_src_q.row], track);
+        holds_track(shadow_q[last_src_q.way][last_src_q.row], track);
     last_src_payload = entry_payload(shadow_q[last_src_q.way][last_src_q.row]);
   end
 
