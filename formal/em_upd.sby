@@ -6,22 +6,25 @@
 # insert: one EM_INSERT or EM_DELETE, bounded, depth 86: init done in cycle 55, the command
 # accepted in 56, its first 30 cycles (probe, ECC stop, empty-row write, delete, search; a
 # move needs more: witness_move finds none by depth 88).
-# drain: one EM_INSERT, EM_DELETE or EM_REHASH, bounded, depth 82: a drain's first move (its
-# copy in cycle 75 at the earliest, witness_copy) and the clear of its source.
-# witness_move, witness_copy: reach an insert that moves an entry / any copy (the proof
-# assertions plus one negated target; run by hand for the trace, not in PROOFS).
+# drain: one EM_INSERT, EM_DELETE or EM_REHASH, bounded, depth 80: a drain's first move, its
+# copy in cycle 75 and the clear of its source in 77 at the earliest (witness_copy, _close).
+# witness_move, witness_copy, witness_close: reach an insert that moves an entry, a copy, a
+# move's source rewritten (the proof assertions plus one negated target; run by hand for
+# the trace, not in PROOFS).
 [tasks]
 insert
 drain
 witness_move
 witness_copy
+witness_close
 
 [options]
 mode bmc
 insert: depth 86
-drain: depth 82
+drain: depth 80
 witness_move: depth 140
 witness_copy: depth 140
+witness_close: depth 90
 
 [engines]
 abc bmc3
@@ -31,6 +34,7 @@ insert: read_slang -D FORMAL -U SYNTHESIS --no-implicit-memories --top em_upd_fv
 drain: read_slang -D FORMAL -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=1 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
 witness_move: read_slang -D FORMAL -D WITNESS=3 -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=0 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
 witness_copy: read_slang -D FORMAL -D WITNESS=11 -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=1 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
+witness_close: read_slang -D FORMAL -D WITNESS=12 -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=1 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
 prep -top em_upd_fv
 flatten
 # data flops without reset start at 0 so that the reset state folds to constants

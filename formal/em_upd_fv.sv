@@ -422,7 +422,16 @@ module em_upd_fv
   `define EM_REACH(name, idx, cond) name : cover (cond);
 `endif
   logic cpl_take;
+  logic src_rewritten;  // a write on the source of the open copy closes the move
   assign cpl_take = cpl_valid && cpl_take_ready;
+  always_comb begin
+    src_rewritten = 1'b0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (u_chk.wr[w] && u_chk.last_src_q.way == EM_WAY_W'(w) &&
+          u_chk.last_src_q.row == u_chk.wr_row[w])
+        src_rewritten = 1'b1;
+    end
+  end
 
   always_comb begin
     if (rst_ni) begin
@@ -440,6 +449,7 @@ module em_upd_fv
       `EM_REACH(c_track_moved, 8,
                 u_chk.wr_copy != '0 && u_chk.in_set_now && u_chk.track_count == 3'd2)
       `EM_REACH(c_copy, 11, init_done && u_chk.wr_copy != '0)
+      `EM_REACH(c_move_closed, 12, init_done && u_chk.last_src_valid_q && src_rewritten)
       if (REHASH) begin
         `EM_REACH(c_drain_ok, 9,
                   cpl_take && cmd.opcode == EM_REHASH && cpl.status == EM_ST_OK && copied_q)

@@ -99,7 +99,7 @@ across units with layout parasitics; `fit_full` to its end.
 | `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, key intake credits, lookup pipe, route engine, allocator, commit and its slot-ratio clamp, ACL pipe, registers, command framer under queue stalls) |
 | `dv/mutants/` | deliberate test bugs: the table of one-line RTL faults, the script that drew their lines, the runner, the quick form of the ACL pipe unit test |
 | `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
-| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch-block release |
+| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release, the scratch-block release and the exact-match update engine's set invariants |
 | `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` and its layout harness (`ilx_result_stage_fifo`: the result stage feeding the result FIFO) |
 | `dv/gls/` | Icarus testbenches of the synthesized netlist: a smoke test at the ports, and from X through reset |
 | `sw/ilx_regs.h` | register header |
@@ -496,6 +496,11 @@ reports without failing `make test`.
   unbounded (k-induction). The allocator proofs use two superblocks. A claim into a superblock
   left out of the repair (`a_acl_claim_ecc`) lies past the 20-cycle bound; the cover task
   reaches it at step 34, and the allocator unit test and `ecc_acl_claim_again` show it.
+- **Exact-match engine proofs** (`em_upd.insert`, `em_upd.drain`; 3 ways x 4 rows) run one
+  command from any table with each entry at a candidate row, after the 55-cycle init: 30 cycles
+  of an insert or delete, which is short of an insert that moves an entry (none by cycle 88),
+  and a drain's first move (copy at cycle 75, then the clear). Longer paths, whole drains and
+  command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
 - **Rule rows past RULE_ROWS** complete BAD_COMMAND only in the commit unit test: every
   top-level build has 1,024 rows, which the 10-bit row field cannot pass.
 - **Scratch move-out cover points can under-count**: the cover collector takes every REPLACED
