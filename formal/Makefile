@@ -10,7 +10,7 @@ PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count alloc_pool.co
           alloc_pool.cover alloc_pool.acl alloc_pool.acl_cover \
           alloc_dfl.safety4 alloc_dfl.safety32 alloc_dfl.progress4 \
           upd_scratch.prove4 \
-          em_upd.insert em_upd.drain
+          em_upd.insert em_upd.drain em_upd.stalls
 
 proof_file = $(word 1,$(subst ., ,$(1)))
 proof_task = $(word 2,$(subst ., ,$(1)))

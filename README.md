@@ -496,11 +496,12 @@ reports without failing `make test`.
   unbounded (k-induction). The allocator proofs use two superblocks. A claim into a superblock
   left out of the repair (`a_acl_claim_ecc`) lies past the 20-cycle bound; the cover task
   reaches it at step 34, and the allocator unit test and `ecc_acl_claim_again` show it.
-- **Exact-match engine proofs** (`em_upd.insert`, `em_upd.drain`; 3 ways x 4 rows) run one
-  command from any table with each entry at a candidate row, after the 55-cycle init: 30 cycles
-  of an insert or delete, which is short of an insert that moves an entry (none by cycle 88),
-  and a drain's first move (copy at cycle 75, then the clear). Longer paths, whole drains and
-  command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
+- **Exact-match engine proofs** (`em_upd.insert`, `em_upd.drain`, `em_upd.stalls`; 3 ways x 4
+  rows) start from any table with each entry at a candidate row, after the 55-cycle init: 30
+  cycles of one insert or delete, which is short of an insert that moves an entry (none by
+  cycle 88); a drain's first move (copy at cycle 75, its source cleared at 77); 12 cycles of
+  two commands under update-slot and completion stalls. Longer paths, whole drains and command
+  sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
 - **Rule rows past RULE_ROWS** complete BAD_COMMAND only in the commit unit test: every
   top-level build has 1,024 rows, which the 10-bit row field cannot pass.
 - **Scratch move-out cover points can under-count**: the cover collector takes every REPLACED
