@@ -48,7 +48,7 @@ module em_upd_fv
 
   // Rows of these keys under the reset seeds (H3 is linear, and the other key bits
   // are 0): XOR of the matrix columns of hash key bits 120..123, from the
-  // interface's hash generator (doc/em_hash_vectors.py), first two matrix rows.
+  // generator of the exact-match block interface (Hash generator), first two matrix rows.
   localparam logic [1:0] RESET_COLUMN[3][4] = '{
       '{2'd3, 2'd3, 2'd2, 2'd2},  // way 0, bits 120..123
       '{2'd0, 2'd3, 2'd3, 2'd1},  // way 1
