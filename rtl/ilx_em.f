@@ -41,3 +41,4 @@ rtl/checkers/ilx_em_upd_ports_chk.sv
 rtl/checkers/ilx_em_regs_chk.sv
 rtl/checkers/ilx_em_top_chk.sv
 rtl/checkers/ilx_em_upd_search_chk.sv
+rtl/checkers/ilx_em_set_chk.sv
