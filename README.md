@@ -88,7 +88,6 @@ Synthetic route table, Ilex-LPM code coverage, Ilex-LPM results (all in `doc/`).
 
 | path | content |
 |---|---|
-<<<<<<< HEAD
 | `rtl/` | `ilx_top`'s units; file lists `rtl/ilx.f` (`ilx_top`) and `rtl/ilx_em.f` (`ilx_em_top`) |
 | `rtl/common/` | what both blocks use: packages, RAM and FIFO wrappers, SECDED, reset synchronizer, ECC event register and log, command framer, APB core, counters, queues, slot generator |
 | `rtl/em/` | `ilx_em_top`'s units and its type package |
@@ -100,21 +99,9 @@ Synthetic route table, Ilex-LPM code coverage, Ilex-LPM results (all in `doc/`).
 | `dv/mutants/` | the table of one-line RTL faults, the script that drew their lines, the runner |
 | `dv/coverage/`, `dv/gls/` | coverage script with exclusions; Icarus testbenches of the netlist |
 | `syn/` | synthesis and timing scripts, SDC, reduced sizes, the one ORFS config of `make pnr`, its layout harness |
-| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch release |
+| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release, the scratch release and the exact-match update engine's set invariants |
 | `sw/` | register headers `ilx_regs.h`, `ilx_em_regs.h` |
 | `doc/` | the specifications above, in reStructuredText |
-=======
-| `rtl/` | RTL, `rtl/ilx.f` file list, `rtl/checkers/` bound assertion modules |
-| `dv/models/` | SRAM macro models with bit-flip control (`ilx_sram_fault_pkg`) |
-| `dv/unit/*/` | unit testbenches (SECDED, FIFO, RAM wrapper, key intake credits, lookup pipe, route engine, allocator, commit and its slot-ratio clamp, ACL pipe, registers, command framer under queue stalls) |
-| `dv/mutants/` | deliberate test bugs: the table of one-line RTL faults, the script that drew their lines, the runner, the quick form of the ACL pipe unit test |
-| `dv/tb/`, `dv/tests/` | top-level testbench: agents, reference model, scoreboard, tests |
-| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release, the scratch-block release and the exact-match update engine's set invariants |
-| `syn/` | synthesis and timing scripts, SDC, reduced-size parameters, the one ORFS config of `make pnr` and its layout harness (`ilx_result_stage_fifo`: the result stage feeding the result FIFO) |
-| `dv/gls/` | Icarus testbenches of the synthesized netlist: a smoke test at the ports, and from X through reset |
-| `sw/ilx_regs.h` | register header |
-| `doc/em_*.rst`, `rtl/em/ilx_em_pkg.sv`, `sw/ilx_em_regs.h`, `dv/em/`, `dv/unit/em_hash/` | the exact-match companion block: interface and microarchitecture (with test plan), its type package, register header, reference model, testbench and tests; its RTL is not in this repository yet (known issues) |
->>>>>>> h-emfv
 
 ## Build and test
 
@@ -191,9 +178,15 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 
 A line and a reason each.
 
-<<<<<<< HEAD
 `ilx_top`
 
+- **Exact-match engine proofs are short and bounded** (`em_upd.insert`, `em_upd.drain`,
+  `em_upd.stalls`; 3 ways x 4 rows, EM_SEARCH 8) and start from any table with each entry at a
+  candidate row, after the 55-cycle init, with the engine's unreset data flops at zero (a
+  weakening): 30 cycles of one insert or delete, which is short of an insert that moves an
+  entry (none by cycle 88); a drain's first move (copy at cycle 75, its source cleared at 77);
+  12 cycles of two commands under update-slot and completion stalls. Longer paths, whole drains
+  and command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
 - **make pnr misses four units** (`ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit`,
   `ilx_regs_ecc_log`): after two or more runs each, the ECC log misses hold at BC by 4.9 ps on
   its register file's write address and the others did not finish detailed routing on the
@@ -236,123 +229,6 @@ A line and a reason each.
   release progress to 28): `a_acl_claim_ecc` lies past its bound, reached by the cover task at
   step 34 and shown by the allocator unit test and `ecc_acl_claim_again`.
 - **Rule rows past RULE_ROWS complete BAD_COMMAND only in the commit unit test**: every
-=======
-- **make pnr misses four units**: 14 of the 18 units of `PNR_UNITS` pass on the release's RTL
-  (layout table); `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit` and `ilx_regs_ecc_log` have
-  no passing run after two or more attempts each, and are listed with their best figures.
-  - `ilx_regs_ecc_log` (18,459 cells after layout, 2 macros, 25%), two runs (636868d; d5b1ea9
-    with a 25 ps hold margin after CTS), each routed with no DRC violation, no unrouted net and
-    setup met (+654.0 / +1,635.6 ps), and each missed hold at BC by 4.9 ps (TNS −19.5 ps):
-    an ECC log's write pointer flop through one inverter into its register file's `waddr_in`,
-    whose clock arrives 21.6 ps later, against the macro's 50 ps hold time
-    (`6_ilx_worst_hold_BC.rpt`). The margin changed nothing (after CTS no endpoint was within
-    it; routing made the macro's clock later), so the config no longer sets it. Next: hold
-    repair after global route with a margin, or the write address from a flop beside the macro.
-  - `ilx_lpm_upd_ctrl` (22,355 to 23,024 cells), three runs: the first stopped at pin placement
-    at 30% (5,084 pins for 4,084 places), the second was killed by the out-of-memory killer in
-    detailed routing, the third met setup and hold after global route and was stopped in the
-    router's second iteration (7,103 violations after the first) for time. Best figures, after
-    global route: setup +448 ps WC, hold +277 / +41 ps.
-  - `ilx_acl_bucket`, three runs on this RTL (b512e5a, bba2a06, d5b1ea9). The first left 989 write-data
-    endpoints up to 67 ps short of hold at BC after global route and was stopped after 76
-    minutes of the flow's repair there. The second, with the 60 ps hold margin after CTS,
-    reached detailed routing with setup +636.9 ps WC and one endpoint 5.8 ps short of hold at
-    BC after global route (`5_global_route.rpt`), and was stopped at 30% of the router's first
-    iteration (3,558 violations, 14.4 GB) for time and memory. A third (d5b1ea9) with a 75 ps
-    margin stopped in CTS: its hold repair reached the resizer's buffer limit (7,439 hold
-    buffers, `RSZ-0060`), so the margin is back at 60 ps. Next: clock the rule-bank macros
-    from buffers beside them (CTS sink clustering), so that their clock is not late.
-  - `ilx_commit` (22,928 cells), two runs (13fd9b5 at the default utilization, 2135b10 at 30%):
-    both met setup and hold after global route; the first was stopped at the start of detailed
-    routing for memory, the second after 144 minutes of it, at 40% of iteration 1 (6,813
-    violations after iteration 0, 5,316 then, 9.8 GB), for time. Best figures, after global
-    route: setup +445.4 ps WC, hold +181.5 / +38.4 ps.
-  - `ilx_regs` whole (34,742 cells, 4,130 port bits) had two runs that met setup and hold after
-    global route and did not finish routing (20% and 35% utilization, the router at 14.3 and
-    10.5 GB); it now goes by its sub-units, which leaves its FIFOs and command queues out of
-    layout.
-  - Going by sub-units leaves each parent's own glue logic out of layout, and one instance
-    (level 0, pool 0) stands for its copies. The detailed router needs 9 to 14 GB for units of
-    11,000 to 35,000 cells at these low utilizations (its memory grows with the die), and about
-    1 to 2 hours of three or four cores for the larger ones, so two run at a time at most.
-- **Completion FIFO write data may miss hold in layout** (`ilx_regs`' own glue, not laid out): like the ACL
-  bucket's rule writes before they were registered, it passes only the completion merge and the
-  ECC encoder between a flop and the register-file macros.
-- **A staged rule that reads back uncorrectable is written as no rule** and its ACL_WRITE_RULE
-  completes ECC_ERROR; a host that flips the table without rewriting that row puts the table in
-  service without that rule. The status and the `HEAD0` damaged bit of an unreadable ECC log
-  record are interface additions that no plan review has worked through.
-- **`rtl/ilx_lpm_upd_ctrl.sv` has 628 lines of logic**, past the split at about 600.
-- **The harness `syn/ilx_result_stage_fifo.sv` repeats ilx_top's 12-line result merge**; a change
-  there must be made in both.
-- **The exact-match companion block (`ilx_em_top`) has no RTL here yet**: the repository holds
-  its interface and microarchitecture (`doc/em_interface.rst`, `doc/em_microarchitecture.rst`,
-  plan review rows X1 to X8), its type package `rtl/em/ilx_em_pkg.sv` (no module of the block),
-  its register header, and its reference model, testbench and tests (`dv/em/`, the hash unit
-  test `dv/unit/em_hash/`, the joint test with ilx_top `dv/em/joint/`). The tests build only
-  with the block's RTL, so `make test` leaves them out (`dv/test.mk`) and none has run in this
-  repository. Known faults in the tests themselves: `em_ecc_fifos` goes on when the command it
-  damages was held outside the command FIFO's RAM (it should stop), and `em_table_full`
-  requires a cover point that its 40 extra inserts need not reach; `em_ecc_midpath`'s expected
-  outcome (ECC_ERROR with nothing written for a re-read made uncorrectable after its first
-  read) is unconfirmed. The joint test needs `slot_phase_o` on ilx_top, which it does not have
-  yet. The interface also leaves open: which way and row an ECC_ERROR names when several
-  candidates are uncorrectable, the fields a row command returns for an empty row, whether a
-  drain's count includes the entry it was moving when an ECC stop came, and the ENTRIES counts
-  after clearing an uncorrectable row.
-- **Gate-level test is a directed smoke test** (`make gls`): the suite's class testbench
-  (`route_smoke` with its reference model and random traffic) did not fit on the netlist: its
-  Verilator build with the ASAP7 cell models needed over 7 GB and had not finished Verilating
-  after 21 minutes. The netlist runs the port-level `dv/gls/ilx_gls_smoke_tb.sv` in Icarus
-  instead, zero delay (timing is left to STA) and without bit-flip models.
-- **Full-size timing is pre-placement only** (`make synth`): hierarchical mapping (no
-  optimization across unit boundaries), ideal clock, no wires, gain buffering and hold repair by
-  OpenROAD without placement. The as-mapped netlist misses setup by 4.7 ns on unbuffered
-  high-fanout nets; the figures after buffering are in the table above.
-- **Full-size run is long** (`make -C dv perf`, commit 2135b10, whose RTL and testbench are this
-  commit's but for the allocator pool checker's and SRAM models' out-of-line helpers): its -O2
-  build took 33 minutes and `route_perf` 175 minutes wall (8,170 CPU s; 14.6 M cycles) on a
-  machine loaded by layout and other builds. `fit_full`, a second full-size load (FREE_WORDS
-  checked after every 10,000 routes; not in `PERF_TESTS`), run twice from that build's binary,
-  has no result: the first run was stopped at the end of a session, the second by a 4-hour
-  time-out (3 hours of CPU) during its load, which prints nothing until it ends. `route_perf` checked all 1,548,479 keys
-  against the reference model; its bank fills equal the layout model's figures below.
-- **Parameter range at the top level**: the corners run on reduced builds
-  (`dv/tests/param_suite.mk`): VRF_COUNT 64 with 1K-word node banks (`small`), VRF_COUNT 4096
-  (`vrf4k`, 1K-word node banks) and 16K-word node banks (`node16k`, 64 VRFs), the last two with
-  reduced ACL memories; 4 and 8 rules per bucket. A node bank is filled to OUT_OF_MEMORY only at
-  1K words; at 16K one is filled past half. The full-size build runs only in `make -C dv perf`.
-- **ACL cut levels take three cycles**, not the two of the architecture; the ACL result still
-  meets the route result at the merge with cycles to spare.
-- **Flush and reclaim walks are sequential**: one VRF entry or node read per update slot, so a
-  large table takes millions of cycles at one slot in 64; a second flush waits for the walk, and
-  route commands wait behind a ROUTE_RECLAIM.
-- **ROUTE_RECLAIM data** counts the arrays it marked; an array left in a retired scratch block is
-  live but not counted.
-- **Scratch block after a double-bit error**: if a scratch word goes bad before its move-out, the
-  delete completes and that bank's scratch is retired until its array is superseded or flushed; a
-  delete in that bank that then finds the bank full completes OUT_OF_MEMORY.
-- **FREE_WORDS after a map error** drops the superblock's free words by a recount scan of the
-  pool's map words (up to the pool's superblock count + 7 cycles, 1,543 in the full result bank);
-  for those cycles the register still shows the old count, though the answer of the operation
-  that found the error waits for the scan.
-- **route_scratch_reuse** also passes on the RTL from before the scratch review (the design already
-  held scratch busy); the rule is shown by the route engine unit test and the `upd_scratch` proof.
-- **Bounded proofs**: free-word conservation is proved to 24 cycles from reset, and to 18 with
-  claims, map errors and rebuilds; the ACL pool repair (claims only under an open repair, repair
-  counts, conservation) to 20 cycles, which is short of a whole error-open-claim-end sequence
-  (the cover task reaches one); deferred-free release progress to 28. The other proofs are
-  unbounded (k-induction). The allocator proofs use two superblocks. A claim into a superblock
-  left out of the repair (`a_acl_claim_ecc`) lies past the 20-cycle bound; the cover task
-  reaches it at step 34, and the allocator unit test and `ecc_acl_claim_again` show it.
-- **Exact-match engine proofs** (`em_upd.insert`, `em_upd.drain`, `em_upd.stalls`; 3 ways x 4
-  rows) start from any table with each entry at a candidate row, after the 55-cycle init: 30
-  cycles of one insert or delete, which is short of an insert that moves an entry (none by
-  cycle 88); a drain's first move (copy at cycle 75, its source cleared at 77); 12 cycles of
-  two commands under update-slot and completion stalls. Longer paths, whole drains and command
-  sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
-- **Rule rows past RULE_ROWS** complete BAD_COMMAND only in the commit unit test: every
->>>>>>> h-emfv
   top-level build has 1,024 rows, which the 10-bit row field cannot pass.
 - **Scratch move-out cover points can under-count**: the collector takes every REPLACED
   completion as a visible change; a point can read unhit when it was hit, never the reverse.
