@@ -42,3 +42,4 @@ rtl/checkers/ilx_em_upd_ports_chk.sv
 rtl/checkers/ilx_em_regs_chk.sv
 rtl/checkers/ilx_em_top_chk.sv
 rtl/checkers/ilx_em_upd_search_chk.sv
+rtl/checkers/ilx_em_set_chk.sv

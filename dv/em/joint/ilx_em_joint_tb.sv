@@ -191,6 +191,11 @@ module ilx_em_joint_tb;
     end
     ilx_tb_pkg::tb_verbose = $test$plusargs("VERBOSE");
     ilx_em_tb_pkg::tb_verbose = $test$plusargs("VERBOSE");
+    // The parser offers a key to each block only while the other is ready, so a block can see
+    // valid drop without a handshake; both blocks tolerate it, and each block's own testbench
+    // checks its sources hold valid. Only those two input-rule checks are off here.
+    $assertoff(0, dut.u_key.u_ilx_key_chk.m_key_hold);
+    $assertoff(0, em_dut.u_pipe.u_em_pipe_chk.m_key_hold);
     top_env = new(tb_if);
     em_tb_env = new(em_if);
     test.env = top_env;

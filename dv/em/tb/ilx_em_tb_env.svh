@@ -59,7 +59,8 @@ class em_scoreboard;
     unsure = 0;
     foreach (host.flushes[i]) begin
       if (host.flushes[i].kind != k.kind || host.flushes[i].table_id != k.table_id) continue;
-      if (e < host.flushes[i].epoch) continue;
+      // Commands are serial: only keys observed at the flush's own epoch can meet its filter.
+      if (e != host.flushes[i].epoch) continue;
       if (host.flushes[i].done_cycle == 0 || host.flushes[i].done_cycle > cycle) begin
         if (host.flushes[i].done_cycle != 0 && host.flushes[i].done_cycle < cycle + 64) unsure = 1;
         return 1;
@@ -121,6 +122,7 @@ class em_scoreboard;
     obs = f.accept_cycle + 2;
     if (f.key.kind == EM_KIND_RESERVED) begin
       n_bad_kind++;
+      tb_cover("bad_kind");
       if (r.hit !== 1'b0 || r.errors.bad_kind !== 1'b1 || r.errors.ecc !== 1'b0 ||
           r.next_hop != '0 || r.data != '0)
         tb_error($sformatf(
@@ -187,6 +189,9 @@ class em_scoreboard;
       exp_data = '0;
     end
     if (r.hit) n_hits++;
+    // Test-plan points: a checked hit per kind, a checked miss.
+    if (!lenient_ok && r.hit === exp_hit && r.next_hop == exp_nh)
+      tb_cover(exp_hit ? $sformatf("hit_kind_%0d", f.hkey.kind) : "miss");
     if (r.errors.ecc) n_ecc++;
     // A result damaged in the result FIFO keeps its place: tag, epoch, bad_kind as read;
     // ecc 1, hit 0, payload 0.
@@ -251,6 +256,10 @@ class em_env;
   bit check_phase;  // PHASE_EXT 1: ready low only after a phase pulse
   bit phase_prev;
   int unsigned accept_target = 63;  // keys per 64 cycles
+  // CONTROL.SLOT_RATIO in force: the build's reset value, or +SLOT_RATIO=N written after
+  // each init, or a test's own write (set_slot_ratio).
+  int unsigned slot_ratio = TB_SLOT_RATIO;
+  int unsigned ratio_arg;
 
   function new(virtual ilx_em_tb_if vif);
     this.vif = vif;
@@ -372,9 +381,23 @@ class em_env;
     end while (st[0] !== 1'b1);
     init_done = 1;
     tb_cover("init_done");
+    slot_ratio = TB_SLOT_RATIO;  // CONTROL's reset value
+    if (ratio_arg != 0) set_slot_ratio(ratio_arg);
+  endtask
+
+  // CONTROL.SLOT_RATIO at run time (PHASE_EXT 0), read back.
+  task set_slot_ratio(int unsigned ratio, bit phase_ext = 0);
+    logic [31:0] value = 32'(ratio) | (32'(phase_ext) << 16);
+    apb.wr(REG_CONTROL, value);
+    expect_reg(REG_CONTROL, value, "CONTROL after the SLOT_RATIO write");
+    slot_ratio = ratio;
+    tb_cover($sformatf("ratio_%0d", ratio));
+    if (phase_ext) tb_cover("phase_ext");
   endtask
 
   task start();
+    if ($value$plusargs("SLOT_RATIO=%d", ratio_arg) && (ratio_arg < 16 || ratio_arg > 256))
+      tb_error($sformatf("+SLOT_RATIO=%0d is outside 16..256", ratio_arg));
     vif.rst_ni = 1'b1;
     #(1ps);
     vif.rst_ni = 1'b0;
