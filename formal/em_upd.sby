@@ -35,12 +35,12 @@ witness_close: depth 90
 abc bmc3
 
 [script]
-insert: read_slang -D FORMAL -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=0 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
-stalls: read_slang -D FORMAL -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=1 -G COMMANDS=2 -G REHASH=0 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
-drain: read_slang -D FORMAL -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=1 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
-witness_move: read_slang -D FORMAL -D WITNESS=3 -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=0 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
-witness_copy: read_slang -D FORMAL -D WITNESS=11 -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=1 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
-witness_close: read_slang -D FORMAL -D WITNESS=12 -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=1 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
+insert: read_slang -D FORMAL -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=0 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd_ports.sv ilx_em_upd_probe.sv ilx_em_upd_ctrl.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
+stalls: read_slang -D FORMAL -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=1 -G COMMANDS=2 -G REHASH=0 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd_ports.sv ilx_em_upd_probe.sv ilx_em_upd_ctrl.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
+drain: read_slang -D FORMAL -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=1 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd_ports.sv ilx_em_upd_probe.sv ilx_em_upd_ctrl.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
+witness_move: read_slang -D FORMAL -D WITNESS=3 -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=0 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd_ports.sv ilx_em_upd_probe.sv ilx_em_upd_ctrl.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
+witness_copy: read_slang -D FORMAL -D WITNESS=11 -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=1 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd_ports.sv ilx_em_upd_probe.sv ilx_em_upd_ctrl.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
+witness_close: read_slang -D FORMAL -D WITNESS=12 -U SYNTHESIS --no-implicit-memories --top em_upd_fv -G STALLS=0 -G REHASH=1 ilx_pkg.sv ilx_em_pkg.sv ilx_em_hash.sv ilx_em_upd_move.sv ilx_em_upd_search.sv ilx_em_upd_drain.sv ilx_em_upd_flush.sv ilx_em_upd_ports.sv ilx_em_upd_probe.sv ilx_em_upd_ctrl.sv ilx_em_upd.sv ilx_em_set_chk.sv em_upd_fv.sv
 prep -top em_upd_fv
 flatten
 # data flops without reset start at 0 so that the reset state folds to constants
@@ -54,6 +54,9 @@ setundef -zero -init w:u_upd.* w:u_hash.*
 ../rtl/em/ilx_em_upd_search.sv
 ../rtl/em/ilx_em_upd_drain.sv
 ../rtl/em/ilx_em_upd_flush.sv
+../rtl/em/ilx_em_upd_ports.sv
+../rtl/em/ilx_em_upd_probe.sv
+../rtl/em/ilx_em_upd_ctrl.sv
 ../rtl/em/ilx_em_upd.sv
 ../rtl/checkers/ilx_em_set_chk.sv
 em_upd_fv.sv
