@@ -1,11 +1,13 @@
 #!/bin/bash
-# Draws the mutant lines once: shares the 30 among the architecture's units by their count of
-# logic lines (candidates.sh, largest remainder), then shuffles each unit's lines with a fixed seed.
-# Prints "unit share control datapath" and each unit's lines in draw order; mutants.tsv keeps the result.
+# Draws the mutant lines once: shares the count (default 30) among the units of a units file
+# (default units.tsv) by their count of logic lines (candidates.sh, largest remainder), then
+# shuffles each unit's lines with a fixed seed. Prints "unit share control datapath" and each
+# unit's lines in draw order; mutants.tsv keeps the result. Arguments: [count [units file]].
 cd "$(dirname "$0")/../.." || exit 1
-total=30
+total=${1:-30}
+units_file=${2:-dv/mutants/units.tsv}
 declare -A files=()
-while IFS=$'\t' read -r unit regex; do files[$unit]=$regex; done < <(grep -v '^#' dv/mutants/units.tsv)
+while IFS=$'\t' read -r unit regex; do files[$unit]=$regex; done < <(grep -v '^#' "$units_file")
 seeded() { openssl enc -aes-256-ctr -pass pass:"ilx-mutants-$1" -nosalt < /dev/zero 2> /dev/null; }
 dv/mutants/candidates.sh > /tmp/ilx_candidates.$$
 for unit in "${!files[@]}"; do
@@ -13,7 +15,7 @@ for unit in "${!files[@]}"; do
 done | sort -k2,2nr -k1,1 > /tmp/ilx_sizes.$$
 all=$(awk '{s += $2} END {print s}' /tmp/ilx_sizes.$$)
 # Largest remainder; odd shares alternate between one more control and one more datapath line,
-# in size order, so that half of the 30 are control.
+# in size order, so that half of the count are control.
 awk -v total=$total -v all="$all" '
   { unit[NR] = $1; size[NR] = $2; q = size[NR] * total / all; share[NR] = int(q); rem[NR] = q - int(q); given += share[NR] }
   END {
