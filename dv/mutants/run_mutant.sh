@@ -1,6 +1,7 @@
 #!/bin/bash
 # Applies one mutant of mutants.tsv to a copy of the repository in $MUTANT_BUILD/<id>/ and
-# runs its test there (unit:<dv/unit dir>, mutants:<dv/mutants dir> or top:<dv test>);
+# runs its test there (unit:<dv/unit dir>[:<build>[:<test>]], mutants:<dv/mutants dir>,
+# top:<dv test> for ilx_top or top_em:<dv/em test> for ilx_em_top);
 # prints "<id> KILLED|SURVIVED|BUILD_ERROR|TIMEOUT|BAD_MUTANT <seconds>".
 # Lines were drawn once by dv/mutants/draw.sh (see the table header).
 set -u
@@ -35,10 +36,16 @@ diff <(cd "$repo" && git show "HEAD:$file") "$out/src/$file" > "$out/diff.txt"
 # many files), so ccache serves every object that the mutation leaves alone. Warnings are
 # not fatal (the generated C++ is the same): a mutant that only trips a -Wall unit build
 # still runs its test, as a build error is no kill.
+# A unit test may name one of its builds and one of its tests: the cheapest run that kills.
 case $test in
-  unit:*) cmd=(make -C "$out/src/dv/unit/${test#unit:}" run JOBS= BUILD_DIR="$out/build" EXTRA_WARN=-Wno-fatal) ;;
+  unit:*)
+    IFS=: read -r _ unit_dir unit_build unit_test <<< "$test"
+    cmd=(make -C "$out/src/dv/unit/$unit_dir" run JOBS= BUILD_DIR="$out/build" EXTRA_WARN=-Wno-fatal
+      ${unit_build:+BUILDS=$unit_build} ${unit_test:+TEST=$unit_test}) ;;
   mutants:*) cmd=(make -C "$out/src/dv/mutants/${test#mutants:}" run JOBS= BUILD_DIR="$out/build" EXTRA_WARN=-Wno-fatal) ;;
   top:*) cmd=(make -C "$out/src/dv" run JOBS= TESTS="${test#top:}" EXTRA_TESTS= BUILD_DIR="$out/build") ;;
+  # one C++ job: the mutant is one job slot of make -jN
+  top_em:*) cmd=(make -C "$out/src/dv/em" run JOBS=1 TESTS="${test#top_em:}" BUILD_DIR="$out/build") ;;
   *) echo "$id BAD_MUTANT (test '$test')"; exit 2 ;;
 esac
 # The test's own failure reports: a unit test prints each failing check as a line starting
