@@ -72,16 +72,19 @@ $(JOB_DIR)/formal.%.rc: FORCE
 
 # Mutants (dv/mutants/mutants.tsv, deliberate test bugs, each on a copy): with `mutants` among
 # the goals each one is a job behind the unmutated runs of its test (unit:<u> and
-# mutants:<u>_short: every run of dv/unit/<u>; top:<t>: dv.<t>@1), so it starts once those
-# pass, with the compiler cache warm, in the slots that the longest runs leave free. A mutant
-# whose unmutated test failed is not run, and counts as not killed.
+# mutants:<u>_short: every run of dv/unit/<u>; unit:<u>:<build>[:<test>]: that build's run;
+# top:<t>: dv.<t>@1; top_em:<t>: em.<t>@1 of dv/em), so it starts once those pass, with the
+# compiler cache warm, in the slots that the longest runs leave free. A mutant whose
+# unmutated test failed or is not in the job list is not run, and counts as not killed.
 MUTANT_BUILD := $(abspath $(BUILD))/mutants
 ifneq ($(filter mutants,$(MAKECMDGOALS)),)
 MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1 "=" $$7}' dv/mutants/mutants.tsv)
 endif
 MUTANT_IDS := $(foreach r,$(MUTANT_ROWS),$(firstword $(subst =, ,$r)))
+test_word = $(word $2,$(subst :, ,$1))
 unmutated_runs = $(if $(filter top:%,$1),dv.$(patsubst top:%,%,$1)@1,\
-  $(filter unit.$(patsubst %_short,%,$(lastword $(subst :, ,$1))).%,$(UNIT_RUNS)))
+  $(if $(filter top_em:%,$1),$(filter em.$(patsubst top_em:%,%,$1)@1,$(EM_RUNS)),\
+  $(filter unit.$(patsubst %_short,%,$(call test_word,$1,2)).$(or $(call test_word,$1,3),%),$(UNIT_RUNS))))
 $(foreach r,$(MUTANT_ROWS),$(eval $(JOB_DIR)/mutant.$(firstword $(subst =, ,$r)).rc: \
   $(addprefix $(JOB_DIR)/,$(addsuffix .rc,$(call unmutated_runs,$(lastword $(subst =, ,$r)))))))
 $(JOB_DIR)/mutant.%.rc: FORCE

@@ -4,9 +4,11 @@
 # with a reason in the table.
 repo=$(cd "$(dirname "$0")/../.." && pwd)
 table=$repo/dv/mutants/mutants.tsv
-units=$repo/dv/mutants/units.tsv
 export MUTANT_BUILD=${MUTANT_BUILD:-$repo/build/mutants}
 mkdir -p "$MUTANT_BUILD"
+# both blocks' units: ilx_top's (units.tsv) and ilx_em_top's (units_em.tsv)
+units=$MUTANT_BUILD/units.txt
+cat "$repo/dv/mutants/units.tsv" "$repo/dv/mutants/units_em.tsv" > "$units"
 # every mutant's last line of outcome; a mutant without one has NO_RESULT below
 cat "$MUTANT_BUILD"/m*/result 2> /dev/null | sort > "$MUTANT_BUILD/results.txt"
 
