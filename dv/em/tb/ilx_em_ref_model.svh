@@ -58,6 +58,7 @@ class em_ref_model;
   // Rows that become uncorrectable between the search read and the re-read of a move
   // (index way * rows_n + row); set by a test before the command, consumed by it.
   bit reread_uncorr[int];
+  int reread_flip_bits[2] = '{40, 41};  // bits flipped at that re-read (default: key value bits)
   // Details of the last insert or drain step, for tests that build cases from them.
   em_node_t last_nodes[$];
   em_node_t last_path[$];  // p (empty end) first, level-1 node last
@@ -356,8 +357,8 @@ class em_ref_model;
     int key = src.way * rows_n + src.row;
     if (reread_uncorr.exists(key)) begin
       // The testbench flips two bits of this row after the search read it.
-      apply_flip(src.way, src.row, 40);
-      apply_flip(src.way, src.row, 41);
+      apply_flip(src.way, src.row, reread_flip_bits[0]);
+      apply_flip(src.way, src.row, reread_flip_bits[1]);
       reread_uncorr.delete(key);
     end
     if (uncorr(src.way, src.row) || !img[src.way][src.row].valid) return 0;

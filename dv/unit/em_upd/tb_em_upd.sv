@@ -489,8 +489,8 @@ module tb_em_upd #(
         active.bad_reads++;
       // damage armed for this row: it takes effect after this (the search's) read
       if (active.arm_uncorr.exists(key)) begin
-        bank_flips[w][r][40] = ~bank_flips[w][r][40];
-        bank_flips[w][r][41] = ~bank_flips[w][r][41];
+        foreach (model.reread_flip_bits[i])  // the bits the model flips at its re-read
+          bank_flips[w][r][model.reread_flip_bits[i]] = ~bank_flips[w][r][model.reread_flip_bits[i]];
         active.arm_uncorr.delete(key);
         cover_point("armed_uncorr_applied");
       end else if (active.arm_replace.exists(key)) begin
@@ -899,6 +899,7 @@ module tb_em_upd #(
     test_name = name;
     tb_stop_request = 0;
     slot_mode = 0;
+    model.reread_flip_bits = '{40, 41};
     cpl_ready_pct = 70;
     cmd_gap_pct = 20;
     seed_ready_pct = 60;

@@ -210,7 +210,8 @@ task automatic repair_row(int way, int row, ilx_em_entry_t held);
   repair_rows('{row_key(way, row)}, '{held});
 endtask
 
-// Uncorrectable re-read in mid-path: after one copy, and at the first re-read.
+// Uncorrectable re-read in mid-path: after one copy, and at the first re-read; the last two
+// cases damage the payload only.
 task automatic test_midpath();
   slot_mode = 1;
   slot_pct = 50;
@@ -225,6 +226,9 @@ task automatic test_midpath();
       break;
     end
     held = model.img[target.way][target.row];
+    // key bits: the re-hash misses too; payload bits (data, next_hop): the key still
+    // hashes to its row, so only the uncorrectable flag stops the copy
+    model.reread_flip_bits = n >= 4 ? '{5, 20} : '{40, 41};
     next_arm_uncorr[row_key(target.way, target.row)] = 1;
     run(insert_cmd(k, 20'($urandom()), 12'($urandom())));
     if (last_rec.exp.status != EM_ST_ECC_ERROR) tb_error("midpath: the model did not stop");
