@@ -1,5 +1,5 @@
-// Smoke test: init, insert / lookup / delete of each kind, value bits below a kind's width,
-// kind-3 keys, under saturating lookups with random output stalls.
+// Smoke test: init, insert / lookup / read row / delete of each kind, value bits below a
+// kind's width, kind-3 keys, under saturating lookups with random output stalls.
 package em_smoke_pkg;
   import ilx_pkg::*;
   import ilx_em_pkg::*;
@@ -42,6 +42,16 @@ package em_smoke_pkg;
       env.wait_done(c);
       if (c.status() == EM_ST_REPLACED) tb_cover("masked_value_equal");
       env.wait_cycles(300);
+      // EM_READ_ROW of each entry where the model holds it: the completion's row fields.
+      foreach (keys[i]) begin
+        int way, row;
+        if (env.model.find_key(keys[i], way, row) != 1)
+          tb_error($sformatf("model holds %s other than once", em_ref_model::key_str(keys[i])));
+        else begin
+          c = env.host.row_cmd(0, way, row);
+          env.wait_done(c);
+        end
+      end
       foreach (keys[i]) env.delete_key(keys[i], c);
       env.delete_key(keys[0], c);  // absent now
       env.wait_cycles(300);
