@@ -533,8 +533,10 @@ module tb_em_upd #(
         active.bad_reads++;
       // damage armed for this row: it takes effect after this (the search's) read
       if (active.arm_uncorr.exists(key)) begin
-        foreach (model.reread_flip_bits[i])  // the bits the model flips at its re-read
-          bank_flips[w][r][model.reread_flip_bits[i]] = ~bank_flips[w][r][model.reread_flip_bits[i]];
+        foreach (model.reread_flip_bits[i]) begin  // the bits the model flips at its re-read
+          int bit_idx = model.reread_flip_bits[i];
+          bank_flips[w][r][bit_idx] = ~bank_flips[w][r][bit_idx];
+        end
         active.arm_uncorr.delete(key);
         cover_point("armed_uncorr_applied");
       end else if (active.arm_replace.exists(key)) begin
