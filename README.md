@@ -173,6 +173,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets`, `em_table_full` |
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
 | block runs passing | 26 of 27 | all | `make -C dv/em run` (3940c18) |
+| one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 
 ## Known issues
 
@@ -246,7 +247,12 @@ A line and a reason each.
   points are not gated for `ilx_em_top` yet.
 - **No proofs yet**: E1 and E2 for a tracked key and the move sequencer's write order
   (Exact-match block microarchitecture, Checkers) have no SymbiYosys task in `formal/`.
-- **No mutants yet**: the block's ten one-line RTL faults are not drawn.
+- **`make mutants` cannot run m31–m40 yet**: each waits for its unmutated run (`em.<test>@1`,
+  `unit.em_upd.rows1k`), which the job list of `dv/test.mk` does not hold while it leaves the
+  block's tests out, so they count as not run and `make mutants` fails. Run one by hand with
+  `dv/mutants/run_mutant.sh <id>`.
+- **`em_upd`'s small build fails its `drain` test** (no mid-path case with two copies before
+  the entry, where a 16-row search reaches depth 2 only); the mutants use the `rows1k` build.
 - **No make synth, make pnr or make gls of the block**: only the hash unit has been
   synthesized alone; the Makefile's targets take `ilx_top`.
 - **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: the 54K-entry
