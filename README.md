@@ -99,7 +99,7 @@ Synthetic route table, Ilex-LPM code coverage, Ilex-LPM results (all in `doc/`).
 | `dv/mutants/` | the table of one-line RTL faults, the script that drew their lines, the runner |
 | `dv/coverage/`, `dv/gls/` | coverage script with exclusions; Icarus testbenches of the netlist |
 | `syn/` | synthesis and timing scripts, SDC, reduced sizes, the one ORFS config of `make pnr`, its layout harness |
-| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release and the scratch release |
+| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release, the scratch release and the exact-match update engine's set invariants |
 | `sw/` | register headers `ilx_regs.h`, `ilx_em_regs.h` |
 | `doc/` | the specifications above, in reStructuredText |
 
@@ -120,12 +120,12 @@ make gls                         # reduced netlist in Icarus: smoke test, X chec
 make gls_rtl                     # the same smoke test on the RTL
 make -C dv perf                  # ilx_top full-size table load and churn (long; not in CI)
 make -C dv/em run                # ilx_em_top block tests, "N passed, M failed"
-make -C dv/em perf               # ilx_em_top at 16K rows (em_perf; long)
+make -C dv/em perf               # ilx_em_top at 16K rows (em_perf, em_load_targets, em_params_16k; long)
 make -C dv/em/joint run          # both blocks on one key stream
 make -C dv/unit/em_upd run       # ilx_em_upd unit test
 ```
 
-`make test` runs the unit testbenches (all but `em_upd`) and `ilx_top`'s top-level suite with
+`make test` runs the unit testbenches and both blocks' top-level suites (`dv/`, `dv/em/`) with
 assertions on, random initial state (two exceptions, known issues) and fixed seeds, as one job
 list for `make -jN` (`dv/test.mk`): builds first, then runs, longest first by
 `dv/run_times.txt`; with `formal` or `mutants` among the goals the proofs and mutants join the
@@ -181,6 +181,13 @@ A line and a reason each.
 
 `ilx_top`
 
+- **Exact-match engine proofs are short and bounded** (`em_upd.insert`, `em_upd.drain`,
+  `em_upd.stalls`; 3 ways x 4 rows, EM_SEARCH 8) and start from any table with each entry at a
+  candidate row, after the 55-cycle init, with the engine's unreset data flops at zero (a
+  weakening): 30 cycles of one insert or delete, which is short of an insert that moves an
+  entry (none by cycle 88); a drain's first move (copy at cycle 75, its source cleared at 77);
+  12 cycles of two commands under update-slot and completion stalls. Longer paths, whole drains
+  and command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
 - **make pnr misses four units** (`ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit`,
   `ilx_regs_ecc_log`): after two or more runs each, the ECC log misses hold at BC by 4.9 ps on
   its register file's write address and the others did not finish detailed routing on the
@@ -235,14 +242,14 @@ A line and a reason each.
 
 `ilx_em_top`
 
-- **`em_ecc_fifos` fails**: it finds no command FIFO write to damage (word −1), goes on
-  expecting ECC_ERROR for that command, and misses the `cmd_fifo_uncorr` and `cpl_fifo_uncorr`
-  cover points; the test should stop when it cannot build its case.
-- **Not in CI yet**: `make test` runs only the `em_hash` and `slot_gen` unit tests of the
-  block; `dv/test.mk` still leaves out `dv/em`, `dv/em/joint` and `dv/unit/em_upd`, which run
-  by their own make commands.
-- **`make lint` and `make elab` cover `ilx_top` only**: `rtl/ilx_em.f` is not among the
-  Makefile's shipped builds.
+- **The joint test is not in CI**: `dv/test.mk` runs `dv/em` (29 runs at 1K rows, all pass)
+  and `dv/unit/em_*`, not `dv/em/joint`.
+- **`dv/unit/em_upd` fails one test**: its `small` build's `drain` test finds no mid-path case
+  with two copies before the entry (a case the test could not build, not an RTL result).
+- **Verilator -Wall lint of `ilx_em_top` fails** (`make lint`, builds `em_default` and
+  `em_reduced`): `rtl/em/ilx_em_top.sv` has an unused signal (`slot_phase_own`) and a loop
+  through `pipe_upd_way_ack` that Verilator reports and Yosys elab (clean at both sizes) does
+  not find; slang is clean.
 - **Block coverage not measured**: the 90% line and branch target and the test plan's cover
   points are not gated for `ilx_em_top` yet.
 - **No proofs yet**: E1 and E2 for a tracked key and the move sequencer's write order
@@ -255,14 +262,14 @@ A line and a reason each.
   the entry, where a 16-row search reaches depth 2 only); the mutants use the `rows1k` build.
 - **No make synth, make pnr or make gls of the block**: only the hash unit has been
   synthesized alone; the Makefile's targets take `ilx_top`.
-- **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: the 54K-entry
-  synthetic table, every way rehashed, insert time, first TABLE_FULL) and the `em_params_*`
-  builds (16K rows, EM_SEARCH 16 and 256, SLOT_RATIO 16 and 256, phase input) have no result.
-- **CI time of the block not yet measured.**
+- **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
+  `em_load_targets`, `em_params_16k`) has no result; the 1K `em_params_*` runs (EM_SEARCH 16
+  and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass.
+- **CI time of the block measured per job only**: `dv/em` and `em_hash` 1,311 CPU s (three
+  builds 834, 29 runs 351, `dv/run_times.txt`), `em_upd` about 600 more; no CI run yet.
 - **First TABLE_FULL comes below the 95% aim** (93.93% and 94.32% at 1K rows): with EM_SEARCH
   128 the reference search itself reaches 92.8% at 16K rows (Exact-match block
   microarchitecture, Search budget).
-- **`rtl/em/ilx_em_upd.sv` has 645 lines of logic**, past the split at about 600.
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
   whether a drain's count includes the entry it was moving when an ECC stop came.
