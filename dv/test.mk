@@ -83,7 +83,8 @@ $(JOB_DIR)/formal.%.rc: FORCE
 # mutants:<u>_short: every run of dv/unit/<u>; unit:<u>:<build>[:<test>]: that build's run;
 # top:<t>: dv.<t>@1; top_em:<t>: em.<t>@1 of dv/em), so it starts once those pass, with the
 # compiler cache warm, in the slots that the longest runs leave free. A mutant whose
-# unmutated test failed or is not in the job list is not run, and counts as not killed.
+# unmutated test failed (a top-level run: exit code 0 but no PASS) or is not in the job list
+# is not run, and counts as not killed.
 MUTANT_BUILD := $(abspath $(BUILD))/mutants
 ifneq ($(filter mutants,$(MAKECMDGOALS)),)
 MUTANT_ROWS := $(shell awk -F'\t' '$$1 ~ /^m[0-9]+$$/ {print $$1 "=" $$7}' dv/mutants/mutants.tsv)
@@ -96,8 +97,12 @@ unmutated_runs = $(if $(filter top:%,$1),dv.$(patsubst top:%,%,$1)@1,\
 $(foreach r,$(MUTANT_ROWS),$(eval $(JOB_DIR)/mutant.$(firstword $(subst =, ,$r)).rc: \
   $(addprefix $(JOB_DIR)/,$(addsuffix .rc,$(call unmutated_runs,$(lastword $(subst =, ,$r)))))))
 $(JOB_DIR)/mutant.%.rc: FORCE
-	+@mkdir -p $(JOB_DIR) $(MUTANT_BUILD)/$*; start=$$(date +%s); \
-	if cat $(filter %.rc,$^) /dev/null | grep -qv '^0$$' || [ -z "$(filter %.rc,$^)" ]; then \
+	+@mkdir -p $(JOB_DIR) $(MUTANT_BUILD)/$*; start=$$(date +%s); failed=0; \
+	for run in $(basename $(notdir $(filter %.rc,$^))); do \
+	  case $$run in dv.*|em.*) \
+	    [ "$$(cat $(TEST_DIR)/$${run%%.*}/logs/$${run#*.}.res 2>/dev/null)" = PASS ] || failed=1;; esac; \
+	done; \
+	if cat $(filter %.rc,$^) /dev/null | grep -qv '^0$$' || [ -z "$(filter %.rc,$^)" ] || [ $$failed = 1 ]; then \
 	  echo "$* NOT_RUN (its unmutated test failed or has no run)" | tee $(MUTANT_BUILD)/$*/result \
 	    > $(JOB_DIR)/mutant.$*.log; echo 1 > $@; \
 	else \
