@@ -234,10 +234,10 @@ PNR_UNITS ?= ilx_key ilx_commit ilx_regs_ecc_log ilx_regs_framer ilx_regs_apb \
              ilx_lpm_upd_node_copy ilx_lpm_upd_result_copy ilx_alloc_pool ilx_alloc_dfl
 # Exact-match units at EM_REDUCED_PARAMS (syn/reduced.mk), cells from make synth: ilx_em_pipe
 # (23,442 and 20 macros), ilx_em_hash at 64 rows (36,878), ilx_em_regs. ilx_em_upd (45,489
-# even at EM_SEARCH 16) goes by its sub-units: search with the move sequencer (34,857), drain
-# and flush scans; its own control logic has no module yet, so make synth alone times it.
-EM_PNR_UNITS ?= ilx_em_hash ilx_em_pipe ilx_em_upd_search ilx_em_upd_drain ilx_em_upd_flush \
-                ilx_em_regs
+# even at EM_SEARCH 16) goes by its sub-units: the search with the move sequencer (34,857)
+# and the control (ilx_em_upd_ctrl: drain and flush scans, way ports, probe compare; not yet
+# synthesized alone).
+EM_PNR_UNITS ?= ilx_em_hash ilx_em_pipe ilx_em_upd_search ilx_em_upd_ctrl ilx_em_regs
 ALL_PNR_UNITS = $(PNR_UNITS) $(EM_PNR_UNITS)
 PNR_DIR ?= $(BUILD)/pnr
 NUM_CORES ?= $(shell nproc)
