@@ -604,24 +604,26 @@ m31–m40 of ``dv/mutants/mutants.tsv``, drawn once with ``draw.sh 10 dv/mutants
 ilx_em_regs 1, ilx_em_pipe 1, ilx_em_hash 1, ilx_em_top with ilx_slot_gen 0; 5 control).
 Each runs the cheapest test that kills it: one build and one test of a unit test, or
 ``em_smoke`` for the pipe and the registers, which have no unit test. Run with
-``dv/mutants/run_mutant.sh`` on commits 12c0992 to abce4fb, at most three at once on the
-shared machine, without ccache; CPU seconds (user + system) are nearly all the build.
+``dv/mutants/run_mutant.sh`` on commit 569b0b5 (m38–m40 on 311cabc, before ilx_em_upd's
+control moved into ilx_em_upd_ctrl), at most three at once on the shared machine, without
+ccache; CPU seconds (user + system) are nearly all the build. m35 was drawn as
+``ilx_em_upd.sv:228``; its mux has since moved into the way-port unit.
 
 ===  ============================  ========  =================================  ======  =====
 id   line                          class     test                               result  CPU s
 ===  ============================  ========  =================================  ======  =====
-m31  ``ilx_em_upd_move.sv:115``    control   ``unit:em_upd:rows1k:midpath``     killed  225
-m32  ``ilx_em_upd_search.sv:412``  control   ``unit:em_upd:rows1k:statuses``    killed  222
-m33  ``ilx_em_upd_move.sv:95``     control   ``unit:em_upd:rows1k:placement``   killed  225
-m34  ``ilx_em_upd_search.sv:240``  control   ``unit:em_upd:rows1k:drain_fail``  killed  232
-m35  ``ilx_em_upd.sv:228``         datapath  ``unit:em_upd:rows1k:drain``       killed  220
-m36  ``ilx_em_upd_search.sv:279``  datapath  ``unit:em_upd:rows1k:table_full``  killed  227
-m37  ``ilx_em_upd_flush.sv:141``   datapath  ``unit:em_upd:rows1k:flush``       killed  216
-m38  ``ilx_em_regs.sv:259``        datapath  ``top_em:em_smoke``                killed  164
-m39  ``ilx_em_pipe.sv:302``        control   ``top_em:em_smoke``                killed  173
-m40  ``ilx_em_hash.sv:263``        datapath  ``unit:em_hash:rows1k``            killed  57
+m31  ``ilx_em_upd_move.sv:115``    control   ``unit:em_upd:rows1k:midpath``     killed  214
+m32  ``ilx_em_upd_search.sv:412``  control   ``unit:em_upd:rows1k:statuses``    killed  207
+m33  ``ilx_em_upd_move.sv:95``     control   ``unit:em_upd:rows1k:placement``   killed  209
+m34  ``ilx_em_upd_search.sv:240``  control   ``unit:em_upd:rows1k:drain_fail``  killed  184
+m35  ``ilx_em_upd_ports.sv:102``   datapath  ``unit:em_upd:rows1k:drain``       killed  184
+m36  ``ilx_em_upd_search.sv:279``  datapath  ``unit:em_upd:rows1k:table_full``  killed  184
+m37  ``ilx_em_upd_flush.sv:141``   datapath  ``unit:em_upd:rows1k:flush``       killed  181
+m38  ``ilx_em_regs.sv:259``        datapath  ``top_em:em_smoke``                killed  287
+m39  ``ilx_em_pipe.sv:302``        control   ``top_em:em_smoke``                killed  272
+m40  ``ilx_em_hash.sv:263``        datapath  ``unit:em_hash:rows1k``            killed  60
 ===  ============================  ========  =================================  ======  =====
 
 m31 survived the ``em_upd`` midpath test, whose damage flipped key bits so that the re-hash
 missed as well; its last two cases now damage the payload. m38 survived ``em_smoke`` until it
-read each entry back with EM_READ_ROW. ``make mutants`` does not run m31–m40 yet (known issues).
+read each entry back with EM_READ_ROW. ``make mutants`` has not run m31–m40 yet.

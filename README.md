@@ -254,19 +254,17 @@ A line and a reason each.
   points are not gated for `ilx_em_top` yet.
 - **No proofs yet**: E1 and E2 for a tracked key and the move sequencer's write order
   (Exact-match block microarchitecture, Checkers) have no SymbiYosys task in `formal/`.
-- **`make mutants` cannot run m31–m40 yet**: each waits for its unmutated run (`em.<test>@1`,
-  `unit.em_upd.rows1k`), which the job list of `dv/test.mk` does not hold while it leaves the
-  block's tests out, so they count as not run and `make mutants` fails. Run one by hand with
-  `dv/mutants/run_mutant.sh <id>`.
-- **`em_upd`'s small build fails its `drain` test** (no mid-path case with two copies before
-  the entry, where a 16-row search reaches depth 2 only); the mutants use the `rows1k` build.
+- **m31–m40 have no `make mutants` run yet**: each was run by hand with
+  `dv/mutants/run_mutant.sh` (10 of 10 killed; Ilex-LPM results, Mutants); the `em_upd` ones
+  use the `rows1k` build, whose unmutated run passes.
 - **No make synth, make pnr or make gls of the block**: only the hash unit has been
   synthesized alone; the Makefile's targets take `ilx_top`.
 - **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
   `em_load_targets`, `em_params_16k`) has no result; the 1K `em_params_*` runs (EM_SEARCH 16
   and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass.
 - **CI time of the block measured per job only**: `dv/em` and `em_hash` 1,311 CPU s (three
-  builds 834, 29 runs 351, `dv/run_times.txt`), `em_upd` about 600 more; no CI run yet.
+  builds 834, 29 runs 351, `dv/run_times.txt`), `em_upd` about 600 more, mutants m31–m40
+  about 2,000 more (nearly all their builds, without ccache); no CI run yet.
 - **First TABLE_FULL comes below the 95% aim** (93.93% and 94.32% at 1K rows): with EM_SEARCH
   128 the reference search itself reaches 92.8% at 16K rows (Exact-match block
   microarchitecture, Search budget).
