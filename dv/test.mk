@@ -45,9 +45,9 @@ TEST_SCHEDULE := $(call order_jobs,$(TEST_PAIRS),$(if $(filter formal,$(MAKECMDG
 FORMAL_SCHEDULE := $(if $(filter test,$(MAKECMDGOALS)),$(TEST_SCHEDULE),$(call order_jobs,,$(PROOF_JOBS)))
 
 # One job: command $2 with its output in <id>.log, exit code in <id>.rc, wall seconds in
-# <id>.time and, where GNU time is installed, "wall user system" seconds in <id>.cpu; a run
-# ($3: its build) fails without running if its build failed.
-time_job = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "%e %U %S" -o $(JOB_DIR)/$1.cpu)
+# <id>.time and, where GNU time is installed, "wall user system" seconds and peak resident
+# kilobytes in <id>.cpu; a run ($3: its build) fails without running if its build failed.
+time_job = $(if $(wildcard /usr/bin/time),/usr/bin/time -f "%e %U %S %M" -o $(JOB_DIR)/$1.cpu)
 job = mkdir -p $(JOB_DIR); start=$$(date +%s); \
   if [ -z "$3" ] || [ "$$(cat $(JOB_DIR)/$3.rc 2>/dev/null)" = 0 ]; then \
     $(call time_job,$1) $2 > $(JOB_DIR)/$1.log 2>&1; echo $$? > $(JOB_DIR)/$1.rc; \
