@@ -181,13 +181,6 @@ A line and a reason each.
 
 `ilx_top`
 
-- **Exact-match engine proofs are short and bounded** (`em_upd.insert`, `em_upd.drain`,
-  `em_upd.stalls`; 3 ways x 4 rows, EM_SEARCH 8) and start from any table with each entry at a
-  candidate row, after the 55-cycle init, with the engine's unreset data flops at zero (a
-  weakening): 30 cycles of one insert or delete, which is short of an insert that moves an
-  entry (none by cycle 88); a drain's first move (copy at cycle 75, its source cleared at 77);
-  12 cycles of two commands under update-slot and completion stalls. Longer paths, whole drains
-  and command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
 - **make pnr misses four units** (`ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit`,
   `ilx_regs_ecc_log`): after two or more runs each, the ECC log misses hold at BC by 4.9 ps on
   its register file's write address and the others did not finish detailed routing on the
@@ -242,33 +235,41 @@ A line and a reason each.
 
 `ilx_em_top`
 
-- **The joint test is not in CI**: `dv/test.mk` runs `dv/em` (29 runs at 1K rows, all pass)
-  and `dv/unit/em_*`, not `dv/em/joint`.
-- **`dv/unit/em_upd` fails one test**: its `small` build's `drain` test finds no mid-path case
-  with two copies before the entry (a case the test could not build, not an RTL result).
-- **Verilator -Wall lint of `ilx_em_top` fails** (`make lint`, builds `em_default` and
-  `em_reduced`): `rtl/em/ilx_em_top.sv` has an unused signal (`slot_phase_own`) and a loop
-  through `pipe_upd_way_ack` that Verilator reports and Yosys elab (clean at both sizes) does
-  not find; slang is clean.
-- **Block coverage not measured**: the 90% line and branch target and the test plan's cover
-  points are not gated for `ilx_em_top` yet.
-- **No proofs yet**: E1 and E2 for a tracked key and the move sequencer's write order
-  (Exact-match block microarchitecture, Checkers) have no SymbiYosys task in `formal/`.
-- **m31–m40 have no `make mutants` run yet**: each was run by hand with
-  `dv/mutants/run_mutant.sh` (10 of 10 killed; Ilex-LPM results, Mutants); the `em_upd` ones
-  use the `rows1k` build, whose unmutated run passes.
-- **No make synth, make pnr or make gls of the block**: only the hash unit has been
-  synthesized alone; the Makefile's targets take `ilx_top`.
+- **Release 1.1 not made**: the block is released once its coverage gate, proofs, layout and
+  gate-level runs below have passed.
+- **Block coverage not gated**: `make coverage` counts `rtl/em/` in the combined line and
+  branch figures, but the block's own 90% gate and its test plan's cover points are not
+  collected yet.
+- **Exact-match engine proofs are short and bounded** (`em_upd.insert`, `em_upd.drain`,
+  `em_upd.stalls`; 3 ways x 4 rows, EM_SEARCH 8) and start from any table with each entry at a
+  candidate row, after the 55-cycle init, with the engine's unreset data flops at zero (a
+  weakening): 30 cycles of one insert or delete, which is short of an insert that moves an
+  entry (none by cycle 88); a drain's first move (copy at cycle 75, its source cleared at 77);
+  12 cycles of two commands under update-slot and completion stalls. Longer paths, whole drains
+  and command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
+- **No layout and no gate-level run of the block**: `make synth` of the full-size block meets
+  setup and hold before placement (Ilex-LPM results, Exact-match synthesis); `make pnr` lists
+  its units (`EM_PNR_UNITS`) but none has a run, and `make gls` takes `ilx_top` only.
 - **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
-  `em_load_targets`, `em_params_16k`) has no result; the 1K `em_params_*` runs (EM_SEARCH 16
-  and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass.
-- **CI time of the block measured per job only**: `dv/em` and `em_hash` 1,311 CPU s (three
-  builds 834, 29 runs 351, `dv/run_times.txt`), `em_upd` about 600 more, mutants m31–m40
-  about 2,000 more (nearly all their builds, without ccache); no CI run yet.
+  `em_load_targets`, `em_params_16k`) has no result; the 1K runs and the `em_params_*` runs
+  (EM_SEARCH 16 and 256 builds, SLOT_RATIO 16 and 256, phase input) pass in `make test`.
+- **The joint test is not in CI and has no passing run**: `make -C dv/em/joint run` (about 900
+  CPU s to build) failed its first run on the key-hold input check, as the testbench's key
+  parser withdraws a key from one block while the other is not ready; the two key-hold checks
+  are turned off in that test (with the reason) and the rerun has not finished.
 - **First TABLE_FULL comes below the 95% aim** (93.93% and 94.32% at 1K rows): with EM_SEARCH
   128 the reference search itself reaches 92.8% at 16K rows (Exact-match block
   microarchitecture, Search budget).
+- **A path's writes never share an update slot**: the microarchitecture lets a write and the
+  next re-read, or two writes to different banks, go in one slot (about 2 slots per move); the
+  sequencer takes one slot each, about one slot more per move. Insert times meet their
+  targets at 1K rows.
+- **The reference model re-reads a drained entry's row before its copy**; the interface says a
+  drain copies the entry as scanned. The two differ only in the ECC counts of a row that turns
+  uncorrectable between its scan and its copy.
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
   whether a drain's count includes the entry it was moving when an ECC stop came.
-- **Release 1.1 not made**: the block is released once the items above have landed.
+- **CI time with both blocks not yet measured as a whole**: per job, the block's runs, unit
+  tests, proofs and mutants m31-m40 add about 4,300 CPU s to `ilx_top`'s 9,410 (Ilex-LPM
+  results, CI time).
