@@ -38,8 +38,9 @@ ilx_em_upd_drain   ilx_em_upd_ctrl    EM_REHASH: drained-way scan, seed load
 ilx_em_upd_flush   ilx_em_upd_ctrl    EM_FLUSH: filter start, scans, clear queues
 ilx_em_upd_search  ilx_em_upd         breadth-first search for inserts and drains
 ilx_em_upd_move    ilx_em_upd_search  move sequencer: the path from its empty end
-ilx_em_regs        ilx_em_top         command FIFO (as ``ilx_regs``: 16 beats,
-                                      tlast beside it), completion FIFO, ECC logs
+ilx_em_regs        ilx_em_top         command FIFO (``ilx_cmd_intake`` as in
+                                      ``ilx_regs``: 16 beats, tlast beside it),
+                                      completion FIFO, ECC logs
                                       (``ilx_regs_ecc_log``), counters, irq
 ilx_em_regs_framer ilx_em_regs        opcode table, decode and field checks
 ilx_em_regs_apb    ilx_em_regs        APB4 map of the block's own registers
@@ -317,8 +318,9 @@ commands taken by the engine and not yet completed, so it never shows a gap
 between the queue and ``upd_busy_o``. Shared with ``ilx_regs`` (rtl/common/):
 ``ilx_cmd_framer`` (beat count, tlast, continuation code, drop through tlast,
 ECC_ERROR), ``ilx_regs_apb_core`` (access rules, IRQ and ECC log registers at
-the common addresses), ``ilx_regs_counters``, ``ilx_regs_queue`` and the ECC
-log; each block keeps its own opcode table, decode and register map.
+the common addresses), ``ilx_cmd_intake`` (command FIFO and tlast store),
+``ilx_regs_counters``, ``ilx_regs_queue`` and the ECC log; each block keeps its
+own opcode table, decode and register map.
 
 Checkers (``rtl/checkers/``)
 ----------------------------

@@ -395,7 +395,8 @@ result         leaves in its place with tag, epoch, bad_vrf and
 ============== ============================================================
 
 The command FIFO's RAM word is tdata only. Each beat's tlast goes into a
-16 x 1 flop queue beside it (``ilx_regs_queue``, ``u_cmd_tlast``), pushed
+16 x 1 flop queue beside it (``ilx_regs_queue``, ``u_cmd_tlast``; both in
+``ilx_cmd_intake``, shared with ``ilx_em_regs``), pushed
 with every accepted beat and popped with every beat the framer takes; same
 depth and handshakes, so its head is the tlast of the FIFO's head beat
 (checker: equal counts). A double-bit error in a stored word cannot reach

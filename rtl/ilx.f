@@ -45,6 +45,7 @@ rtl/common/ilx_regs_ecc_log.sv
 rtl/common/ilx_cmd_framer.sv
 rtl/ilx_regs_framer.sv
 rtl/common/ilx_regs_queue.sv
+rtl/common/ilx_cmd_intake.sv
 rtl/common/ilx_regs_rr_arb.sv
 rtl/common/ilx_rst_sync.sv
 rtl/common/ilx_secded_cor.sv
@@ -60,6 +61,7 @@ rtl/checkers/ilx_alloc_pool_chk.sv
 rtl/checkers/ilx_commit_chk.sv
 rtl/checkers/ilx_commit_rule_stage_chk.sv
 rtl/checkers/ilx_fifo_chk.sv
+rtl/checkers/ilx_cmd_intake_chk.sv
 rtl/checkers/ilx_key_chk.sv
 rtl/checkers/ilx_lpm_pipe_chk.sv
 rtl/checkers/ilx_lpm_upd_chk.sv

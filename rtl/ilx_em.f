@@ -14,6 +14,7 @@ rtl/common/ilx_rst_sync.sv
 rtl/common/ilx_ecc_evt_reg.sv
 rtl/common/ilx_regs_rr_arb.sv
 rtl/common/ilx_regs_queue.sv
+rtl/common/ilx_cmd_intake.sv
 rtl/common/ilx_regs_ecc_log.sv
 rtl/common/ilx_regs_counters.sv
 rtl/common/ilx_regs_apb_core.sv
@@ -34,6 +35,7 @@ rtl/em/ilx_em_regs_apb.sv
 rtl/em/ilx_em_regs.sv
 rtl/em/ilx_em_top.sv
 rtl/checkers/ilx_fifo_chk.sv
+rtl/checkers/ilx_cmd_intake_chk.sv
 rtl/checkers/ilx_slot_gen_chk.sv
 rtl/checkers/ilx_em_hash_chk.sv
 rtl/checkers/ilx_em_pipe_chk.sv

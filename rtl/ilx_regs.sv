@@ -78,19 +78,13 @@ module ilx_regs
   localparam int unsigned NUM_LOGS = 2;  // corrected, uncorrectable
 
   // Command path
-  logic cmd_push_ready;
   logic cmd_accept;
   logic cmd_beat_valid;
   logic cmd_beat_ready;
-  logic cmd_beat_take;
   logic [AXIS_W-1:0] cmd_beat;
   logic cmd_beat_uncorr;
   logic [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_fifo_count;
   logic cmd_beat_tlast;
-  // The tlast store's handshake and count equal the FIFO's; the checker compares them.
-  logic cmd_tlast_ready;
-  logic cmd_tlast_valid;
-  logic [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_tlast_count;
   ilx_ecc_evt_t cmd_fifo_ecc;
   logic route_push_valid;
   logic route_push_ready;
@@ -151,47 +145,26 @@ module ilx_regs
   // ---------------------------------------------------------------------------
   // Command FIFO, framer, class queues
   // ---------------------------------------------------------------------------
-  assign cmd_tready_o = init_done_i & cmd_push_ready;
-  assign cmd_accept   = cmd_tvalid_i & cmd_tready_o;
-
-  ilx_fifo #(
-      .WIDTH (AXIS_W),
+  // Command FIFO with each beat's tlast in flops beside it (shared with ilx_em_regs).
+  ilx_cmd_intake #(
       .DEPTH (CMD_FIFO_DEPTH),
-      .RAM_ID(RAM_ID_CMD_FIFO),
-      .BYPASS(1'b1)
-  ) u_cmd_fifo (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .push_valid_i(cmd_accept),
-      .push_ready_o(cmd_push_ready),
-      .push_data_i (cmd_tdata_i),
-      .pop_valid_o (cmd_beat_valid),
-      .pop_ready_i (cmd_beat_ready),
-      .pop_data_o  (cmd_beat),
-      .pop_uncorr_o(cmd_beat_uncorr),
-      .count_o     (cmd_fifo_count),
-      .ecc_evt_o   (cmd_fifo_ecc)
-  );
-
-  // Each beat's tlast is kept in flops beside the FIFO, not in its RAM word, so
-  // that an uncorrectable word cannot move a packet boundary: the framer drops
-  // the bad packet and no other. Pushed and popped with the FIFO (same depth,
-  // same handshakes), so its head is the tlast of the FIFO's head beat.
-  assign cmd_beat_take = cmd_beat_valid & cmd_beat_ready;
-
-  ilx_regs_queue #(
-      .WIDTH(1),
-      .DEPTH(CMD_FIFO_DEPTH)
-  ) u_cmd_tlast (
-      .clk         (clk),
-      .rst_ni      (rst_ni),
-      .push_valid_i(cmd_accept),
-      .push_ready_o(cmd_tlast_ready),
-      .push_data_i (cmd_tlast_i),
-      .pop_valid_o (cmd_tlast_valid),
-      .pop_ready_i (cmd_beat_take),
-      .pop_data_o  (cmd_beat_tlast),
-      .count_o     (cmd_tlast_count)
+      .RAM_ID(RAM_ID_CMD_FIFO)
+  ) u_cmd_intake (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done_i),
+      .cmd_tvalid_i (cmd_tvalid_i),
+      .cmd_tready_o (cmd_tready_o),
+      .cmd_tdata_i  (cmd_tdata_i),
+      .cmd_tlast_i  (cmd_tlast_i),
+      .cmd_accept_o (cmd_accept),
+      .beat_valid_o (cmd_beat_valid),
+      .beat_ready_i (cmd_beat_ready),
+      .beat_tdata_o (cmd_beat),
+      .beat_tlast_o (cmd_beat_tlast),
+      .beat_uncorr_o(cmd_beat_uncorr),
+      .count_o      (cmd_fifo_count),
+      .ecc_evt_o    (cmd_fifo_ecc)
   );
 
   ilx_regs_framer u_framer (

@@ -1,6 +1,6 @@
-// Assertions for ilx_em_regs: stream handshakes, the tlast store in step with the command
-// FIFO, framer outputs (reject codes, masked values, uncorrectable beats never decoded),
-// completions in command order with the command's opcode and tag, APB response rules.
+// Assertions for ilx_em_regs: stream handshakes, framer outputs (reject codes, masked values,
+// uncorrectable beats never decoded), completions in command order with the command's opcode
+// and tag, APB response rules (the tlast store: ilx_cmd_intake_chk).
 `ifndef SYNTHESIS
 module ilx_em_regs_chk
   import ilx_pkg::*;
@@ -20,11 +20,6 @@ module ilx_em_regs_chk
     input logic                               cmd_beat_ready,
     input logic                               cmd_beat_tlast,
     input logic                               cmd_beat_uncorr,
-    input logic                               cmd_push_ready,
-    input logic           [              4:0] cmd_fifo_count,
-    input logic                               cmd_tlast_ready,
-    input logic                               cmd_tlast_valid,
-    input logic           [              4:0] cmd_tlast_count,
     input logic                               framed_valid,
     input logic                               framed_ready,
     input ilx_em_cmd_t                        framed_cmd,
@@ -59,14 +54,6 @@ module ilx_em_regs_chk
   assert property (cpl_tvalid_o |-> cpl_tlast_o);
   a_cpl_pad_zero :
   assert property (cpl_tvalid_o |-> cpl_tdata_o[AXIS_W-1:CPL_PAD_LSB] == '0);
-
-  // The tlast store runs in step with the command FIFO.
-  a_tlast_count :
-  assert property (cmd_tlast_count == cmd_fifo_count);
-  a_tlast_ready :
-  assert property (cmd_tlast_ready == cmd_push_ready);
-  a_tlast_head :
-  assert property (cmd_beat_valid |-> cmd_tlast_valid);
 
   // Framer and engine port: a waiting command holds; reject codes; a good command has
   // an opcode and fields the engine can use as they are.
@@ -157,11 +144,6 @@ bind ilx_em_regs ilx_em_regs_chk #(
     .cmd_beat_ready (cmd_beat_ready),
     .cmd_beat_tlast (cmd_beat_tlast),
     .cmd_beat_uncorr(cmd_beat_uncorr),
-    .cmd_push_ready (cmd_push_ready),
-    .cmd_fifo_count (cmd_fifo_count),
-    .cmd_tlast_ready(cmd_tlast_ready),
-    .cmd_tlast_valid(cmd_tlast_valid),
-    .cmd_tlast_count(cmd_tlast_count),
     .framed_valid   (framed_valid),
     .framed_ready   (framed_ready),
     .framed_cmd     (framed_cmd),

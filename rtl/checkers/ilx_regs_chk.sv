@@ -1,6 +1,6 @@
 // Assertions for ilx_regs: stream handshakes, completion merge grants, APB
-// response rules, ECC log bounds, filters and sources; the tlast store in step
-// with the command FIFO; uncorrectable command beats are never decoded.
+// response rules, ECC log bounds, filters and sources; uncorrectable command
+// beats are never decoded (the tlast store: ilx_cmd_intake_chk).
 `ifndef SYNTHESIS
 module ilx_regs_chk
   import ilx_pkg::*;
@@ -17,11 +17,6 @@ module ilx_regs_chk
     input logic                        cmd_beat_ready,
     input logic                        cmd_beat_tlast,
     input logic                        cmd_beat_uncorr,
-    input logic                        cmd_push_ready,
-    input logic           [       4:0] cmd_fifo_count,
-    input logic                        cmd_tlast_ready,
-    input logic                        cmd_tlast_valid,
-    input logic           [       4:0] cmd_tlast_count,
     input logic                        cpl_tvalid_o,
     input logic                        cpl_tready_i,
     input logic           [AXIS_W-1:0] cpl_tdata_o,
@@ -104,15 +99,6 @@ module ilx_regs_chk
   ));
   a_framer_cpl_status :
   assert property (cpl_src_valid[2] |-> framer_cpl.status inside {ST_BAD_COMMAND, ST_ECC_ERROR});
-
-  // The tlast store runs in step with the command FIFO: same count, and a
-  // tlast for every beat the framer sees.
-  a_tlast_count :
-  assert property (cmd_tlast_count == cmd_fifo_count);
-  a_tlast_ready :
-  assert property (cmd_tlast_ready == cmd_push_ready);
-  a_tlast_head :
-  assert property (cmd_beat_valid |-> cmd_tlast_valid);
 
   // Uncorrectable command beats: from such a beat to the packet's tlast
   // nothing reaches the class queues, and the packet completes ECC_ERROR with
@@ -199,11 +185,6 @@ bind ilx_regs ilx_regs_chk u_ilx_regs_chk (
     .cmd_beat_ready    (cmd_beat_ready),
     .cmd_beat_tlast    (cmd_beat_tlast),
     .cmd_beat_uncorr   (cmd_beat_uncorr),
-    .cmd_push_ready    (cmd_push_ready),
-    .cmd_fifo_count    (cmd_fifo_count),
-    .cmd_tlast_ready   (cmd_tlast_ready),
-    .cmd_tlast_valid   (cmd_tlast_valid),
-    .cmd_tlast_count   (cmd_tlast_count),
     .cpl_tvalid_o      (cpl_tvalid_o),
     .cpl_tready_i      (cpl_tready_i),
     .cpl_tdata_o       (cpl_tdata_o),

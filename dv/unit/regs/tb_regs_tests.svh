@@ -1524,9 +1524,9 @@ cmd_ram_write_t cmd_ram_writes[$];
 cpl_ram_write_t cpl_ram_writes[$];
 
 always @(posedge clk) begin
-  if (rst_ni && dut.u_cmd_fifo.ram_write)
-    cmd_ram_writes.push_back('{int'(dut.u_cmd_fifo.wr_ptr_q),
-                               dut.u_cmd_fifo.push_data_i[AXIS_W-1:0]});
+  if (rst_ni && dut.u_cmd_intake.u_cmd_fifo.ram_write)
+    cmd_ram_writes.push_back('{int'(dut.u_cmd_intake.u_cmd_fifo.wr_ptr_q),
+                               dut.u_cmd_intake.u_cmd_fifo.push_data_i[AXIS_W-1:0]});
   if (rst_ni && dut.u_cpl_fifo.ram_write)
     cpl_ram_writes.push_back('{int'(dut.u_cpl_fifo.wr_ptr_q), dut.u_cpl_fifo.push_data_i});
 end

@@ -30,7 +30,7 @@ Lookup IP for a provider-edge routing ASIC, in SystemVerilog, one clock at 400 M
                      │                                                      │
 ┌────────────────────┴───────────── rtl/common, in both blocks ─────────────┴────────────────────┐
 │ ilx_ram_sp_ecc, ilx_ram_1r1w, ilx_fifo, SECDED encoder, syndrome and correction,               │
-│ ilx_rst_sync, ECC event register and ECC log, command framer, APB core, counters,              │
+│ ilx_rst_sync, ECC event register and ECC log, command intake and framer, APB core, counters,   │
 │ queues, round-robin arbiter, ilx_slot_gen                                                      │
 └────────────────────────────────────────────────────────────────────────────────────────────────┘
 ```
@@ -89,7 +89,7 @@ Synthetic route table, Ilex-LPM code coverage, Ilex-LPM results (all in `doc/`).
 | path | content |
 |---|---|
 | `rtl/` | `ilx_top`'s units; file lists `rtl/ilx.f` (`ilx_top`) and `rtl/ilx_em.f` (`ilx_em_top`) |
-| `rtl/common/` | what both blocks use: packages, RAM and FIFO wrappers, SECDED, reset synchronizer, ECC event register and log, command framer, APB core, counters, queues, slot generator |
+| `rtl/common/` | what both blocks use: packages, RAM and FIFO wrappers, SECDED, reset synchronizer, ECC event register and log, command intake and framer, APB core, counters, queues, slot generator |
 | `rtl/em/` | `ilx_em_top`'s units and its type package |
 | `rtl/checkers/` | bound assertion modules of both blocks (`ifndef SYNTHESIS`) |
 | `dv/tb/`, `dv/tests/` | `ilx_top` testbench: agents, reference model, scoreboard, tests |
