@@ -181,13 +181,6 @@ A line and a reason each.
 
 `ilx_top`
 
-- **Exact-match engine proofs are short and bounded** (`em_upd.insert`, `em_upd.drain`,
-  `em_upd.stalls`; 3 ways x 4 rows, EM_SEARCH 8) and start from any table with each entry at a
-  candidate row, after the 55-cycle init, with the engine's unreset data flops at zero (a
-  weakening): 30 cycles of one insert or delete, which is short of an insert that moves an
-  entry (none by cycle 88); a drain's first move (copy at cycle 75, its source cleared at 77);
-  12 cycles of two commands under update-slot and completion stalls. Longer paths, whole drains
-  and command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
 - **make pnr misses four units** (`ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit`,
   `ilx_regs_ecc_log`): after two or more runs each, the ECC log misses hold at BC by 4.9 ps on
   its register file's write address and the others did not finish detailed routing on the
@@ -246,14 +239,15 @@ A line and a reason each.
   and `dv/unit/em_*`, not `dv/em/joint`.
 - **`dv/unit/em_upd` fails one test**: its `small` build's `drain` test finds no mid-path case
   with two copies before the entry (a case the test could not build, not an RTL result).
-- **Verilator -Wall lint of `ilx_em_top` fails** (`make lint`, builds `em_default` and
-  `em_reduced`): `rtl/em/ilx_em_top.sv` has an unused signal (`slot_phase_own`) and a loop
-  through `pipe_upd_way_ack` that Verilator reports and Yosys elab (clean at both sizes) does
-  not find; slang is clean.
 - **Block coverage not measured**: the 90% line and branch target and the test plan's cover
   points are not gated for `ilx_em_top` yet.
-- **No proofs yet**: E1 and E2 for a tracked key and the move sequencer's write order
-  (Exact-match block microarchitecture, Checkers) have no SymbiYosys task in `formal/`.
+- **Exact-match engine proofs are short and bounded** (`em_upd.insert`, `em_upd.drain`,
+  `em_upd.stalls`; 3 ways x 4 rows, EM_SEARCH 8) and start from any table with each entry at a
+  candidate row, after the 55-cycle init, with the engine's unreset data flops at zero (a
+  weakening): 30 cycles of one insert or delete, which is short of an insert that moves an
+  entry (none by cycle 88); a drain's first move (copy at cycle 75, its source cleared at 77);
+  12 cycles of two commands under update-slot and completion stalls. Longer paths, whole drains
+  and command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
 - **m31–m40 have no `make mutants` run yet**: each was run by hand with
   `dv/mutants/run_mutant.sh` (10 of 10 killed; Ilex-LPM results, Mutants); the `em_upd` ones
   use the `rows1k` build, whose unmutated run passes.
