@@ -124,6 +124,26 @@ Estimates are for the slow corner against 2.5 ns (a 32-bit add stage takes
 parity and equality trees (8 levels of 2-input gates). Engine reads take the
 same stages: ack in an update slot's t+2, response in t+4.
 
+Measured, each unit synthesized alone at the default sizes (EM_ROWS 16K,
+EM_SEARCH 128; ``make synth SYNTH_TOP=<unit>`` on commit 451fbd0; ASAP7,
+before placement, ideal clock, 500 ps port delays; setup at the slow corner,
+hold at both, after ``repair_design``):
+
+================= ====== ====== ============ ==================================
+unit              cells  macros setup WC     worst setup path
+================= ====== ====== ============ ==================================
+ilx_em_pipe       28,215 200    +1,379.7 ps  corrected word to the engine's
+                                             read response port
+ilx_em_upd_search 58,906 0      +819.8 ps    search start port into the
+                                             node store
+ilx_em_upd_ctrl   25,627 0      +935.9 ps    search request port through the
+                                             way-port mux
+================= ====== ====== ============ ==================================
+
+Hold is +67.2 ps (slow) and +30.8 ps (fast) in all three. The worst paths
+start or end at a port, so every stage inside (the five correct-and-compare
+trees, the select, the search's processing) has at least the slack listed.
+
 Credits and latency: a credit is taken at accept and returned when the result
 leaves the FIFO. With the FIFO empty a credit comes back 8 cycles after it was
 taken, so 8 credits sustain one key a cycle; 10 are given. After a stall the

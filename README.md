@@ -251,8 +251,9 @@ A line and a reason each.
 - **m31–m40 have no `make mutants` run yet**: each was run by hand with
   `dv/mutants/run_mutant.sh` (10 of 10 killed; Ilex-LPM results, Mutants); the `em_upd` ones
   use the `rows1k` build, whose unmutated run passes.
-- **No make synth, make pnr or make gls of the block**: only the hash unit has been
-  synthesized alone; the Makefile's targets take `ilx_top`.
+- **No make synth, make pnr or make gls of the whole block**: the hash unit, the pipe, the
+  search and the control have been synthesized alone (`make synth SYNTH_TOP=<unit>`, before
+  placement; Exact-match block microarchitecture, Cycle plan).
 - **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
   `em_load_targets`, `em_params_16k`) has no result; the 1K `em_params_*` runs (EM_SEARCH 16
   and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass.
