@@ -38,8 +38,9 @@ ilx_em_upd_drain   ilx_em_upd_ctrl    EM_REHASH: drained-way scan, seed load
 ilx_em_upd_flush   ilx_em_upd_ctrl    EM_FLUSH: filter start, scans, clear queues
 ilx_em_upd_search  ilx_em_upd         breadth-first search for inserts and drains
 ilx_em_upd_move    ilx_em_upd_search  move sequencer: the path from its empty end
-ilx_em_regs        ilx_em_top         command FIFO (as ``ilx_regs``: 16 beats,
-                                      tlast beside it), completion FIFO, ECC logs
+ilx_em_regs        ilx_em_top         command FIFO (``ilx_cmd_intake`` as in
+                                      ``ilx_regs``: 16 beats, tlast beside it),
+                                      completion FIFO, ECC logs
                                       (``ilx_regs_ecc_log``), counters, irq
 ilx_em_regs_framer ilx_em_regs        opcode table, decode and field checks
 ilx_em_regs_apb    ilx_em_regs        APB4 map of the block's own registers
@@ -122,6 +123,26 @@ Estimates are for the slow corner against 2.5 ns (a 32-bit add stage takes
 1.1 ns there): no stage holds an add; the widest trees are the 142-input
 parity and equality trees (8 levels of 2-input gates). Engine reads take the
 same stages: ack in an update slot's t+2, response in t+4.
+
+Measured, each unit synthesized alone at the default sizes (EM_ROWS 16K,
+EM_SEARCH 128; ``make synth SYNTH_TOP=<unit>`` on commit 451fbd0; ASAP7,
+before placement, ideal clock, 500 ps port delays; setup at the slow corner,
+hold at both, after ``repair_design``):
+
+================= ====== ====== ============ ==================================
+unit              cells  macros setup WC     worst setup path
+================= ====== ====== ============ ==================================
+ilx_em_pipe       28,215 200    +1,379.7 ps  corrected word to the engine's
+                                             read response port
+ilx_em_upd_search 58,906 0      +819.8 ps    search start port into the
+                                             node store
+ilx_em_upd_ctrl   25,627 0      +935.9 ps    search request port through the
+                                             way-port mux
+================= ====== ====== ============ ==================================
+
+Hold is +67.2 ps (slow) and +30.8 ps (fast) in all three. The worst paths
+start or end at a port, so every stage inside (the five correct-and-compare
+trees, the select, the search's processing) has at least the slack listed.
 
 Credits and latency: a credit is taken at accept and returned when the result
 leaves the FIFO. With the FIFO empty a credit comes back 8 cycles after it was
@@ -317,8 +338,9 @@ commands taken by the engine and not yet completed, so it never shows a gap
 between the queue and ``upd_busy_o``. Shared with ``ilx_regs`` (rtl/common/):
 ``ilx_cmd_framer`` (beat count, tlast, continuation code, drop through tlast,
 ECC_ERROR), ``ilx_regs_apb_core`` (access rules, IRQ and ECC log registers at
-the common addresses), ``ilx_regs_counters``, ``ilx_regs_queue`` and the ECC
-log; each block keeps its own opcode table, decode and register map.
+the common addresses), ``ilx_cmd_intake`` (command FIFO and tlast store),
+``ilx_regs_counters``, ``ilx_regs_queue`` and the ECC log; each block keeps its
+own opcode table, decode and register map.
 
 Checkers (``rtl/checkers/``)
 ----------------------------
