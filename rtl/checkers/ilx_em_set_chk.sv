@@ -370,6 +370,7 @@ module ilx_em_set_chk
   logic order_legal;
   logic order_copy_payload;
   logic order_one_open;
+  logic order_on_source;
   logic cpl_no_open_copy;
   logic cpl_changed_epoch;
   logic one_command;
@@ -384,6 +385,15 @@ module ilx_em_set_chk
   assign order_legal = &wr_legal;
   assign order_copy_payload = &copy_same_payload;
   assign order_one_open = $countones(copy_open) <= 1;
+  // Path order: while a copy is open the next write of any way lands on its source
+  // (the next copy, the new key, the drain's clear or the stop's clear), never elsewhere.
+  always_comb begin
+    order_on_source = 1'b1;
+    for (int i = 0; i < WAYS; i++) begin
+      automatic loc_t dst = '{way: EM_WAY_W'(i), row: wr_row[i]};
+      if (last_src_valid_q && wr[i] && dst != last_src_q) order_on_source = 1'b0;
+    end
+  end
   assign cpl_no_open_copy = !cpl_take || !last_src_valid_q;
   assign cpl_changed_epoch = !cpl_take || !busy_q ||
                              (upd_regs_cpl_o.changed == changed_now &&
@@ -402,6 +412,7 @@ module ilx_em_set_chk
       a_order_legal : assert (order_legal);
       a_order_copy_payload : assert (order_copy_payload);
       a_order_one_open : assert (order_one_open);
+      a_order_on_source : assert (order_on_source);
       a_cpl_no_open_copy : assert (cpl_no_open_copy);
       a_one_command : assert (one_command);
     end
@@ -430,6 +441,9 @@ module ilx_em_set_chk
   a_order_one_open :
   assert property (@(posedge clk) disable iff (!rst_ni) upd_init_done_o |-> order_one_open)
   else $error("two copies left open at one edge");
+  a_order_on_source :
+  assert property (@(posedge clk) disable iff (!rst_ni) upd_init_done_o |-> order_on_source)
+  else $error("a write away from the source of the open copy (path order)");
   a_cpl_no_open_copy :
   assert property (@(posedge clk) disable iff (!rst_ni) upd_init_done_o |-> cpl_no_open_copy)
   else $error("command completed with an entry in two rows");
