@@ -1,19 +1,20 @@
-// Formal harness of ilx_em_upd with ilx_em_hash and a bank model of the way ports
+// Formal harness of ilx_em_upd with a hash model and a bank model of the way ports
 // (3 ways x 4 rows): free legal commands one at a time, free update slots, free
 // uncorrectable reads; the set checker ilx_em_set_chk holds the properties.
 module em_upd_fv
   import ilx_pkg::*;
   import ilx_em_pkg::*;
 #(
-    parameter int unsigned KEY_BITS  = 4,     // value[123:120]; all other hash key bits 0
-    parameter int unsigned EM_ROWS   = 4,
-    parameter int unsigned WAYS      = 3,
-    parameter int unsigned EM_SEARCH = 8,
-    parameter bit          REHASH    = 1'b1,  // drains in the command mix
-    parameter bit          FLUSH     = 1'b0,
-    parameter bit          UNCORR    = 1'b1,  // reads may come back uncorrectable
-    parameter bit          STALLS    = 1'b1,  // free update slots and completion backpressure
-    parameter int unsigned COMMANDS  = 1      // commands issued after init
+    parameter int unsigned KEY_BITS    = 4,     // value[123:120]; all other hash key bits 0
+    parameter int unsigned EM_ROWS     = 4,
+    parameter int unsigned WAYS        = 3,
+    parameter int unsigned EM_SEARCH   = 8,
+    parameter bit          REHASH      = 1'b1,  // drains in the command mix
+    parameter bit          ONLY_REHASH = 1'b0,  // every command EM_REHASH
+    parameter bit          FLUSH       = 1'b0,
+    parameter bit          UNCORR      = 1'b1,  // reads may come back uncorrectable
+    parameter bit          STALLS      = 1'b1,  // free update slots and completion backpressure
+    parameter int unsigned COMMANDS    = 1      // commands issued after init
 ) (
     input logic clk,
     // command source: a new command when none is pending or in progress
@@ -29,6 +30,11 @@ module em_upd_fv
     input logic [WAYS-1:0] rd_uncorr,
     input logic [WAYS-1:0] rd_corr,
     input logic [KEY_BITS-1:0] track_bits,  // tracked key, fixed after reset
+    // hash model: rows of the small keys under seeds A and B (fixed), free rows, load timing
+    input logic [2:1][WAYS-1:0][(1<<KEY_BITS)-1:0][$clog2(EM_ROWS)-1:0] hash_table,
+    input logic [WAYS-1:0][$clog2(EM_ROWS)-1:0] hash_free_rows,
+    input logic seed_take_ok,
+    input logic seed_load_end,
     // table at the start (fixed): per way and row, valid, key bits, payload
     input logic [WAYS*EM_ROWS-1:0] pre_valid,
     input logic [WAYS*EM_ROWS-1:0][KEY_BITS-1:0] pre_key,
@@ -46,20 +52,34 @@ module em_upd_fv
     return k;
   endfunction
 
-  // Rows of these keys under the reset seeds (H3 is linear, and the other key bits
-  // are 0): XOR of the matrix columns of hash key bits 120..123, from the
-  // generator of the exact-match block interface (Hash generator), first two matrix rows.
+  function automatic logic is_small(input ilx_em_hkey_t k);
+    return k == small_hkey(k.value[123:120]);
+  endfunction
+
+  // Rows of the small keys under the reset seeds (H3 is linear, and the other key bits
+  // are 0): XOR of the matrix columns of hash key bits 120..123, from the generator of
+  // the exact-match block interface (Hash generator), first two matrix rows.
   localparam logic [1:0] RESET_COLUMN[3][4] = '{
       '{2'd3, 2'd3, 2'd2, 2'd2},  // way 0, bits 120..123
       '{2'd0, 2'd3, 2'd3, 2'd1},  // way 1
       '{2'd2, 2'd1, 2'd3, 2'd1}  // way 2
   };
 
-  function automatic logic [ROW_W-1:0] reset_row(input int way, input logic [KEY_BITS-1:0] bits);
+  function automatic logic [ROW_W-1:0] h3_row(input int way, input logic [KEY_BITS-1:0] bits);
     logic [1:0] row;
     row = '0;
     for (int i = 0; i < KEY_BITS; i++) if (bits[i]) row ^= RESET_COLUMN[way][i];
     return ROW_W'(row);
+  endfunction
+
+  // Row of a small key in way w under matrix sel (0 reset, 1 seed A, 2 seed B)
+  function automatic logic [ROW_W-1:0] table_row(input logic [1:0] sel, input int way,
+                                                 input logic [KEY_BITS-1:0] bits);
+    return (sel == 2'd0) ? h3_row(way, bits) : hash_table[sel][way][bits];
+  endfunction
+
+  function automatic logic [ROW_W-1:0] reset_row(input int way, input logic [KEY_BITS-1:0] bits);
+    return table_row(2'd0, way, bits);
   endfunction
 
   function automatic ilx_em_entry_t small_entry(input logic valid, input logic [KEY_BITS-1:0] bits,
@@ -85,8 +105,14 @@ module em_upd_fv
   end
   assign rst_ni = ~first_q;
 
+  logic [2:1][WAYS-1:0][(1<<KEY_BITS)-1:0][ROW_W-1:0] hash_table_q;
+  always_ff @(posedge clk) hash_table_q <= hash_table;
+
   always_comb begin
-    if (!first_q) assume (track_bits == track_bits_q);
+    if (!first_q) begin
+      assume (track_bits == track_bits_q);
+      assume (hash_table == hash_table_q);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -150,6 +176,7 @@ module em_upd_fv
     new_cmd.next_hop                                = NH_W'(cmd_payload);
     new_cmd.way                                     = (cmd_way == 2'd3) ? '0 : EM_WAY_W'(cmd_way);
     new_cmd.seed                                    = cmd_seed_sel ? SEED_A : SEED_B;
+    if (ONLY_REHASH) new_cmd.opcode = EM_REHASH;
     if (new_opcode == EM_FLUSH) new_cmd.value = '0;  // flush: kind and table only
   end
 
@@ -187,30 +214,81 @@ module em_upd_fv
   logic                               seed_ready;
   logic                               seed_done;
   logic                               hash_init_done;
-  logic              [ EM_SEED_W-1:0] seeds          [        WAYS];
-  ilx_em_rows_t                       lookup_rows;
   logic              [   EPOCH_W-1:0] epoch;
   ilx_em_filter_t                     filter;
   logic                               busy;
   logic              [EM_COUNT_W-1:0] entries        [EM_NUM_KINDS];
 
-  ilx_em_hash #(
-      .EM_ROWS(EM_ROWS),
-      .WAYS   (WAYS)
-  ) u_hash (
-      .clk                  (clk),
-      .rst_ni               (rst_ni),
-      .pipe_hash_valid_i    (1'b0),
-      .pipe_hash_hkey_i     ('0),
-      .hash_pipe_rows_o     (lookup_rows),
-      .upd_hash_req_i       (hash_req),
-      .hash_upd_rsp_o       (hash_rsp),
-      .upd_hash_seed_i      (seed_load),
-      .hash_upd_seed_ready_o(seed_ready),
-      .hash_upd_seed_done_o (seed_done),
-      .hash_init_done_o     (hash_init_done),
-      .hash_regs_seed_o     (seeds)
-  );
+  // Checker prelude steps (below); the hash model reports init done at their end
+  localparam int unsigned PRE_STEPS = EM_ROWS;  // one table row per way a step; beside them
+  // the tracked key's insert (step 0), its completion (1) and its hash (2, 3)
+  logic [$clog2(PRE_STEPS+1)-1:0] pre_step_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) pre_step_q <= '0;
+    else if (pre_step_q != PRE_STEPS[$clog2(PRE_STEPS+1)-1:0]) pre_step_q <= pre_step_q + 1'b1;
+  end
+
+  // Hash model in place of ilx_em_hash: the reset seeds' rows for the small keys, and for a
+  // loaded seed (A or B) any fixed rows (hash_table); free rows for any other key and, while
+  // its matrix is loaded, for that way. A load ends after a free delay of one or more
+  // cycles; done follows with the new matrix in force, as in ilx_em_hash. Engine port only.
+  logic         [          1:0] matrix_q                                           [WAYS];
+  logic                         load_busy_q;
+  logic         [          1:0] load_sel_q;
+  logic         [ EM_WAY_W-1:0] load_way_q;
+  logic                         seed_done_q;
+  logic                         hash_rsp_valid_q;
+  logic         [EM_NODE_W-1:0] hash_rsp_id_q;
+  ilx_em_rows_t                 hash_rsp_rows_q;
+  ilx_em_rows_t                 model_rows;  // rows of this cycle's engine request
+
+  assign hash_init_done = pre_step_q == PRE_STEPS[$clog2(PRE_STEPS+1)-1:0];
+  assign seed_ready = hash_init_done && !load_busy_q && !seed_done_q && seed_take_ok;
+  assign seed_done = seed_done_q;
+  assign hash_rsp = '{valid: hash_rsp_valid_q, rows: hash_rsp_rows_q, id: hash_rsp_id_q};
+
+  always_comb begin
+    model_rows = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (is_small(hash_req.hkey) && !(load_busy_q && load_way_q == EM_WAY_W'(w))) begin
+        model_rows[w] = EM_ROW_W'(table_row(matrix_q[w], w, hash_req.hkey.value[123:120]));
+      end else begin
+        model_rows[w] = EM_ROW_W'(hash_free_rows[w]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < WAYS; w++) matrix_q[w] <= 2'd0;
+      load_busy_q      <= 1'b0;
+      load_sel_q       <= 2'd0;
+      load_way_q       <= '0;
+      seed_done_q      <= 1'b0;
+      hash_rsp_valid_q <= 1'b0;
+      hash_rsp_id_q    <= '0;
+      hash_rsp_rows_q  <= '0;
+    end else begin
+      seed_done_q      <= 1'b0;
+      hash_rsp_valid_q <= hash_req.valid;
+      if (hash_req.valid) begin
+        hash_rsp_id_q   <= hash_req.id;
+        hash_rsp_rows_q <= model_rows;
+      end
+      if (seed_load.valid && seed_ready) begin
+        load_busy_q <= 1'b1;
+        load_way_q  <= seed_load.way;
+        load_sel_q  <= (seed_load.seed == SEED_A) ? 2'd1 : 2'd2;
+      end else if (load_busy_q && seed_load_end) begin
+        load_busy_q <= 1'b0;
+        seed_done_q <= 1'b1;
+        for (int w = 0; w < WAYS; w++) begin
+          if (load_way_q == EM_WAY_W'(w)) matrix_q[w] <= load_sel_q;
+        end
+      end
+    end
+  end
 
   ilx_em_upd #(
       .EM_ROWS  (EM_ROWS),
@@ -246,24 +324,17 @@ module em_upd_fv
   // shadow (the bank), an insert of the tracked key if the table holds it, and
   // the key's rows; the engine's init sweep is not passed on. Then the engine.
   // ---------------------------------------------------------------------------
-  localparam int unsigned PRE_STEPS = EM_ROWS + 4;  // table rows, insert, completion, hash
-  logic             [$clog2(PRE_STEPS+1)-1:0] pre_step_q;
-  logic                                       track_pre;
-  logic             [                    1:0] track_pre_payload;
-  ilx_em_way_req_t                            chk_req           [WAYS];
-  logic                                       chk_ack           [WAYS];
-  logic                                       chk_cmd_valid;
-  logic                                       chk_cmd_ready;
-  ilx_em_cmd_t                                chk_cmd;
-  logic                                       chk_cpl_valid;
-  ilx_em_cpl_t                                chk_cpl;
-  ilx_em_hash_req_t                           chk_hash_req;
-  ilx_em_hash_rsp_t                           chk_hash_rsp;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) pre_step_q <= '0;
-    else if (pre_step_q != PRE_STEPS[$clog2(PRE_STEPS+1)-1:0]) pre_step_q <= pre_step_q + 1'b1;
-  end
+  logic                   track_pre;
+  logic             [1:0] track_pre_payload;
+  ilx_em_way_req_t        chk_req           [WAYS];
+  logic                   chk_ack           [WAYS];
+  logic                   chk_cmd_valid;
+  logic                   chk_cmd_ready;
+  ilx_em_cmd_t            chk_cmd;
+  logic                   chk_cpl_valid;
+  ilx_em_cpl_t            chk_cpl;
+  ilx_em_hash_req_t       chk_hash_req;
+  ilx_em_hash_rsp_t       chk_hash_rsp;
 
   always_comb begin
     track_pre         = 1'b0;
@@ -308,7 +379,7 @@ module em_upd_fv
           chk_ack[w] = 1'b1;
         end
       end
-      if (pre_step_q == EM_ROWS && track_pre) begin
+      if (pre_step_q == 0 && track_pre) begin
         chk_cmd_valid                                   = 1'b1;
         chk_cmd_ready                                   = 1'b1;
         chk_cmd                                         = '0;
@@ -317,16 +388,16 @@ module em_upd_fv
         {chk_cmd.kind, chk_cmd.table_id, chk_cmd.value} = small_hkey(track_bits);
         chk_cmd.next_hop                                = NH_W'(track_pre_payload);
       end
-      if (pre_step_q == EM_ROWS + 1 && track_pre) begin
+      if (pre_step_q == 1 && track_pre) begin
         chk_cpl_valid  = 1'b1;
         chk_cpl        = '0;
         chk_cpl.status = EM_ST_OK;
       end
-      if (pre_step_q == EM_ROWS + 2) begin
+      if (pre_step_q == 2) begin
         chk_hash_req.valid = 1'b1;
         chk_hash_req.hkey  = small_hkey(track_bits);
       end
-      if (pre_step_q == EM_ROWS + 3) begin
+      if (pre_step_q == 3) begin
         chk_hash_rsp.valid = 1'b1;
         for (int w = 0; w < WAYS; w++) chk_hash_rsp.rows[w] = EM_ROW_W'(reset_row(w, track_bits));
       end
@@ -417,6 +488,13 @@ module em_upd_fv
   end
 
 `ifdef WITNESS
+  // A witness run narrows the inputs to its case (any trace found is still one): the
+  // first command's opcode, and no uncorrectable read unless the case needs one.
+  always_comb begin
+    if (`WITNESS != 5 && `WITNESS != 10) assume (rd_uncorr == '0);
+    if (`WITNESS == 3 || `WITNESS == 4 || `WITNESS == 5 || `WITNESS == 8) assume (cmd_op == 2'd0);
+    if (`WITNESS == 9 || `WITNESS == 10) assume (cmd_op == 2'd2);
+  end
   `define EM_REACH(name, idx, cond) if (`WITNESS == idx) name : assert (!(cond));  // its trace
 `else
   `define EM_REACH(name, idx, cond) name : cover (cond);
