@@ -33,7 +33,7 @@ summary:
 	  p=$${w%%:*}; target=$${w#*:}; \
 	  found=$$(grep -o "failed assertion [^ ]*\.$$target at *step [0-9]*" $(BUILD_DIR)/$$p.log 2>/dev/null | tail -1); \
 	  if [ -f $(BUILD_DIR)/$$p/FAIL ] && [ -n "$$found" ]; then \
-	    passed=$$((passed + 1)); echo "PASS $$p (witness $$target reached at $${found##*at })"; \
+	    passed=$$((passed + 1)); echo "PASS $$p (witness $$target reached at" $${found##*at }")"; \
 	  else failed=$$((failed + 1)); echo "FAIL $$p (witness $$target not found, log $(BUILD_DIR)/$$p.log)"; fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed = 0 ]
