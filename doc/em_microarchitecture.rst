@@ -347,10 +347,14 @@ Checkers (``rtl/checkers/``)
   and tag.
 * FIFOs and handshakes: as in ``ilx_top``.
 
-Proofs (SymbiYosys, small build: 3 ways x 4 rows, 8-bit keys, EM_SEARCH 8):
-E1 and E2 for an arbitrary tracked key across inserts with moves, deletes and
-a drain, including an uncorrectable re-read (a free input marks reads
-uncorrectable); the move sequencer's writes in path order.
+Proofs (SymbiYosys, ``formal/em_upd.sby``, small build: 3 ways x 4 rows, 4-bit
+keys, EM_SEARCH 8): E1 and E2 for an arbitrary tracked key across inserts with
+moves, deletes and a drain, including an uncorrectable re-read (a free input
+marks reads uncorrectable); the move sequencer's writes in path order: while a
+copy is open, the next write lands on its source. The harness starts from any
+table with each entry at a candidate row, the engine's unreset flops free, and
+stands a hash model in for ``ilx_em_hash`` (reset seeds' rows, any fixed rows
+for a loaded seed). The bounds are in Ilex-LPM results (Exact-match proofs).
 
 Test plan
 ---------

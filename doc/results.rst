@@ -596,6 +596,44 @@ rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
 The hash unit alone, synthesized at 16K rows, is in the Exact-match block microarchitecture
 (Hash unit).
 
+Exact-match proofs
+~~~~~~~~~~~~~~~~~~
+
+``make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move
+em_upd.witness_drain`` (``formal/em_upd.sby``, abc bmc3) on commit d56a876: ilx_em_upd with a hash
+model and a bank model, 3 ways x 4 rows, EM_SEARCH 8, 4-bit keys, from any table with each
+entry at a candidate row and no key twice, the engine's flops without reset free at the start,
+reads free to come back uncorrectable. The hash model gives the reset seeds' rows (and any
+fixed rows for a loaded seed) without the seed expansion, so init is done in cycle 6 and the
+command is accepted in cycle 7. Properties each cycle (``ilx_em_set_chk``): E1 and E2 for an
+arbitrary tracked key, no stale copy, path order (a valid write lands on an empty row, a copy's
+source or its own key; while a copy is open every write lands on its source; one open copy; a
+copy keeps its payload), no completion with an open copy, the changed bit equal to the epoch
+step, one command at a time. Uncorrectable reads come within the bounds on the probe, the
+search, the drain scan and a move's first re-read. No task is k-induction; each bound is its
+depth.
+
+=========================  ==========================================  ===========  ========
+task                       covers                                      result       CPU s
+=========================  ==========================================  ===========  ========
+``em_upd.insert``          one EM_INSERT or EM_DELETE, cycles 0-38:    PASS         195
+                           the shortest insert with a move copies in
+                           36 and overwrites the source in 38
+``em_upd.drain``           one EM_REHASH, cycles 0-28: the shortest    PASS         93
+                           drain's move copies in 26, clears in 28
+``em_upd.stalls``          up to two EM_INSERT or EM_DELETE, free      PASS         102
+                           update slots and completion backpressure,
+                           cycles 0-19
+``em_upd.witness_move``    an insert that moved an entry completes OK  reached 41   66
+``em_upd.witness_drain``   a drain that moved an entry completes OK    reached 40   73
+                           (seed load and quiet window included)
+=========================  ==========================================  ===========  ========
+
+Not reached by the proofs: an insert's completion after a move (cycle 41) and a drain's seed
+load, quiet window and completion (40), which only the witnesses show; paths of two or more
+moves, a mid-path stop and command sequences. The last cycles cost the most: ``em_upd.insert``
+reached cycle 35 after 174 s and cycle 38 after 318 s of abc wall time on the shared machine.
+
 Mutants
 ~~~~~~~
 

@@ -99,7 +99,7 @@ Synthetic route table, Ilex-LPM code coverage, Ilex-LPM results (all in `doc/`).
 | `dv/mutants/` | the table of one-line RTL faults, the script that drew their lines, the runner |
 | `dv/coverage/`, `dv/gls/` | coverage script with exclusions; Icarus testbenches of the netlist |
 | `syn/` | synthesis and timing scripts, SDC, reduced sizes, the one ORFS config of `make pnr`, its layout harness |
-| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release, the scratch release and the exact-match update engine's set invariants |
+| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release, the scratch release and the exact-match update engine's set invariants and path order, with witnesses of a move and a drain |
 | `sw/` | register headers `ilx_regs.h`, `ilx_em_regs.h` |
 | `doc/` | the specifications above, in reStructuredText |
 
@@ -111,7 +111,7 @@ solvers, OpenROAD and the ASAP7 platform of OpenROAD-flow-scripts
 
 ```
 make -j$(nproc) lint elab test   # CI: .ci/run adds formal and mutants to it, then coverage
-make -j$(nproc) formal           # allocator, reclamation and scratch proofs
+make -j$(nproc) formal           # allocator, reclamation, scratch and exact-match engine proofs
 make coverage                    # lines, branches (fails under 90%), cover points: make test's data
 make -j$(nproc) mutants          # one-line RTL faults, each on a copy, behind its unmutated test
 make synth                       # full-size synthesis and OpenROAD timing at WC and BC
@@ -173,6 +173,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets`, `em_table_full` |
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
 | block runs passing | 26 of 27 | all | `make -C dv/em run` (3940c18) |
+| update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 
 ## Known issues
@@ -181,13 +182,6 @@ A line and a reason each.
 
 `ilx_top`
 
-- **Exact-match engine proofs are short and bounded** (`em_upd.insert`, `em_upd.drain`,
-  `em_upd.stalls`; 3 ways x 4 rows, EM_SEARCH 8) and start from any table with each entry at a
-  candidate row, after the 55-cycle init, with the engine's unreset data flops at zero (a
-  weakening): 30 cycles of one insert or delete, which is short of an insert that moves an
-  entry (none by cycle 88); a drain's first move (copy at cycle 75, its source cleared at 77);
-  12 cycles of two commands under update-slot and completion stalls. Longer paths, whole drains
-  and command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
 - **make pnr misses four units** (`ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit`,
   `ilx_regs_ecc_log`): after two or more runs each, the ECC log misses hold at BC by 4.9 ps on
   its register file's write address and the others did not finish detailed routing on the
@@ -252,8 +246,20 @@ A line and a reason each.
   not find; slang is clean.
 - **Block coverage not measured**: the 90% line and branch target and the test plan's cover
   points are not gated for `ilx_em_top` yet.
-- **No proofs yet**: E1 and E2 for a tracked key and the move sequencer's write order
-  (Exact-match block microarchitecture, Checkers) have no SymbiYosys task in `formal/`.
+- **Exact-match engine proofs are bounded** (`em_upd.insert` 39 cycles, `em_upd.drain` 29,
+  `em_upd.stalls` 20; 3 ways x 4 rows, EM_SEARCH 8, 4-bit keys, any start table with each entry
+  at a candidate row, the engine's unreset flops free): one command each (two under stalls).
+  The bounds take in the shortest insert that moves an entry (copy in cycle 36, its source
+  overwritten in 38) and the shortest drain's move (copy in 26, source cleared in 28), with
+  uncorrectable reads on the probe, the search, the drain scan and a move's first re-read;
+  not an insert's completion after a move (41), a drain to its end (40; both only as
+  witnesses, `em_upd.witness_move`, `em_upd.witness_drain`), a path of two or more moves, a
+  mid-path stop or command sequences. Those rest on the block and unit tests, where the same
+  checker (`ilx_em_set_chk`) runs. No k-induction: the checker has no inductive invariant of
+  the search state, and the solver time grows steeply with each further cycle.
+- **The proofs take a hash model, not `ilx_em_hash`**: the reset seeds' rows without the
+  55-cycle seed expansion, any fixed rows for a loaded seed; the expansion itself is shown by
+  the `em_hash` unit test only.
 - **m31–m40 have no `make mutants` run yet**: each was run by hand with
   `dv/mutants/run_mutant.sh` (10 of 10 killed; Ilex-LPM results, Mutants); the `em_upd` ones
   use the `rows1k` build, whose unmutated run passes.
