@@ -172,7 +172,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets` |
 | fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets`, `em_table_full` |
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
-| block runs passing | 26 of 27 | all | `make -C dv/em run` (3940c18) |
+| block runs passing (with the set checker's path-order assertion) | 29 of 29 | all | `make -C dv/em run` (8a343c0) |
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 
