@@ -10,7 +10,7 @@
 # completion with an open copy, changed equal to the epoch step.
 # insert: one EM_INSERT or EM_DELETE, bounded, depth 39 (cycles 0-38): the earliest insert
 # that moves an entry copies it in cycle 36 and overwrites its source with the new key in 38
-# (witness_move; it completes in 41).
+# (witness_move; it completes in 41: depth 42 passes in about 350 CPU s, over the budget).
 # drain: one EM_REHASH, bounded, depth 29 (cycles 0-28): the earliest drain that moves an
 # entry copies it in 26 and clears its source in 28; its seed load, quiet window and
 # completion (40, witness_drain) lie past the bound.

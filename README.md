@@ -252,8 +252,9 @@ A line and a reason each.
   The bounds take in the shortest insert that moves an entry (copy in cycle 36, its source
   overwritten in 38) and the shortest drain's move (copy in 26, source cleared in 28), with
   uncorrectable reads on the probe, the search, the drain scan and a move's first re-read;
-  not an insert's completion after a move (41), a drain to its end (40; both only as
-  witnesses, `em_upd.witness_move`, `em_upd.witness_drain`), a path of two or more moves, a
+  not an insert's completion after a move (41; depth 42 passes by hand in 350 CPU s, over the
+  per-task budget), a drain to its end (40; both shown as witnesses, `em_upd.witness_move`,
+  `em_upd.witness_drain`), a path of two or more moves, a
   mid-path stop or command sequences. Those rest on the block and unit tests, where the same
   checker (`ilx_em_set_chk`) runs. No k-induction: the checker has no inductive invariant of
   the search state, and the solver time grows steeply with each further cycle.
