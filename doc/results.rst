@@ -635,8 +635,8 @@ moves, a mid-path stop and command sequences. The last cycles cost the most: ``e
 reached cycle 35 after 174 s and cycle 38 after 318 s of abc wall time on the shared machine.
 
 ``em_upd.insert`` at depth 42 (cycles 0-41, through that insert's completion), run by hand
-with the depth raised in a copy of the .sby: PASS in 350 CPU s, over the 300 s per task that
-CI allows, so ``make formal`` keeps depth 39.
+with the depth raised in a copy of the .sby: PASS in 350 CPU s, over the per-task budget of
+about 300 CPU s, so ``make formal`` keeps depth 39.
 
 A one-line fault run by hand on a copy (``ilx_em_upd_move.sv:223``, the new key written into
 ``path[1]`` instead of ``path[0]``) fails ``em_upd.insert`` at cycle 38 on ``a_order_legal`` and

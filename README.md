@@ -254,10 +254,10 @@ A line and a reason each.
   uncorrectable reads on the probe, the search, the drain scan and a move's first re-read;
   not an insert's completion after a move (41; depth 42 passes by hand in 350 CPU s, over the
   per-task budget), a drain to its end (40; both shown as witnesses, `em_upd.witness_move`,
-  `em_upd.witness_drain`), a path of two or more moves, a
-  mid-path stop or command sequences. Those rest on the block and unit tests, where the same
-  checker (`ilx_em_set_chk`) runs. No k-induction: the checker has no inductive invariant of
-  the search state, and the solver time grows steeply with each further cycle.
+  `em_upd.witness_drain`), a path of two or more moves, a mid-path stop or command sequences.
+  Those rest on the block tests (`dv/em`), where the same checker (`ilx_em_set_chk`) runs. No
+  k-induction: the checker has no inductive invariant of the search state, and the solver
+  time grows steeply with each further cycle.
 - **The proofs take a hash model, not `ilx_em_hash`**: the reset seeds' rows without the
   55-cycle seed expansion, any fixed rows for a loaded seed; the expansion itself is shown by
   the `em_hash` unit test only.
