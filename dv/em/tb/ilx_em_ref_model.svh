@@ -44,6 +44,13 @@ typedef struct {
   ilx_em_entry_t     row_entry;
 } em_cpl_exp_t;
 
+// One drained entry's search list and path (`chain`, empty end first, (d, r) last).
+typedef struct {
+  int       row;
+  em_node_t nodes[$];
+  em_node_t chain[$];
+} em_drain_step_t;
+
 class em_ref_model;
   int unsigned rows_n;
   int unsigned search_max;
@@ -66,6 +73,9 @@ class em_ref_model;
   int total_moves;
   int drain_deep_moves;  // drained entries whose path moved other entries first
   int ecc_stops;
+  int search_uncorr_reads;  // uncorrectable rows a search read and skipped
+  bit log_drain;  // keep every drained entry's search in drain_steps
+  em_drain_step_t drain_steps[$];
 
   function new(int unsigned rows_n, int unsigned search_max);
     this.rows_n = rows_n;
@@ -91,6 +101,20 @@ class em_ref_model;
     hist.delete();
     foreach (entries[k]) entries[k] = 0;
     reread_uncorr.delete();
+  endfunction
+
+  // An independent copy, for planning a case without changing this model.
+  function em_ref_model clone();
+    em_ref_model m = new(rows_n, search_max);
+    m.img = img;
+    m.flips = flips;
+    m.seeds = seeds;
+    m.matrices = matrices;
+    m.epoch = epoch;
+    m.hist = hist;
+    m.size = size;
+    m.entries = entries;
+    return m;
   endfunction
 
   function void set_seed(int way, logic [63:0] seed);
@@ -321,10 +345,12 @@ class em_ref_model;
         if (empty(n.way, n.row)) return i;
         if (reads == int'(search_max)) return -1;
         if (uncorr(n.way, n.row)) begin
+          search_uncorr_reads++;
           i++;
           continue;
         end
       end else if (uncorr(n.way, n.row)) begin
+        search_uncorr_reads++;
         i++;  // a drain's uncorrectable level-1 row is kept but not expanded
         continue;
       end
@@ -368,10 +394,20 @@ class em_ref_model;
 
   // Copies along `chain` (chain[0] the empty end): chain[i] into chain[i-1] for i = 1 ..
   // last. A failed re-read clears the source of the copy just made (its copy holds the
-  // entry) and stops; returns the index of the failed node or -1.
-  function int execute(ref em_node_t chain[$], input int last);
+  // entry) and stops; returns the index of the failed node or -1. With `scanned_last` (a
+  // drain) the last node is copied as the scan read it, with no re-read: only clears write
+  // the drained way.
+  function int execute(ref em_node_t chain[$], input int last, input bit scanned_last = 0);
     for (int i = 1; i <= last; i++) begin
-      if (!reread_ok(chain[i], chain[i-1])) begin
+      if (scanned_last && i == last) begin
+        int key = chain[i].way * rows_n + chain[i].row;
+        if (reread_uncorr.exists(key)) begin
+          // Flipped after the scan read: the scanned entry is copied, then the row cleared.
+          apply_flip(chain[i].way, chain[i].row, reread_flip_bits[0]);
+          apply_flip(chain[i].way, chain[i].row, reread_flip_bits[1]);
+          reread_uncorr.delete(key);
+        end
+      end else if (!reread_ok(chain[i], chain[i-1])) begin
         if (i >= 2) write_row(chain[i-1].way, chain[i-1].row, '0);
         ecc_stops++;
         return i;
@@ -565,7 +601,8 @@ class em_ref_model;
       end
       path_of(nodes, p, chain);
       chain.push_back('{way: way, row: r, parent: -1, depth: 0});
-      failed = execute(chain, chain.size() - 1);
+      if (log_drain) drain_steps.push_back('{row: r, nodes: nodes, chain: chain});
+      failed = execute(chain, chain.size() - 1, 1);
       if (failed >= 0) begin
         last_nodes = nodes;
         last_path = chain;
