@@ -63,8 +63,12 @@ class em_key_source;
   int unsigned bad_kind_pct = 2;
   int unsigned junk_bits_pct = 10;
   ilx_em_hkey_t targets[$];
+  bit targets_in_turn;  // targets offered in turn, every key once in targets.size() offers
+  int unsigned target_pos;
+  ilx_em_hkey_t sweep[$];  // offered first, in order, one each (lookup of every key)
   ilx_em_hkey_t present[$];  // refreshed from the model
   bit avoid[int];  // way * rows + row: no key offered has a candidate there
+  em_ref_model avoid_model;  // if set, its rows are avoided as well (a way's old matrix)
   logic [TAG_W-1:0] next_tag;
   longint unsigned offered_cycles;
 
@@ -90,6 +94,10 @@ class em_key_source;
     if (avoid.size() == 0 || k.kind == EM_KIND_RESERVED) return 0;  // kind 3 reads no bank
     model.rows_of(em_mask_hkey(k), rows);
     foreach (rows[w]) if (avoid.exists(w * model.rows_n + rows[w])) return 1;
+    if (avoid_model != null) begin
+      avoid_model.rows_of(em_mask_hkey(k), rows);
+      foreach (rows[w]) if (avoid.exists(w * model.rows_n + rows[w])) return 1;
+    end
     return 0;
   endfunction
 
@@ -97,8 +105,21 @@ class em_key_source;
     ilx_em_key_t key;
     ilx_em_hkey_t k;
     int pick = tb_rand(0, 99);
+    while (sweep.size() != 0) begin
+      k = sweep.pop_front();
+      if (avoided(k)) continue;
+      key.tag = next_tag++;
+      key.kind = k.kind;
+      key.table_id = k.table_id;
+      key.value = k.value;
+      return key;
+    end
     for (int tries = 0; tries < 8; tries++) begin
-      if (targets.size() != 0 && pick < int'(target_pct)) k = targets[tb_rand(0, targets.size()-1)];
+      if (targets.size() != 0 && targets_in_turn) begin
+        k = targets[target_pos % targets.size()];
+        target_pos++;
+      end else if (targets.size() != 0 && pick < int'(target_pct))
+        k = targets[tb_rand(0, targets.size()-1)];
       else if (present.size() != 0 && pick < int'(target_pct + present_pct))
         k = present[tb_rand(0, present.size()-1)];
       else k = random_hkey();
@@ -220,6 +241,7 @@ class em_cmd_host;
   int unsigned cpl_stall_pct;
   logic [TAG_W-1:0] next_tag = 16'h100;
   epoch_t epoch_floor;  // the block's epoch is at least this (completions seen)
+  epoch_t epoch_ceiling;  // and at most this (the expected epoch of the last command sent)
   longint unsigned last_cpl_cycle;
   longint unsigned n_cpl;
   // Flushes whose filter may force misses: kind, table, epoch, completion cycle (0: open).
@@ -395,6 +417,7 @@ class em_cmd_host;
     beat_idx = 0;
     flushes.delete();
     epoch_floor = 0;
+    epoch_ceiling = 0;
   endfunction
 
   function bit idle();
@@ -411,6 +434,7 @@ class em_cmd_host;
       end
       beat_idx++;
       if (beat_idx == c.beats.size()) begin
+        if (c.exp.epoch > epoch_ceiling) epoch_ceiling = c.exp.epoch;
         void'(queue.pop_front());
         beat_idx = 0;
       end

@@ -5,8 +5,15 @@ typedef struct {
   ilx_em_hkey_t    hkey;
   longint unsigned accept_cycle;
   epoch_t          epoch_floor;   // the block's epoch at accept is at least this
+  epoch_t          epoch_ceiling; // and at most this: the last epoch of the commands sent
   longint unsigned ready_run;     // start of the output's ready run at accept
 } em_inflight_t;
+
+// A watched key's observation cycle (its accept + 2).
+typedef struct {
+  ilx_em_hkey_t    hkey;
+  longint unsigned cycle;
+} em_obs_t;
 
 // Checks every result against the model at the epoch it carries, in key order.
 class em_scoreboard;
@@ -24,6 +31,8 @@ class em_scoreboard;
   longint unsigned lat_fixed_min = '1, lat_fixed_max, lat_fixed_count;
   longint unsigned ready_run_start;  // set by the env: start of the sink's current ready run
   int unsigned fifo_damaged;  // results damaged in the result FIFO, still to come out
+  bit watch_keys[em_hkey_bits_t];  // keys whose observations are logged in obs_log
+  em_obs_t obs_log[$];
 
   function new(em_ref_model model, em_cmd_host host);
     this.model = model;
@@ -42,8 +51,12 @@ class em_scoreboard;
     f.hkey = em_mask_hkey(ilx_em_hkey_t'(key[EM_HKEY_W-1:0]));
     f.accept_cycle = tb_cycle;
     f.epoch_floor = host.epoch_floor;
+    f.epoch_ceiling = host.epoch_ceiling;
     f.ready_run = ready_run_start;
     inflight.push_back(f);
+    if (watch_keys.size() != 0 && watch_keys.exists(em_hkey_bits_t'(f.hkey)) &&
+        key.kind != EM_KIND_RESERVED)
+      obs_log.push_back('{hkey: f.hkey, cycle: tb_cycle + 2});
   endfunction
 
   function void watch_valid(bit valid);
@@ -115,6 +128,17 @@ class em_scoreboard;
                e,
                r.epoch,
                model.epoch
+               ));
+      return;
+    end
+    // The interface: the epoch in force at the key's accept, plus at most 2.
+    if (e > f.epoch_ceiling + 2) begin
+      tb_error($sformatf(
+               "result tag %04h epoch %0d (low bits %0d): past the commands sent at its accept (epoch %0d)",
+               r.tag,
+               e,
+               r.epoch,
+               f.epoch_ceiling
                ));
       return;
     end
@@ -516,6 +540,27 @@ class em_env;
     for (int i = 1; i < path.size(); i++)
     keys.push_back(em_ref_model::entry_hkey(model.img[path[i].way][path[i].row]));
   endfunction
+
+  // Every key of S looked up once, in turn (keys with an avoided row excepted); the
+  // scoreboard checks each result as it comes.
+  task lookup_all(string where, int unsigned limit = 200_000);
+    ilx_em_hkey_t all[$];
+    bit was_enabled = keys.enabled;
+    longint unsigned start = tb_cycle;
+    model.current_keys(all);
+    keys.sweep = all;
+    keys.enabled = 1;
+    while (keys.sweep.size() != 0 && !tb_stop_request) begin
+      @(posedge vif.clk);
+      if (tb_cycle - start > limit) begin
+        tb_error($sformatf("%s: %0d keys not yet looked up", where, keys.sweep.size()));
+        break;
+      end
+    end
+    keys.enabled = was_enabled;
+    if (all.size() != 0) tb_cover("lookup_all");
+    tb_info($sformatf("%s: every key of S looked up (%0d)", where, all.size()));
+  endtask
 
   // Read a register and compare it with an expected value.
   task expect_reg(logic [11:0] addr, logic [31:0] expected, string name,
