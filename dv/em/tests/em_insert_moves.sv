@@ -1,6 +1,7 @@
 // Inserts whose displacement paths move keys that are looked up every cycle: the table is
 // filled to 90%, then inserts that need 1 to 4 moves run with their path keys (the moved
-// entries and the new key) as the saturating key stream; placement equals the model's.
+// entries and the new key) offered in turn as the saturating key stream, so each moved key
+// is looked up while it sits in two rows; placement equals the model's.
 package em_insert_moves_pkg;
   import ilx_pkg::*;
   import ilx_em_pkg::*;
@@ -14,9 +15,43 @@ package em_insert_moves_pkg;
           "move_depth_2",
           "move_depth_3",
           "placement_equal_90",
-          "placement_equal"
+          "placement_equal",
+          "lookup_during_move"
       };
       max_cycles = 3_000_000;
+    endfunction
+
+    // Lookups of each moved entry observed between the write of its copy and the overwrite
+    // of its old row (2 cycles of margin each side for the tap's edge).
+    function int unsigned two_row_lookups(ref em_node_t path[$], ref ilx_em_hkey_t keys[$]);
+      int unsigned n = 0;
+      for (int i = 1; i < path.size(); i++) begin
+        longint unsigned t_copy = 0, t_over = 0;
+        foreach (ram_mon.accesses[j]) begin
+          em_access_t a = ram_mon.accesses[j];
+          if (a.write && t_copy == 0 && a.way == path[i-1].way && a.row == path[i-1].row)
+            t_copy = a.cycle;
+        end
+        foreach (ram_mon.accesses[j]) begin
+          em_access_t a = ram_mon.accesses[j];
+          if (a.write && t_copy != 0 && t_over == 0 && a.cycle >= t_copy && a.way == path[i].way &&
+              a.row == path[i].row)
+            t_over = a.cycle;
+        end
+        if (t_copy == 0 || t_over == 0) begin
+          tb_error($sformatf("move %0d of the path: copy or overwrite not seen at the macros", i));
+          continue;
+        end
+        // The interface: a moved entry is written to its new row before its old row is
+        // overwritten.
+        if (t_over == t_copy)
+          tb_error($sformatf("move %0d of the path: old row overwritten at the edge of its copy", i));
+        foreach (env.sb.obs_log[j])
+        if (env.sb.obs_log[j].hkey == keys[i] && env.sb.obs_log[j].cycle > t_copy + 2 &&
+            env.sb.obs_log[j].cycle + 2 < t_over)
+          n++;
+      end
+      return n;
     endfunction
 
     virtual task run();
@@ -40,9 +75,22 @@ package em_insert_moves_pkg;
           if (!env.find_mover(want, want, want >= 3 ? 20000 : 3000, k, path, nodes)) break;
           env.path_keys(path, k, keys);
           env.keys.targets = keys;
+          env.keys.targets_in_turn = 1;
+          ram_mon.watched.delete();
+          foreach (path[i]) ram_mon.watched[path[i].way * TB_EM_ROWS + path[i].row] = 1;
+          env.sb.watch_keys.delete();
+          foreach (keys[i]) env.sb.watch_keys[em_hkey_bits_t'(keys[i])] = 1;
           env.wait_cycles(20);
+          ram_mon.accesses.delete();
+          env.sb.obs_log.delete();
           env.insert(k, 20'(tb_rand(1, 20'hFFFFF)), 12'(tb_rand(0, 12'hFFF)), c);
           env.wait_cycles(40);
+          if (c.status() == EM_ST_OK && c.data() [23:20] != 0) begin
+            int unsigned seen = two_row_lookups(path, keys);
+            if (seen != 0) tb_cover("lookup_during_move");
+          end
+          ram_mon.watched.delete();
+          env.sb.watch_keys.delete();
           if (c.status() == EM_ST_OK) begin
             per_depth[c.data() [23:20]]++;
             tb_cover($sformatf("move_depth_%0d", c.data() [23:20]));
@@ -53,6 +101,7 @@ package em_insert_moves_pkg;
         end
       end
       env.keys.targets.delete();
+      env.keys.targets_in_turn = 0;
       env.keys.target_pct = 30;
       env.keys.refresh();
       env.drain();
