@@ -1,5 +1,5 @@
 // TABLE_FULL: random inserts until the first one; the table is unchanged by it (every row
-// compared with the model through the macro models, and rows read with EM_READ_ROW).
+// compared with the model through the macro models and read back with EM_READ_ROW).
 package em_table_full_pkg;
   import ilx_pkg::*;
   import ilx_em_pkg::*;
@@ -8,7 +8,7 @@ package em_table_full_pkg;
   class em_table_full_test extends em_test;
     function new(string name = "em_table_full");
       super.new(name);
-      required   = '{"table_full_unchanged", "table_full"};
+      required   = '{"table_full_unchanged", "table_full", "read_row_every_row"};
       max_cycles = 3_000_000;
     endfunction
 
@@ -36,6 +36,17 @@ package em_table_full_pkg;
       tb_metric("em_first_full_fill_pct", 100.0 * env.model.set_size() / (EM_WAYS * TB_EM_ROWS),
                 "info");
       if (env.compare_rows("after the first TABLE_FULL") == 0) tb_cover("table_full_unchanged");
+      // Every row read back with EM_READ_ROW, keys stopped so that every cycle is an update
+      // slot: each completion's row state and fields checked against the model's row.
+      env.keys.enabled = 0;
+      for (int w = 0; w < EM_WAYS; w++)
+      for (int r = 0; r < int'(TB_EM_ROWS) && !tb_stop_request; r++) begin
+        void'(env.host.row_cmd(0, w, r));
+        while (env.host.outstanding.size() > 8 && !tb_stop_request) env.wait_cycles(1);
+      end
+      env.wait_idle();
+      env.keys.enabled = 1;
+      tb_cover("read_row_every_row");
       // More inserts, one at a time: each TABLE_FULL writes nothing.
       for (int i = 0; i < 40; i++) begin
         ilx_em_hkey_t k = em_key_source::random_hkey();
