@@ -30,6 +30,7 @@ package em_ecc_drain_pkg;
       env.wait_done(c, 3_000_000);
       if (c.status() == EM_ST_ECC_ERROR) tb_cover("drain_uncorr");
       env.expect_seeds("after the drain stopped");
+      env.lookup_all("after the drain stopped");
       // An uncorrectable valid row in way 2 for the next drain's searches to meet.
       for (int r = 0; r < int'(TB_EM_ROWS) && other_row < 0; r++)
         if (env.model.img[2][r].valid) other_row = r;
@@ -41,6 +42,7 @@ package em_ecc_drain_pkg;
       if (c.status() == EM_ST_OK) tb_cover("rehash_after_repair_ok");
       env.expect_seeds("after the second rehash");
       env.repair_row(2, other_row);
+      env.lookup_all("after the repair");
       env.drain();
       void'(env.compare_rows("at the end"));
     endtask

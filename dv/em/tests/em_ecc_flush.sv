@@ -44,6 +44,7 @@ package em_ecc_flush_pkg;
       env.repair_row(way, row);
       env.wait_cycles(300);
       env.expect_reg(REG_ENTRIES0, 32'(env.model.entries[0]), "ENTRIES[0] after the row clear");
+      env.lookup_all("after the repair");
       env.drain();
       void'(env.compare_rows("at the end"));
     endtask

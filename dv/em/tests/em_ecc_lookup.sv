@@ -114,6 +114,7 @@ package em_ecc_lookup_pkg;
       foreach (uncorr_rows[i])
         env.repair_row(uncorr_rows[i] / TB_EM_ROWS, uncorr_rows[i] % TB_EM_ROWS);
       env.wait_cycles(1000);
+      env.lookup_all("after the repair");
       env.drain();
       void'(env.compare_rows("after the repair"));
     endtask

@@ -94,6 +94,7 @@ package em_ecc_midpath_pkg;
           ) == 0)
         tb_cover("midpath_no_key_twice");
       env.model.self_check("after the mid-path case");
+      env.lookup_all("after the mid-path case");
       env.repair_row(target.way, target.row);
       env.insert(k, 20'h4242, 12'h42, c);
     endtask
@@ -111,6 +112,7 @@ package em_ecc_midpath_pkg;
         if (built) cases++;
       end
       if (cases < 2) tb_error($sformatf("only %0d mid-path cases built", cases));
+      env.lookup_all("after the repair");
       env.drain();
       void'(env.compare_rows("at the end"));
     endtask

@@ -62,6 +62,7 @@ package em_ecc_probe_pkg;
       env.model.rows_of(key_x, rows);
       env.repair_row(other, rows[other]);
       env.insert(key_k, 20'h77, 12'h7, c);
+      env.lookup_all("after the repair");
       env.drain();
       void'(env.compare_rows("after the repair"));
     endtask

@@ -48,6 +48,7 @@ package em_ecc_search_pkg;
         cases++;
       end
       if (cases == 0) tb_error("no search case built");
+      env.lookup_all("after the repair");
       env.drain();
       void'(env.compare_rows("after the search cases"));
     endtask

@@ -28,6 +28,7 @@ package em_rehash_fail_pkg;
       if (c.data() > 0) tb_cover("rehash_moved_count_gt_0");
       tb_metric("em_rehash_fail_moved", c.exp.data, "info");
       env.expect_seeds("after the failed rehash");
+      env.lookup_all("after the failed rehash");
       env.wait_cycles(2000);
       env.drain();
       void'(env.compare_rows("after the failed rehash"));
