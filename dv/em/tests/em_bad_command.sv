@@ -10,6 +10,8 @@ package em_bad_command_pkg;
     function new();
       super.new("em_bad_command");
       max_cycles = 400_000;
+      required   = '{"seed_0", "kind_3", "way_ge_5", "bad_commands_nothing_done"};
+      if (TB_EM_ROWS < 16384) required.push_back("row_ge_em_rows");
     endfunction
 
     // A good command between the bad ones: an insert of a fresh key.
@@ -77,6 +79,11 @@ package em_bad_command_pkg;
       env.drain();
       env.expect_reg(REG_STATUS_COUNT0 + 12'(4 * EM_ST_BAD_COMMAND), 32'(env.host.n_bad_expected()),
                      "STATUS_COUNT[BAD_COMMAND]");
+      // Nothing done by a refused command: the epoch counts the good inserts only, seeds and
+      // rows are the model's.
+      env.expect_reg(REG_EPOCH, 32'(env.model.epoch), "EPOCH after the bad commands");
+      env.expect_seeds("after the bad commands");
+      if (env.compare_rows("after the bad commands") == 0) tb_cover("bad_commands_nothing_done");
     endtask
 
     int int_codes[$] = '{0, 7, 8, 9, 10, 11, 12, 13, 14, 15};
