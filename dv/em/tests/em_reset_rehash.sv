@@ -8,7 +8,14 @@ package em_reset_rehash_pkg;
   class em_reset_rehash_test extends em_test;
     function new();
       super.new("em_reset_rehash");
-      required   = '{"reset_mid_drain", "reset_near_seed_load", "empty_after_reset"};
+      required   = '{
+          "reset_mid_drain",
+          "reset_near_seed_load",
+          "reset_mid_seed_load",
+          "reset_in_quiet_window",
+          "reset_mid_flush",
+          "empty_after_reset"
+      };
       max_cycles = 3_000_000;
     endfunction
 
@@ -47,7 +54,42 @@ package em_reset_rehash_pkg;
         tb_cover("reset_near_seed_load");
         after_reset($sformatf("after a reset near the seed load (offset %0d)", offset));
       end
+      // The same rehash run to its end times the seed load from the ports: with nothing to
+      // move the command ends with the expansion (42 cycles at 1K rows, 54 at 16K), the quiet
+      // window (4) and the completion. Resets at 40, 25 and 8 cycles before that completion
+      // fall in the load and in the quiet window.
+      begin
+        longint unsigned whole;
+        int unsigned before_end[3] = '{40, 25, 8};
+        c = env.host.rehash(2, 64'h5555_6666_7777_8888);
+        env.wait_done(c, 100_000);
+        whole = c.duration();
+        tb_metric("em_rehash_empty_way_cycles", whole, "info");
+        env.reset();
+        after_reset("after the timed rehash");
+        foreach (before_end[i]) begin
+          c = env.host.rehash(2, 64'h5555_6666_7777_8888);
+          while (!c.sent && !tb_stop_request) env.wait_cycles(1);
+          env.wait_cycles(int'(whole) - before_end[i]);
+          if (c.done) tb_error($sformatf("rehash done %0d cycles early", before_end[i]));
+          else tb_cover(before_end[i] > 10 ? "reset_mid_seed_load" : "reset_in_quiet_window");
+          env.reset();
+          after_reset($sformatf("after a reset %0d cycles before the rehash's end", before_end[i]));
+        end
+      end
+      // Reset in mid-flush, filter active: after init a key of that table hits once inserted.
       env.keys.enabled = 1;
+      env.fill(300, EM_KIND_IPV4, 6, 4, 0);
+      env.wait_idle();
+      c = env.host.flush(EM_KIND_IPV4, 6);
+      env.wait_cycles(env.slot_ratio * 200);
+      if (c.done) tb_error("flush done before the reset meant to interrupt it");
+      else tb_cover("reset_mid_flush");
+      env.reset();
+      after_reset("after a reset in mid-flush");
+      env.fill(100, EM_KIND_IPV4, 6, 4, 0);
+      env.wait_idle();
+      env.lookup_all("keys of the flushed table after the reset");
       env.fill(300, -1, -1, 4, 0);
       c = env.host.rehash(2, 64'h5555_6666_7777_8888);
       env.wait_done(c, 1_000_000);
