@@ -9,7 +9,7 @@ package em_matrix_race_pkg;
   class em_matrix_race_test extends em_test;
     function new();
       super.new("em_matrix_race");
-      required   = '{"first_write_after_quiet"};
+      required   = '{"first_write_after_quiet", "race_with_free_slots", "rehash_seed_of_other_way"};
       max_cycles = 3_000_000;
     endfunction
 
@@ -22,12 +22,20 @@ package em_matrix_race_pkg;
       env.keys.gap_pct = 0;
       env.keys.present_pct = 60;
       env.keys.target_pct = 30;
-      for (int round = 0; round < 3; round++) begin
+      // Rounds 0-2 under saturating keys; round 3 with every other cycle free, so the
+      // inserts behind the rehash write the new way within cycles of the seed load while the
+      // keys they carry are looked up.
+      for (int round = 0; round < 4; round++) begin
         int way = 4 - round;
         ilx_em_hkey_t news[$];
         em_cmd cmds[$];
-        // Keys that the model places straight into `way` under its new matrix.
-        c = env.host.rehash(way, tb_rand64() | 64'h1);
+        if (round == 3) begin
+          env.keys.gap_pct = 50;
+          env.keys.target_pct = 100;
+        end
+        // Keys that the model places straight into `way` under its new matrix. Round 3 gives
+        // way 1 the seed of way 0, which the interface allows (the two ways hash alike).
+        c = env.host.rehash(way, round == 3 ? env.model.seeds[0] : tb_rand64() | 64'h1);
         for (int tries = 0; tries < 20000 && news.size() < 8; tries++) begin
           em_node_t path[$], nodes[$];
           ilx_em_hkey_t k = em_key_source::random_hkey();
@@ -41,6 +49,8 @@ package em_matrix_race_pkg;
         tb_cover("key_hashed_cycle_before_load");
         foreach (cmds[i]) env.wait_done(cmds[i]);
         if (news.size() != 0) tb_cover("first_write_after_quiet");
+        if (news.size() != 0 && round == 3) tb_cover("race_with_free_slots");
+        if (round == 3 && c.status() == EM_ST_OK) tb_cover("rehash_seed_of_other_way");
         env.expect_seeds($sformatf("round %0d", round));
         env.wait_cycles(200);
         env.keys.refresh();
