@@ -1,5 +1,8 @@
 // Random mix on a fixed seed: inserts, replaces, deletes, flushes, row reads and clears,
-// rehashes and bad commands, random key gaps and output stalls, one reset under traffic.
+// rehashes and bad commands, random key gaps and output stalls, one reset under traffic;
+// single-bit flips in random rows at any time, double-bit flips made with no command
+// outstanding (so the model's predictions see them) and repaired later; SLOT_RATIO
+// changes under traffic.
 package em_random_pkg;
   import ilx_pkg::*;
   import ilx_em_pkg::*;
@@ -8,7 +11,12 @@ package em_random_pkg;
   class em_random_test extends em_test;
     function new();
       super.new("em_random");
-      required   = '{"reset_under_traffic"};
+      required = '{
+          "reset_under_traffic",
+          "random_single_flip",
+          "random_double_flip",
+          "random_ratio_change"
+      };
       max_cycles = 4_000_000;
     endfunction
 
@@ -45,6 +53,21 @@ package em_random_pkg;
       end
     endfunction
 
+    bit flipped[int];  // rows flipped once already (way * rows + row): never flipped again
+    int damaged[$];  // rows with a double-bit error, for the repair
+
+    // A row not flipped before; valid ones when `valid_only`.
+    function int fresh_row(bit valid_only);
+      for (int tries = 0; tries < 200; tries++) begin
+        int w = tb_rand(0, EM_WAYS - 1);
+        int r = tb_rand(0, TB_EM_ROWS - 1);
+        if (flipped.exists(w * TB_EM_ROWS + r)) continue;
+        if (valid_only && !env.model.img[w][r].valid) continue;
+        return w * TB_EM_ROWS + r;
+      end
+      return -1;
+    endfunction
+
     virtual task run();
       int unsigned reset_at = tb_rand(300, 900);
       env.keys.enabled = 1;
@@ -56,10 +79,42 @@ package em_random_pkg;
       for (int i = 0; i < 2000 && !tb_stop_request; i++) begin
         one_command();
         while (env.host.outstanding.size() > 6) env.wait_cycles(1);
+        // Single-bit flips: corrected wherever they are met, so they may land at any time.
+        if (tb_chance(5)) begin
+          int key = fresh_row(0);
+          if (key >= 0) begin
+            flipped[key] = 1;
+            env.flips.flip(key / TB_EM_ROWS, key % TB_EM_ROWS, tb_rand(0, EM_CODE_W - 1));
+            tb_cover("random_single_flip");
+          end
+        end
+        if (i % 100 == 40) begin
+          int key;
+          env.wait_idle();
+          key = fresh_row(1);
+          if (key >= 0) begin
+            flipped[key] = 1;
+            damaged.push_back(key);
+            env.flips.double_flip(key / TB_EM_ROWS, key % TB_EM_ROWS, 1, tb_rand(0, 90),
+                                  tb_rand(91, EM_CODE_W - 1));
+            tb_cover("random_double_flip");
+          end
+        end
+        // CONTROL.SLOT_RATIO changed under traffic: in force from the next slot cycle.
+        if (i % 150 == 75) begin
+          env.set_slot_ratio(tb_rand(16, 256));
+          tb_cover("random_ratio_change");
+        end
+        if (i % 100 == 80) begin
+          env.wait_idle();
+          foreach (damaged[j]) env.repair_row(damaged[j] / TB_EM_ROWS, damaged[j] % TB_EM_ROWS);
+          damaged.delete();
+        end
         if (i == reset_at) begin
           env.wait_cycles(tb_rand(0, 500));
           env.reset();
           env.wait_init();
+          damaged.delete();  // init writes every row
           tb_cover("reset_under_traffic");
         end
         if (i % 500 == 499) begin
