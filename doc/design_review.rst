@@ -198,10 +198,10 @@ X1    major     EM_FLUSH of 1,000 labels under saturating     A flush is one cha
                 alias. EM_CLEAR_ROW removed a key the model   uncorrectable or empty; completions carry
                 could not name.                               ``changed``.
 X2    critical  Insert x on x->R1[E1]->R2[E2]->R3[empty]: E2  An uncorrectable re-read after a copy first   em_ecc_midpath (after one copy and at the
-                is copied into R3, then R1's re-read is       clears the source of the entry copied last,   first re-read); em_ecc_drain (mid-path in a
-                uncorrectable; stopping left E2 in two rows   then completes ECC_ERROR; delete and replace  drain); upd checker (E2 at every probe);
-                for good: a later delete cleared one copy     act on every matching readable row.           SymbiYosys E1/E2 proof with uncorrectable
-                and E2 still hit; a replace changed one.                                                    re-reads
+                is copied into R3, then R1's re-read is       clears the source of the entry copied last,   first re-read); em_ecc_drain_path (mid-path
+                uncorrectable; stopping left E2 in two rows   then completes ECC_ERROR; delete and replace  in a drain); upd checker (E2 at every
+                for good: a later delete cleared one copy     act on every matching readable row.           probe); SymbiYosys E1/E2 proof with
+                and E2 still hit; a replace changed one.                                                    uncorrectable re-reads
 X3    critical  A path that revisits a row (R4 = R1 at depth  The search drops a child equal to one of its  ilx_em_upd unit test (search order against
                 5, with a larger EM_SEARCH or in the small    ancestors; a re-read entry must be valid and  the model in the 3-way x 4-row build, where
                 proof build) moved E3 into a row that is not  hash to its new row; EM_SEARCH (16..256) and  revisits are common); em_table_full;
