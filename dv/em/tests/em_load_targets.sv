@@ -45,4 +45,5 @@ package em_load_targets_pkg;
   endclass
 
   em_load_targets_test em_load_targets_inst = new();
+  em_load_targets_test em_load_targets_1k_inst = new("em_load_targets_1k");  // make run, 1K rows
 endpackage
