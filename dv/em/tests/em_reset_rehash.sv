@@ -82,9 +82,14 @@ package em_reset_rehash_pkg;
       env.fill(300, EM_KIND_IPV4, 6, 4, 0);
       env.wait_idle();
       c = env.host.flush(EM_KIND_IPV4, 6);
-      env.wait_cycles(env.slot_ratio * 200);
-      if (c.done) tb_error("flush done before the reset meant to interrupt it");
-      else tb_cover("reset_mid_flush");
+      // STATUS.filter shows the flush in progress; reset a few slots after it rises.
+      begin
+        logic [31:0] st = '0;
+        while (!c.done && st[2] !== 1'b1 && !tb_stop_request) env.apb.rd(REG_STATUS, st);
+        env.wait_cycles(env.slot_ratio * 4);
+        if (c.done || st[2] !== 1'b1) tb_error("flush done before the reset meant to interrupt it");
+        else tb_cover("reset_mid_flush");
+      end
       env.reset();
       after_reset("after a reset in mid-flush");
       env.fill(100, EM_KIND_IPV4, 6, 4, 0);
