@@ -406,16 +406,23 @@ em_ecc_midpath       double-bit error in a row re-read mid-path (after    midpat
                      one copy) and at the first re-read: ECC_ERROR, no    midpath_uncorr_first; E2 holds
                      key in two rows, every key found; clear and          (checker)
                      re-insert
-em_ecc_drain         double-bit error in the draining way: ECC_ERROR,     drain_uncorr; drain_search_skip;
-                     moved count, old matrix kept; in a drain's search    drain_midpath_uncorr
-                     row; mid-path in a drain; repair, rehash again OK
+em_ecc_drain         double-bit error in the draining way: ECC_ERROR,     drain_uncorr
+                     moved count, old matrix kept; repair, rehash again
+                     OK
+em_ecc_drain_path    double-bit error in a drain's search row, at a       drain_search_skip;
+                     drained entry's first re-read, mid-path (after a     drain_first_reread_uncorr;
+                     copy), and in the drained entry's own row after its  drain_midpath_uncorr;
+                     scan (copied as scanned); every key found; repair,   drain_scanned_row_uncorr
+                     rehash again OK
 em_ecc_flush         flush over an uncorrectable row: skipped, counted,   flush_uncorr_skip
                      ECC_ERROR after the scan, filter drops
 em_ecc_fifos         double-bit errors in the result, command and         result_fifo_uncorr;
                      completion FIFOs and the log RAMs                    cmd_fifo_uncorr; cpl_fifo_uncorr;
                                                                           log_damaged
-em_reset_rehash      reset in mid-drain and in the seed load; after init  reset_mid_drain;
-                     the table is empty, seeds are the reset seeds        reset_mid_seed_load
+em_reset_rehash      reset in mid-drain and in the seed load and its      reset_mid_drain;
+                     quiet window (timed from a run of the same rehash);  reset_mid_seed_load;
+                     after init the table is empty, seeds are the reset   reset_in_quiet_window
+                     seeds
 em_matrix_race       keys hashed in the cycles just before and during a   key_hashed_cycle_before_load;
                      seed load and its quiet window, then inserts into    first_write_after_quiet
                      the new way at once: every answer single-epoch
@@ -425,8 +432,11 @@ em_joint_ilx_top     both blocks side by side on one key stream, slot     joint_
                      every 64-cycle window; the same with PHASE_EXT 0
                      (62/64 expected, reported)
 em_params            EM_ROWS 1K and 16K (the 16K build: load, rehash,     rows_1k; rows_16k; search_16;
-                     insert times only), EM_SEARCH 16 and 256, SLOT_RATIO search_256; ratio_16; ratio_256;
-                     16, 64 and 256, own counter and phase input          phase_own; phase_ext
+                     insert times in em_params_16k; a short run of        search_256; ratio_16; ratio_256;
+                     chains, a cluster and a rehash in                    phase_own; phase_ext
+                     em_params_rows16k), EM_SEARCH 16 and 256,
+                     SLOT_RATIO 16, 64 and 256, own counter and phase
+                     input
 em_load_targets      fixed-seed synthetic table, IPv4 and IPv6 hosts and  load_no_full; insert_time
                      labels in the ratio 32 : 12 : 10, to 67.5% of the    histogram; first_full_fill
                      rows: no TABLE_FULL; insert time at that fill (mean
@@ -440,8 +450,10 @@ em_intake            acceptance >= 63/64 during each command kind;        accept
 em_collide           key sets that share candidate rows: chains of 1 to 3 collide_cluster_full;
                      moves, a closed cluster (TABLE_FULL after EM_SEARCH  collide_drain_full
                      reads), a drain stopped at the cluster's member
-em_random            random mix of every command, key gaps and output     reset_under_traffic
-                     stalls, one reset under traffic; three seeds
+em_random            random mix of every command, key gaps and output     reset_under_traffic;
+                     stalls, one reset under traffic, single-bit flips    random_single_flip;
+                     at any time, double-bit flips with no command        random_double_flip
+                     outstanding, then repaired; three seeds
 em_regs              APB map, access rules and pslverr cases, CONTROL,    irq_cmd_error
                      STATUS, EPOCH, ENTRIES, SEED, counters, interrupt
 em_model             the reference model alone: placement invariants,     --

@@ -589,6 +589,35 @@ every run               latency with the output ready, after output   9         
                         4 to 7 keys, each of seeds 1 and 2
 ======================  ============================================  =================  ===========
 
+``make -C dv/em run`` on commit c9af16f: 34 runs, 33 on the 1K builds and
+``em_params_rows16k`` on ``rows16k_cov`` (16K rows, line coverage); all 34 pass (1,725 CPU s with the four builds, at load 20). The figures
+above are unchanged on it; the runs and checks added since the test plan was reviewed against
+the interface:
+
+=======================  ===========================================  =================  ===========
+run                      figure or check                              measured           target
+=======================  ===========================================  =================  ===========
+``em_insert_moves``      lookups of a moved key while it sat in two   9                  > 0
+                         rows (path keys offered in turn), seed 1
+``em_table_full``        rows read back with EM_READ_ROW after the    5,120 of 5,120     all
+                         first TABLE_FULL, equal to the model's
+``em_ecc_drain_path``    drain stopped at a re-read after a copy /    ECC_ERROR after    as the
+                         at a first re-read (way 0, 70% fill)         841 / 5 moves      model
+``em_ecc_drain_path``    drained entry's own row uncorrectable after  OK, 153 moved      as the
+                         its scan: copied as scanned                                     model
+``em_reset_rehash``      EM_REHASH of an empty way, no keys (resets   2,615 cycles       reported
+                         placed 40, 25 and 8 cycles before its end)
+``em_params_rows16k``    EM_REHASH of way 4, 4,096 keys in the table  52,171 cycles      reported
+                         (16K rows, every other cycle free)
+``em_random``            seeds 1 / 2 / 3: single-bit flips,           92, 19, 13 /       reported
+                         double-bit flips repaired, SLOT_RATIO        101, 19, 13 /
+                         changes                                      84, 20, 13
+=======================  ===========================================  =================  ===========
+
+Every ``em_ecc_*`` run but ``em_ecc_fifos`` ends by looking up every key of S
+(``lookup_all``), as do ``em_rehash_fail`` and each stop of ``em_ecc_drain_path`` and
+``em_ecc_midpath``. Not run: ``make -C dv/em perf``, ``dv/em/joint`` and the unit tests.
+
 The reference model alone (``em_model``, 1K rows): first TABLE_FULL at 93.83% fill; inserts
 that moved 0 / 1 / 2 / 3 / 4 to 7 entries: 4,372 / 365 / 65 / 2 / 0; entries moved by the
 rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.

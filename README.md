@@ -168,11 +168,11 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 |---|---|---|---|
 | keys accepted per 64 cycles during inserts, deletes, flushes, rehash | 63 | ≥ 63 | `make -C dv/em run`: `em_intake`, `em_flush_lookups` |
 | latency, output ready, every kind; after output stalls | 7; at most 9 | ≤ 12 | `make -C dv/em run`: `em_latency`, every run |
-| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run`: `em_load_targets` |
-| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets` |
-| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets`, `em_table_full` |
+| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run`: `em_load_targets_1k` |
+| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets_1k` |
+| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets_1k`, `em_table_full` |
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
-| block runs passing | 26 of 27 | all | `make -C dv/em run` (3940c18) |
+| block runs passing (33 at 1K rows, `em_params_rows16k` at 16K) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 
 ## Known issues
@@ -242,10 +242,12 @@ A line and a reason each.
 
 `ilx_em_top`
 
-- **The joint test is not in CI**: `dv/test.mk` runs `dv/em` (29 runs at 1K rows, all pass)
-  and `dv/unit/em_*`, not `dv/em/joint`.
+- **The joint test is not in CI**: `dv/test.mk` runs `dv/em` (33 runs at 1K rows and the short
+  16K run `em_params_rows16k`) and `dv/unit/em_*`, not `dv/em/joint`, which has not been run
+  on the present testbench.
 - **`dv/unit/em_upd` fails one test**: its `small` build's `drain` test finds no mid-path case
-  with two copies before the entry (a case the test could not build, not an RTL result).
+  with two copies before the entry (a case the test could not build, not an RTL result); the
+  block test `em_ecc_drain_path` builds that case at 1K rows and passes.
 - **Verilator -Wall lint of `ilx_em_top` fails** (`make lint`, builds `em_default` and
   `em_reduced`): `rtl/em/ilx_em_top.sv` has an unused signal (`slot_phase_own`) and a loop
   through `pipe_upd_way_ack` that Verilator reports and Yosys elab (clean at both sizes) does
@@ -261,10 +263,18 @@ A line and a reason each.
   synthesized alone; the Makefile's targets take `ilx_top`.
 - **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
   `em_load_targets`, `em_params_16k`) has no result; the 1K `em_params_*` runs (EM_SEARCH 16
-  and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass.
-- **CI time of the block measured per job only**: `dv/em` and `em_hash` 1,311 CPU s (three
-  builds 834, 29 runs 351, `dv/run_times.txt`), `em_upd` about 600 more, mutants m31–m40
-  about 2,000 more (nearly all their builds, without ccache); no CI run yet.
+  and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass, and the 16K
+  build runs in `make run` only as `em_params_rows16k` (chains of moves, a closed cluster,
+  4,096 keys, one rehash, every key looked up), with no load, rehash at fill or insert times.
+- **Some top-level cases rest on the testbench's timing of the ports**: `em_ecc_drain_path`
+  and `em_ecc_midpath` flip a row once the macro model has seen a given number of engine
+  reads of a row that the model's plan says no other search reads; `em_reset_rehash` places
+  its resets in the seed load from the duration of the same rehash run to its end. A design
+  that reads rows in another order makes the run fail, not pass.
+- **CI time of the block measured per job only**: `make -C dv/em run -j2` (four builds, 34
+  runs) 1,725 CPU s at load 20 on c9af16f (runs 459, `dv/run_times.txt`), `em_hash` about 125
+  more, `em_upd` about 600 more, mutants m31–m40 about 2,000 more (nearly all their builds,
+  without ccache); no CI run yet.
 - **First TABLE_FULL comes below the 95% aim** (93.93% and 94.32% at 1K rows): with EM_SEARCH
   128 the reference search itself reaches 92.8% at 16K rows (Exact-match block
   microarchitecture, Search budget).
