@@ -2,7 +2,7 @@
 // rehashes and bad commands, random key gaps and output stalls, one reset under traffic;
 // single-bit flips in random rows at any time, double-bit flips made with no command
 // outstanding (so the model's predictions see them) and repaired later; SLOT_RATIO
-// changes under traffic.
+// changes under traffic; ENTRIES against the model with no command outstanding.
 package em_random_pkg;
   import ilx_pkg::*;
   import ilx_em_pkg::*;
@@ -15,7 +15,8 @@ package em_random_pkg;
           "reset_under_traffic",
           "random_single_flip",
           "random_double_flip",
-          "random_ratio_change"
+          "random_ratio_change",
+          "entries_checked"
       };
       max_cycles = 4_000_000;
     endfunction
@@ -68,6 +69,14 @@ package em_random_pkg;
       return -1;
     endfunction
 
+    // ENTRIES[k] as the interface counts them (the model's count), with no command outstanding.
+    task check_entries(string where);
+      for (int k = 0; k < int'(EM_NUM_KINDS); k++)
+        env.expect_reg(REG_ENTRIES0 + 12'(4 * k), 32'(env.model.entries[k]), $sformatf(
+                       "%s: ENTRIES[%0d]", where, k));
+      tb_cover("entries_checked");
+    endtask
+
     virtual task run();
       int unsigned reset_at = tb_rand(300, 900);
       env.keys.enabled = 1;
@@ -95,8 +104,10 @@ package em_random_pkg;
           if (key >= 0) begin
             flipped[key] = 1;
             damaged.push_back(key);
+            // Not the valid and kind bits: a cleared uncorrectable row counts against the kind
+            // as read, which the ENTRIES check below then knows.
             env.flips.double_flip(key / TB_EM_ROWS, key % TB_EM_ROWS, 1, tb_rand(0, 90),
-                                  tb_rand(91, EM_CODE_W - 1));
+                                  tb_rand(91, 171));
             tb_cover("random_double_flip");
           end
         end
@@ -120,10 +131,12 @@ package em_random_pkg;
         if (i % 500 == 499) begin
           env.wait_idle();
           void'(env.compare_rows($sformatf("after %0d commands", i + 1)));
+          check_entries($sformatf("after %0d commands", i + 1));
         end
       end
       env.drain();
       void'(env.compare_rows("at the end"));
+      check_entries("at the end");
     endtask
   endclass
 
