@@ -616,7 +616,10 @@ run                      figure or check                              measured  
 
 Every ``em_ecc_*`` run but ``em_ecc_fifos`` ends by looking up every key of S
 (``lookup_all``), as do ``em_rehash_fail`` and each stop of ``em_ecc_drain_path`` and
-``em_ecc_midpath``. Not run: ``make -C dv/em perf``, ``dv/em/joint`` and the unit tests.
+``em_ecc_midpath``. On commit 42c3b1f ``em_random`` also checks ENTRIES against the model
+with no command outstanding: ``make -C dv/em run.em_random@1 run.em_random@2
+run.em_random@3``, 3 of 3 pass; the other runs were not repeated on it. Not run:
+``make -C dv/em perf``, ``dv/em/joint`` and the unit tests.
 
 The reference model alone (``em_model``, 1K rows): first TABLE_FULL at 93.83% fill; inserts
 that moved 0 / 1 / 2 / 3 / 4 to 7 entries: 4,372 / 365 / 65 / 2 / 0; entries moved by the
