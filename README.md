@@ -168,11 +168,11 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 |---|---|---|---|
 | keys accepted per 64 cycles during inserts, deletes, flushes, rehash | 63 | ≥ 63 | `make -C dv/em run`: `em_intake`, `em_flush_lookups` |
 | latency, output ready, every kind; after output stalls | 7; at most 9 | ≤ 12 | `make -C dv/em run`: `em_latency`, every run |
-| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run`: `em_load_targets` |
-| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets` |
-| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets`, `em_table_full` |
+| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run`: `em_load_targets_1k` |
+| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets_1k` |
+| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets_1k`, `em_table_full` |
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
-| block runs passing | 29 of 29 | all | `make -C dv/em run` (74c692e; 8a343c0 with the set checker's path-order assertion) |
+| block runs passing (33 at 1K rows, `em_params_rows16k` at 16K) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 
@@ -261,11 +261,18 @@ A line and a reason each.
   its units (`EM_PNR_UNITS`) but none has a run, and `make gls` takes `ilx_top` only.
 - **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
   `em_load_targets`, `em_params_16k`) has no result; the 1K runs and the `em_params_*` runs
-  (EM_SEARCH 16 and 256 builds, SLOT_RATIO 16 and 256, phase input) pass in `make test`.
+  (EM_SEARCH 16 and 256 builds, SLOT_RATIO 16 and 256, phase input) pass in `make test`, where
+  the 16K build runs only as `em_params_rows16k` (chains of moves, a closed cluster, 4,096
+  keys, one rehash, every key looked up), with no load, rehash at fill or insert times.
 - **The joint test is not in CI and has no passing run**: `make -C dv/em/joint run` (about 900
   CPU s to build) failed its first run on the key-hold input check, as the testbench's key
   parser withdraws a key from one block while the other is not ready; the two key-hold checks
   are turned off in that test (with the reason) and the rerun has not finished.
+- **Some top-level cases rest on the testbench's timing of the ports**: `em_ecc_drain_path`
+  and `em_ecc_midpath` flip a row once the macro model has seen a given number of engine
+  reads of a row that the model's plan says no other search reads; `em_reset_rehash` places
+  its resets in the seed load from the duration of the same rehash run to its end. A design
+  that reads rows in another order makes the run fail, not pass.
 - **First TABLE_FULL comes below the 95% aim** (93.93% and 94.32% at 1K rows): with EM_SEARCH
   128 the reference search itself reaches 92.8% at 16K rows (Exact-match block
   microarchitecture, Search budget).
@@ -273,9 +280,6 @@ A line and a reason each.
   next re-read, or two writes to different banks, go in one slot (about 2 slots per move); the
   sequencer takes one slot each, about one slot more per move. Insert times meet their
   targets at 1K rows.
-- **The reference model re-reads a drained entry's row before its copy**; the interface says a
-  drain copies the entry as scanned. The two differ only in the ECC counts of a row that turns
-  uncorrectable between its scan and its copy.
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
   whether a drain's count includes the entry it was moving when an ECC stop came.
