@@ -66,6 +66,9 @@ class em_ref_model;
   int total_moves;
   int drain_deep_moves;  // drained entries whose path moved other entries first
   int ecc_stops;
+  int drain_search_skips;  // uncorrectable rows that a drain's search read and skipped
+  int drain_path_len[int];  // by row of the last drain: copies of its entry's path
+  int drain_search_reads[$];  // rows (way * rows_n + row) its searches read, in order
 
   function new(int unsigned rows_n, int unsigned search_max);
     this.rows_n = rows_n;
@@ -318,9 +321,11 @@ class em_ref_model;
       em_node_t n = nodes[i];
       if (n.depth > 1) begin
         reads++;
+        if (excluded >= 0) drain_search_reads.push_back(n.way * rows_n + n.row);
         if (empty(n.way, n.row)) return i;
         if (reads == int'(search_max)) return -1;
         if (uncorr(n.way, n.row)) begin
+          if (excluded >= 0) drain_search_skips++;
           i++;
           continue;
         end
@@ -532,6 +537,8 @@ class em_ref_model;
     em_cpl_exp_t c = base_cpl(EM_REHASH, tag);
     int moved = 0;
     if (way >= EM_WAYS || seed == 0) return bad(EM_REHASH, tag);
+    drain_path_len.delete();
+    drain_search_reads.delete();
     for (int r = 0; r < int'(rows_n); r++) begin
       em_node_t nodes[$];
       em_node_t chain[$];
@@ -565,6 +572,7 @@ class em_ref_model;
       end
       path_of(nodes, p, chain);
       chain.push_back('{way: way, row: r, parent: -1, depth: 0});
+      drain_path_len[r] = chain.size() - 1;
       failed = execute(chain, chain.size() - 1);
       if (failed >= 0) begin
         last_nodes = nodes;

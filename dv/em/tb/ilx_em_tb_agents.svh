@@ -184,6 +184,7 @@ class em_cmd;
   em_cpl_exp_t exp;
   bit checked = 1;  // compare the completion with exp
   bit cpl_ecc;  // the completion is expected with bit 88 set (fields not compared)
+  string cover_name;  // test-plan point counted when the completion matches the model
   ilx_em_opcode_e op;
   string text;
   longint unsigned t_queued, t_sent, t_done;
@@ -369,6 +370,7 @@ class em_cmd_host;
 
   // Completions seen with the status the model predicted as BAD_COMMAND.
   int unsigned n_bad;
+  bit prev_bad_ok;  // the last completion was a BAD_COMMAND that matched the model
 
   function int unsigned n_bad_expected();
     return n_bad;
@@ -390,6 +392,7 @@ class em_cmd_host;
 
   function void on_reset();
     n_bad = 0;
+    prev_bad_ok = 0;
     queue.delete();
     outstanding.delete();
     beat_idx = 0;
@@ -417,7 +420,7 @@ class em_cmd_host;
     end
   endfunction
 
-  function void check_cpl(em_cmd c, logic [AXIS_W-1:0] beat);
+  function bit check_cpl(em_cmd c, logic [AXIS_W-1:0] beat);
     em_cpl_exp_t e = c.exp;
     string diffs = "";
     if (beat[3:0] != e.code) diffs = {diffs, $sformatf(" opcode %0h/%0h", beat[3:0], e.code)};
@@ -449,6 +452,18 @@ class em_cmd_host;
     end else if (!e.row_cmd && beat[250:89] != '0) diffs = {diffs, " row fields not 0"};
     if (beat[255:252] != '0) diffs = {diffs, " bits 255:252 not 0"};
     if (diffs != "") tb_error($sformatf("completion of %s (got/expected):%s", c.text, diffs));
+    return diffs == "";
+  endfunction
+
+  // Test-plan points of an insert whose completion matched the model: moves of an OK one,
+  // search reads of a TABLE_FULL one (the budget, or fewer when the search list ran out).
+  function void cover_insert(em_cmd c);
+    if (c.status() == EM_ST_OK && c.data() [23:20] != 0)
+      tb_cover($sformatf("move_depth_%0d", c.data() [23:20]));
+    if (c.status() == EM_ST_TABLE_FULL) begin
+      tb_cover("table_full");
+      tb_cover(c.data() == TB_EM_SEARCH ? "search_reads_em_search" : "search_list_exhausted");
+    end
   endfunction
 
   // Completion beat of this edge.
@@ -473,7 +488,13 @@ class em_cmd_host;
       if (beat[CPL_ECC_BIT] !== 1'b1)
         tb_error($sformatf("completion of %s without its ecc bit", c.text));
       else tb_cover("cpl_fifo_uncorr");
-    end else if (c.checked) check_cpl(c, beat);
+    end else if (c.checked && check_cpl(c, beat)) begin
+      if (c.cover_name != "") tb_cover(c.cover_name);
+      if (c.op == EM_INSERT) cover_insert(c);
+      // A good command's completion right after a BAD_COMMAND one, both as predicted.
+      if (prev_bad_ok && c.exp.status != EM_ST_BAD_COMMAND) tb_cover("cpl_order_after_bad");
+      prev_bad_ok = c.exp.status == EM_ST_BAD_COMMAND;
+    end else prev_bad_ok = 0;
     if (c.exp.status == EM_ST_BAD_COMMAND) n_bad++;
     if (epoch_t'(beat[55:24]) > epoch_floor) epoch_floor = epoch_t'(beat[55:24]);
     if (c.op == EM_FLUSH)

@@ -6,6 +6,7 @@ typedef struct {
   longint unsigned accept_cycle;
   epoch_t          epoch_floor;   // the block's epoch at accept is at least this
   longint unsigned ready_run;     // start of the output's ready run at accept
+  bit              moving;        // an entry of the path of the insert in progress
 } em_inflight_t;
 
 // Checks every result against the model at the epoch it carries, in key order.
@@ -24,6 +25,10 @@ class em_scoreboard;
   longint unsigned lat_fixed_min = '1, lat_fixed_max, lat_fixed_count;
   longint unsigned ready_run_start;  // set by the env: start of the sink's current ready run
   int unsigned fifo_damaged;  // results damaged in the result FIFO, still to come out
+  // Entries that the insert `move_cmd` moves (set by a test); a key of them accepted while
+  // that insert is sent and not completed is looked up during its move.
+  em_cmd move_cmd;
+  bit move_keys[string];  // by em_ref_model::key_str
 
   function new(em_ref_model model, em_cmd_host host);
     this.model = model;
@@ -43,6 +48,8 @@ class em_scoreboard;
     f.accept_cycle = tb_cycle;
     f.epoch_floor = host.epoch_floor;
     f.ready_run = ready_run_start;
+    f.moving = move_cmd != null && move_cmd.sent && !move_cmd.done &&
+        move_keys.exists(em_ref_model::key_str(f.hkey));
     inflight.push_back(f);
   endfunction
 
@@ -91,6 +98,9 @@ class em_scoreboard;
     if (lat < lat_min) lat_min = lat;
     lat_sum += lat;
     lat_count++;
+    // Past the fixed latency the result waited in the FIFO behind earlier ones (its RAM,
+    // not the bypass).
+    if (lat > 7) tb_cover("fifo_ram_path");
     if (ready_run_start == f.ready_run && ready_run_start <= f.accept_cycle) begin
       lat_ready_count++;
       if (lat > lat_ready_max) lat_ready_max = lat;
@@ -98,6 +108,7 @@ class em_scoreboard;
         lat_fixed_count++;
         if (lat > lat_fixed_max) lat_fixed_max = lat;
         if (lat < lat_fixed_min) lat_fixed_min = lat;
+        if (lat == 7) tb_cover($sformatf("lat_7_kind_%0d", f.key.kind));
       end
     end
     if (r.tag != f.key.tag) begin
@@ -190,8 +201,10 @@ class em_scoreboard;
     end
     if (r.hit) n_hits++;
     // Test-plan points: a checked hit per kind, a checked miss.
-    if (!lenient_ok && r.hit === exp_hit && r.next_hop == exp_nh)
+    if (!lenient_ok && r.hit === exp_hit && r.next_hop == exp_nh) begin
       tb_cover(exp_hit ? $sformatf("hit_kind_%0d", f.hkey.kind) : "miss");
+      if (exp_hit && f.moving) tb_cover("lookup_during_move");
+    end
     if (r.errors.ecc) n_ecc++;
     // A result damaged in the result FIFO keeps its place: tag, epoch, bad_kind as read;
     // ecc 1, hit 0, payload 0.
@@ -285,6 +298,12 @@ class em_env;
       if (!init_done && (vif.key_ready === 1'b1 || vif.cmd_tready === 1'b1) && first_ready == 0)
         first_ready = tb_cycle;
       host.sample_cpl();
+      // A rehash's seed load and its quiet window end just before its completion: keys
+      // accepted in most of the 64 cycles before an OK one were hashed across the load.
+      if (host.n_cpl != 0 && host.done_cmds[$].t_done == tb_cycle &&
+          host.done_cmds[$].op == EM_REHASH && host.done_cmds[$].status() == EM_ST_OK &&
+          recent_accepts() >= 48)
+        tb_cover("seed_load_under_lookups");
       key_taken = keys.sample(k);
       if (key_taken) begin
         sb.on_accept(k);
@@ -329,6 +348,12 @@ class em_env;
       tb_error($sformatf("watchdog: test still running after %0d cycles", watchdog_cycles));
       tb_stop_request = 1;
     end
+  endfunction
+
+  function int unsigned recent_accepts();
+    int unsigned n = 0;
+    foreach (accept_hist[i]) n += accept_hist[i];
+    return n;
   endfunction
 
   task run_agents();
@@ -381,6 +406,7 @@ class em_env;
     end while (st[0] !== 1'b1);
     init_done = 1;
     tb_cover("init_done");
+    tb_cover($sformatf("rows_%0dk", TB_EM_ROWS / 1024));
     slot_ratio = TB_SLOT_RATIO;  // CONTROL's reset value
     if (ratio_arg != 0) set_slot_ratio(ratio_arg);
   endtask
@@ -528,12 +554,17 @@ class em_env;
   endtask
 
   task expect_seeds(string where);
+    int errors_before = tb_errors;
+    bit loaded = 0;
     for (int w = 0; w < EM_WAYS; w++) begin
       expect_reg(REG_SEED_LO0 + 12'(8 * w), model.seeds[w][31:0], $sformatf(
                  "%s: SEED_LO[%0d]", where, w));
       expect_reg(REG_SEED_LO0 + 12'(8 * w + 4), model.seeds[w][63:32], $sformatf(
                  "%s: SEED_HI[%0d]", where, w));
     end
+    // A seed that a rehash loaded, read back.
+    foreach (model.seeds[w]) if (model.seeds[w] != EM_RESET_SEED[w]) loaded = 1;
+    if (tb_errors == errors_before && loaded) tb_cover("seed_readback");
   endtask
 
   // Repair after an uncorrectable word: clear the row, re-insert the key it held.
@@ -638,6 +669,11 @@ class em_env;
     if (accept_windows == 0) tb_error($sformatf("%s: no 64-cycle window measured", name));
     tb_metric(name, accept_min, $sformatf(">=%0d", accept_target));
     tb_metric({name, "_windows"}, accept_windows, "info");
+  endfunction
+
+  // Test-plan point: the acceptance target met over at least one window.
+  function void cover_accept(string name);
+    if (accept_windows != 0 && accept_min >= accept_target) tb_cover(name);
   endfunction
 
   // Insert time, queued-to-completion excluded: from the beat's accept to the completion.

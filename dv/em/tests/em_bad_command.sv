@@ -18,9 +18,10 @@ package em_bad_command_pkg;
       void'(env.host.insert(k.kind, k.table_id, k.value, 20'(tb_rand(1, 1000)), 12'h1));
     endfunction
 
+    // Each case's point counts when its BAD_COMMAND completion matches the model.
     function void raw(logic [AXIS_W-1:0] beats[$], bit lasts[$], string text);
-      void'(env.host.packet(beats, lasts, text));
-      tb_cover(text);
+      em_cmd c = env.host.packet(beats, lasts, text);
+      c.cover_name = text;
       good();
     endfunction
 
@@ -34,25 +35,30 @@ package em_bad_command_pkg;
       env.host.cpl_stall_pct = 30;
       good();
       c = env.host.rehash(1, 64'h0);
-      tb_cover("seed_0");
+      c.cover_name = "seed_0";
       good();
-      void'(env.host.insert(EM_KIND_RESERVED, 12'd1, 128'h1, 20'h1, 12'h1));
+      c = env.host.insert(EM_KIND_RESERVED, 12'd1, 128'h1, 20'h1, 12'h1);
+      c.cover_name = "kind_3_insert";
       good();
-      void'(env.host.delete_key(EM_KIND_RESERVED, 12'd1, 128'h1));
+      c = env.host.delete_key(EM_KIND_RESERVED, 12'd1, 128'h1);
+      c.cover_name = "kind_3_delete";
       good();
-      void'(env.host.flush(EM_KIND_RESERVED, 12'd1));
-      tb_cover("kind_3");
+      c = env.host.flush(EM_KIND_RESERVED, 12'd1);
+      c.cover_name = "kind_3_flush";
       good();
       for (int w = 5; w < 8; w++) begin
-        void'(env.host.rehash(w, 64'h1234));
-        void'(env.host.row_cmd(1, w, 0));
-        void'(env.host.row_cmd(0, w, 0));
+        c = env.host.rehash(w, 64'h1234);
+        c.cover_name = "way_ge_5_rehash";
+        c = env.host.row_cmd(1, w, 0);
+        c.cover_name = "way_ge_5_clear_row";
+        c = env.host.row_cmd(0, w, 0);
+        c.cover_name = "way_ge_5_read_row";
         good();
       end
-      tb_cover("way_ge_5");
-      void'(env.host.row_cmd(1, 0, TB_EM_ROWS));
-      void'(env.host.row_cmd(0, 4, 16383));
-      if (TB_EM_ROWS < 16384) tb_cover("row_ge_em_rows");
+      c = env.host.row_cmd(1, 0, TB_EM_ROWS);
+      c.cover_name = "row_ge_em_rows_clear";
+      c = env.host.row_cmd(0, 4, 16383);
+      if (TB_EM_ROWS < 16384) c.cover_name = "row_ge_em_rows_read";
       good();
       // Codes that are no opcode: 0, 7..14, and 15 (a stray continuation at a packet start).
       foreach (int_codes[i]) begin

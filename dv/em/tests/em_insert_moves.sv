@@ -1,6 +1,7 @@
 // Inserts whose displacement paths move keys that are looked up every cycle: the table is
 // filled to 90%, then inserts that need 1 to 4 moves run with their path keys (the moved
-// entries and the new key) as the saturating key stream; placement equals the model's.
+// entries and the new key) as the saturating key stream; placement equals the model's. Last,
+// a path through the way of its empty end, when random keys give one.
 package em_insert_moves_pkg;
   import ilx_pkg::*;
   import ilx_em_pkg::*;
@@ -17,6 +18,29 @@ package em_insert_moves_pkg;
           "placement_equal"
       };
       max_cycles = 3_000_000;
+    endfunction
+
+    // Insert k along its model path with the path keys as the key stream; true if OK.
+    task insert_along(ilx_em_hkey_t k, ref em_node_t path[$], output em_cmd c);
+      ilx_em_hkey_t keys[$];
+      env.path_keys(path, k, keys);
+      env.keys.targets = keys;
+      env.wait_cycles(20);
+      c = env.host.insert(k.kind, k.table_id, k.value, 20'(tb_rand(1, 20'hFFFFF)),
+                          12'(tb_rand(0, 12'hFFF)));
+      // The entries the path moves (keys[0] is the new key).
+      env.sb.move_keys.delete();
+      for (int i = 1; i < keys.size(); i++)
+        env.sb.move_keys[em_ref_model::key_str(keys[i])] = 1;
+      env.sb.move_cmd = c;
+      env.wait_done(c);
+      env.wait_cycles(40);
+    endtask
+
+    // Whether a path enters the way of its empty end again (at another row).
+    static function bit own_way(ref em_node_t path[$]);
+      foreach (path[i]) if (i > 0 && path[i].way == path[0].way) return 1;
+      return 0;
     endfunction
 
     virtual task run();
@@ -36,23 +60,30 @@ package em_insert_moves_pkg;
         for (int attempt = 0; attempt < 8 && done < 3; attempt++) begin
           ilx_em_hkey_t k;
           em_node_t path[$], nodes[$];
-          ilx_em_hkey_t keys[$];
           if (!env.find_mover(want, want, want >= 3 ? 20000 : 3000, k, path, nodes)) break;
-          env.path_keys(path, k, keys);
-          env.keys.targets = keys;
-          env.wait_cycles(20);
-          env.insert(k, 20'(tb_rand(1, 20'hFFFFF)), 12'(tb_rand(0, 12'hFFF)), c);
-          env.wait_cycles(40);
+          insert_along(k, path, c);
           if (c.status() == EM_ST_OK) begin
             per_depth[c.data() [23:20]]++;
-            tb_cover($sformatf("move_depth_%0d", c.data() [23:20]));
-            foreach (path[i])
-            if (i > 0 && path[i].way == path[0].way) tb_cover("path_through_own_way");
+            if (own_way(path)) tb_cover("path_through_own_way");
           end
           done++;
         end
       end
+      // A path of 2 or 3 moves through the way of its empty end, if random keys give one.
+      for (int attempt = 0; attempt < 40 && !tb_cover_hits.exists("path_through_own_way");
+           attempt++) begin
+        ilx_em_hkey_t k;
+        em_node_t path[$], nodes[$];
+        if (!env.find_mover(2, 3, 3000, k, path, nodes)) break;
+        if (!own_way(path)) continue;
+        insert_along(k, path, c);
+        if (c.status() == EM_ST_OK) begin
+          per_depth[c.data() [23:20]]++;
+          tb_cover("path_through_own_way");
+        end
+      end
       env.keys.targets.delete();
+      env.sb.move_cmd = null;
       env.keys.target_pct = 30;
       env.keys.refresh();
       env.drain();

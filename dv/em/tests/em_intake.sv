@@ -31,6 +31,7 @@ package em_intake_pkg;
       end
       env.wait_idle(4_000_000);
       env.metric_accept("em_accept_per_64_insert");
+      env.cover_accept("accept_insert");
       // Deletes
       env.model.current_keys(keys);
       env.reset_accept_window();
@@ -38,16 +39,19 @@ package em_intake_pkg;
         void'(env.host.delete_key(keys[i].kind, keys[i].table_id, keys[i].value));
       env.wait_idle(4_000_000);
       env.metric_accept("em_accept_per_64_delete");
+      env.cover_accept("accept_delete");
       // Flush
       env.reset_accept_window();
       void'(env.host.flush(EM_KIND_IPV4, 3));
       env.wait_idle(4_000_000);
       env.metric_accept("em_accept_per_64_flush");
+      env.cover_accept("accept_flush");
       // Rehash
       env.reset_accept_window();
       c = env.host.rehash(1, 64'hC0FF_EE00_1234_5678);
       env.wait_idle(4_000_000);
       env.metric_accept("em_accept_per_64_rehash");
+      env.cover_accept("accept_rehash");
       tb_metric("em_rehash_way1_cycles", c.duration(), "info");
       env.metric_insert_time("em_insert_time_60pct", cmds, "info", "info");
       env.drain();

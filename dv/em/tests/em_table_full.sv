@@ -12,14 +12,6 @@ package em_table_full_pkg;
       max_cycles = 3_000_000;
     endfunction
 
-    // Covers of one TABLE_FULL completion: the read count says which limit ended it.
-    function void note_full(em_cmd c);
-      if (c.status() != EM_ST_TABLE_FULL) return;
-      tb_cover("table_full");
-      if (c.data() == TB_EM_SEARCH) tb_cover("search_reads_em_search");
-      else tb_cover("search_list_exhausted");
-    endfunction
-
     virtual task run();
       em_cmd c;
       int unsigned fulls = 0;
@@ -32,7 +24,6 @@ package em_table_full_pkg;
       // The fill stops at its first TABLE_FULL, the last command it sent.
       if (env.host.done_cmds.size() == 0 || env.host.done_cmds[$].exp.status != EM_ST_TABLE_FULL)
         tb_error("the fill ended without a TABLE_FULL");
-      else note_full(env.host.done_cmds[$]);
       tb_metric("em_first_full_fill_pct", 100.0 * env.model.set_size() / (EM_WAYS * TB_EM_ROWS),
                 "info");
       if (env.compare_rows("after the first TABLE_FULL") == 0) tb_cover("table_full_unchanged");
@@ -44,7 +35,6 @@ package em_table_full_pkg;
         env.insert(k, 20'(i + 1), 12'(i), c);
         if (c.exp.status == EM_ST_TABLE_FULL) begin
           fulls++;
-          note_full(c);
           if (ram_mon.way_writes[0] + ram_mon.way_writes[1] + ram_mon.way_writes[2] +
               ram_mon.way_writes[3] + ram_mon.way_writes[4] != writes_before)
             tb_error($sformatf("TABLE_FULL insert of %s wrote a way", em_ref_model::key_str(k)));

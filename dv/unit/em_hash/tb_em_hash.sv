@@ -81,6 +81,7 @@ module tb_em_hash #(
   int unsigned cov_load_under_keys;
   int unsigned cov_back_to_back_loads;
   int unsigned cov_reset_mid_load;
+  int unsigned cov_vector_keys;  // worked-vector keys driven on both ports, results checked
 
   localparam int unsigned MAX_ERRORS = 30;
   localparam longint unsigned MAX_CYCLES = 400_000;  // watchdog: a hung port ends the run
@@ -345,6 +346,7 @@ module tb_em_hash #(
         hold_key = 1;
         held_key = vec[i];
         cycles(3);
+        cov_vector_keys++;
       end
     hold_key = 0;
   endtask
@@ -367,6 +369,7 @@ module tb_em_hash #(
     cov_load_under_keys = 0;
     cov_back_to_back_loads = 0;
     cov_reset_mid_load = 0;
+    cov_vector_keys = 0;
     // Diagnosis only: +NO_RTL_ASSERTIONS turns the design's bound checkers off, so that a run
     // stopped by one shows what the ports do after it.
     if ($test$plusargs("NO_RTL_ASSERTIONS")) $assertoff(0, dut);
@@ -451,6 +454,11 @@ module tb_em_hash #(
              cov_key_take_cycle, cov_key_after_done, cov_load_under_keys);
     $display("INFO  cover: back-to-back loads %0d, reset mid-load %0d", cov_back_to_back_loads,
              cov_reset_mid_load);
+    // Test-plan points for make coverage (dv/coverage/em_cover_points.txt).
+    $display("COVER hash_vector_keys %0d", cov_vector_keys);
+    $display("COVER hash_key_take_cycle %0d", cov_key_take_cycle);
+    $display("COVER hash_key_after_done %0d", cov_key_after_done);
+    $display("COVER hash_reset_mid_load %0d", cov_reset_mid_load);
     $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
     if (errors != 0) $fatal(1, "em_hash unit test failed");
     $finish;
