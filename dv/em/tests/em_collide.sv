@@ -181,5 +181,27 @@ package em_collide_pkg;
     endtask
   endclass
 
+  // The chain of 4 moves alone: its search reads 220 rows, so it runs in the EM_SEARCH 256
+  // build (em_collide_chain4).
+  class em_collide_chain4_test extends em_collide_test;
+    function new();
+      super.new("em_collide_chain4");
+      required = '{"move_depth_4"};
+    endfunction
+
+    virtual task run();
+      collider = new(env.model.matrices, TB_EM_ROWS, tb_rand64());
+      env.keys.enabled = 1;
+      env.keys.gap_pct = 0;
+      env.keys.target_pct = 80;
+      if (TB_EM_SEARCH < 220)
+        tb_error($sformatf("EM_SEARCH %0d is below the 220 reads of a 4-move chain", TB_EM_SEARCH));
+      else chain_case(4);
+      env.drain();
+      void'(env.compare_rows("at the end"));
+    endtask
+  endclass
+
   em_collide_test em_collide_inst = new();
+  em_collide_chain4_test em_collide_chain4_inst = new();
 endpackage

@@ -13,6 +13,23 @@ package em_load_targets_pkg;
       max_cycles = 40_000_000;
     endfunction
 
+    // Insert times in power-of-two bins (cycles below 64, 128, ... 4,096, then above).
+    function void insert_time_histogram(ref em_cmd cmds[$]);
+      int unsigned counts[8];
+      int unsigned n = 0;
+      foreach (cmds[i]) begin
+        int b = 0;
+        if (!cmds[i].done) continue;
+        while (b < 7 && cmds[i].duration() >= (64 << b)) b++;
+        counts[b]++;
+        n++;
+      end
+      foreach (counts[b])
+        tb_metric(b < 7 ? $sformatf("em_insert_time_below_%0d", 64 << b) : "em_insert_time_above_4096",
+                  counts[b], "info");
+      if (n != 0) tb_cover("insert_time_histogram");
+    endfunction
+
     virtual task run();
       em_cmd cmds[$], c;
       int unsigned target = EM_WAYS * TB_EM_ROWS * 675 / 1000;
@@ -34,10 +51,14 @@ package em_load_targets_pkg;
       end
       env.wait_idle();
       tb_metric("em_load_table_full", fulls, "0");
+      if (fulls == 0 && env.model.set_size() >= target) tb_cover("load_no_full");
       env.metric_insert_time("em_insert_time", cmds, "<=500", "<=4000");
+      insert_time_histogram(cmds);
       // To the first TABLE_FULL, with free cycles.
       env.keys.gap_pct = 40;
       env.fill(EM_WAYS * TB_EM_ROWS, -1, -1, 2, 1);
+      if (env.host.done_cmds.size() != 0 && env.host.done_cmds[$].status() == EM_ST_TABLE_FULL)
+        tb_cover("first_full_fill");
       tb_metric("em_first_full_fill_pct", 100.0 * env.model.set_size() / (EM_WAYS * TB_EM_ROWS),
                 "info");
       env.drain();
@@ -45,4 +66,5 @@ package em_load_targets_pkg;
   endclass
 
   em_load_targets_test em_load_targets_inst = new();
+  em_load_targets_test em_load_targets_1k_inst = new("em_load_targets_1k");  // make run, 1K rows
 endpackage
