@@ -1,35 +1,49 @@
 Ilex-LPM code coverage
 ======================
 
-``make coverage`` measures line and branch coverage of the RTL and fails if either total
-is under 90 %, or if a test-plan cover point (below) is not hit and not listed as a known
-miss.
+``make coverage`` measures line and branch coverage of each block's RTL, ``ilx_top`` and
+``ilx_em_top`` apart, and fails if either total of either block is under 90 %, or if a
+test-plan cover point of either block is not hit and not listed as a known miss.
 
 How
 ---
 
-- The data of ``make test``: every unit-test build (``dv/unit/*``) and every reduced
-  top-level build (``dv/Makefile``: ``small``, the 4-rule ACL build and the other parameter
-  builds its runs name; the full-size build of ``make -C dv perf`` is not instrumented) is a
-  Verilator ``--coverage-line --coverage-user`` build with assertions on, and each run of
-  ``make test`` writes its own data file beside its log. ``make coverage`` builds and runs
-  nothing: it fails if ``make test`` left no run list, if a source changed since, or if a
-  passing run left no data.
-- ``verilator_coverage`` merges the data files into an lcov info file and an annotated
-  source tree (``build/coverage/``). Sources are named relative to each build's folder;
-  the script drops the leading ``../`` so that the unit and top-level points of a file meet.
-- Counted: ``rtl/*.sv``. Not counted: ``rtl/checkers/``, ``dv/``, SRAM models.
+- The data of ``make test``: every unit-test build (``dv/unit/*``), every reduced
+  top-level build of ``ilx_top`` (``dv/Makefile``: ``small``, the 4-rule ACL build and the
+  other parameter builds its runs name; the full-size build of ``make -C dv perf`` is not
+  instrumented) and the three 1K-row builds of ``ilx_em_top`` (``dv/em/Makefile``:
+  ``small``, ``search16``, ``search256``; the 16K build of ``make -C dv/em perf`` is not
+  instrumented) is a Verilator ``--coverage-line`` build with assertions on
+  (``--coverage-user`` too, except in ``dv/em``), and each run of ``make test`` writes its
+  own data file beside its log. ``make coverage`` builds and runs nothing: it fails if
+  ``make test`` left no run list, if a source changed since, or if a passing run left no
+  data.
+- Each block is measured over its own runs and its own file list, checkers left out:
+  ``ilx_top`` over ``rtl/ilx.f`` with the ``dv/`` runs and every unit test but
+  ``em_hash`` and ``em_upd``; ``ilx_em_top`` over ``rtl/ilx_em.f`` (``rtl/em/`` and the
+  ``rtl/common/`` files it instantiates) with the ``dv/em`` runs and the ``em_hash``,
+  ``em_upd`` and ``slot_gen`` unit tests. A shared file is counted in both blocks, each from
+  its own runs. Not counted: ``rtl/checkers/``, ``dv/``, SRAM models.
+- ``verilator_coverage`` merges each block's data files into an lcov info file
+  (``build/coverage/ilx_top/``, ``build/coverage/ilx_em_top/``) and both into an annotated
+  source tree (``build/coverage/annotate``). Sources are named relative to each build's
+  folder; the script drops the leading ``../`` so that the unit and top-level points of a
+  file meet.
 - Line: a source line with a coverage point, hit if any point on it is hit. Branch: each
   if/else/elsif/case item and ``?:`` arm of the source, hit if any instance in any build
   takes it (points merged over instances, parameterizations and builds). Counted per
   instance, a build that runs one test adds instances that are mostly unexercised; that
   per-instance figure is printed too but not gated.
 - Exclusions: ``dv/coverage/exclusions.txt``, one ``file:line`` each with its reason. The
-  script drops every point on an excluded line.
-- Cover points: the ``cover`` statements of ``dv/tb/ilx_tb_cover.sv`` (user
-  points, ``--coverage-user``), summed over every top-level run. The script lists hit /
-  total and each miss; a miss fails the target unless ``dv/coverage/cover_known_misses.txt``
-  names it with a reason.
+  script drops every point on an excluded line, in both blocks for a shared file.
+- Cover points of ``ilx_top``: the ``cover`` statements of ``dv/tb/ilx_tb_cover.sv`` (user
+  points, ``--coverage-user``), summed over every top-level run. Cover points of
+  ``ilx_em_top``: the list ``dv/coverage/em_cover_points.txt``, one point per test-plan
+  item (Exact-match block microarchitecture, Test plan), each counted from the
+  ``COVER <point> <count>`` lines that the block's testbench prints at the end of every run
+  (and the ``em_hash`` unit test for its vectors), summed over runs. The script lists hit /
+  total and each miss per block; a miss fails the target unless
+  ``dv/coverage/cover_known_misses.txt`` names it with a reason.
 
 Test plan
 ---------
@@ -289,6 +303,110 @@ point                          observed                                         
 ``cp_irq_high``                irq_o high                                               regs_access, ecc_inject
 ============================== ======================================================== ============================
 
+ilx_em_top
+~~~~~~~~~~
+
+The block's testbench counts its points from what it sees at the ports and from the
+reference model (``tb_cover``, printed as ``COVER`` lines at the end of each run); a
+completion or result counts only where it matches the model. The list and each point's
+test-plan item are in ``dv/coverage/em_cover_points.txt``.
+
+============================================ ============================================================ ==============================
+point                                        observed                                                     tests
+============================================ ============================================================ ==============================
+``init_done``                                STATUS.init_done read 1 after a reset                        every run
+``rows_1k``                                  init done in a 1K-row build                                  every run
+``rows_16k``                                 the same in the 16K build                                    known miss: em_params_16k is
+                                                                                                          in make -C dv/em perf
+``hit_kind_0..2``                            a result that matches the model's hit, per kind              most runs
+``miss``                                     a result that matches the model's miss                       most runs
+``bad_kind``                                 a kind-3 key's result (bad_kind, no hit, payload 0)          most runs
+``masked_value_equal``                       INSERT REPLACED of a key differing only in bits below its    em_smoke
+                                             kind's width
+``lat_7_kind_0..3``                          latency 7, per kind, with the output ready 16 cycles before  most runs
+                                             the accept and since
+``lat_after_stall``                          latency above 7 with the output ready since the accept       em_latency
+                                             (after a stall)
+``credits_zero``                             200 cycles of output stall with no key accepted              em_latency
+``fifo_ram_path``                            a result first valid more than 7 cycles after its accept     most runs
+                                             (queued in the FIFO)
+``move_depth_1..4``                          INSERT OK, as the model says, whose data reports 1 .. 4      em_insert_moves, em_collide;
+                                             moves                                                        4: em_collide_chain4
+``lookup_during_move``                       a hit as the model says for a key that the insert in         em_insert_moves
+                                             progress moves, accepted while it is sent and not completed
+``path_through_own_way``                     an OK insert whose model path enters the way of its empty    em_insert_moves
+                                             end again
+``replaced_same, replaced_new``              INSERT REPLACED with changed 0, 1                            em_replace_delete
+``delete_moved``                             DELETE OK of a key that an insert had moved                  em_replace_delete
+``not_found``                                DELETE NOT_FOUND                                             em_replace_delete
+``table_full``                               INSERT TABLE_FULL as the model says                          em_table_full, em_collide,
+                                                                                                          em_load_targets_1k,
+                                                                                                          em_params_search*
+``search_reads_em_search``                   that completion with data = EM_SEARCH                        as table_full
+``search_list_exhausted``                    that completion with data < EM_SEARCH                        known miss
+``rehash_ok_way0..4``                        REHASH OK of each way at 67.5%                               em_rehash_each_way
+``drain_move_depth_ge_2``                    a drain whose model path moved another entry first           em_rehash_each_way
+``seed_load_under_lookups``                  REHASH OK with keys accepted in 48 or more of its last 64    em_rehash_each_way and 10
+                                             cycles                                                       other runs
+``seed_readback``                            the ten SEED registers equal the model's, one of them a      em_rehash_each_way,
+                                             loaded seed                                                  em_collide, em_ecc_drain,
+                                                                                                          em_matrix_race
+``rehash_table_full``                        REHASH TABLE_FULL                                            em_rehash_fail
+``rehash_moved_count_gt_0``                  that completion with data > 0                                em_rehash_fail
+``filter_forced_miss``                       a result checked as forced miss under an open flush of its   em_flush_lookups,
+                                             table                                                        em_ecc_flush, em_intake
+``flush_count, epoch_once``                  FLUSH with data > 0; its epoch one above the last, changed 1 em_flush_lookups
+``seed_0 ... tlast_0``                       each BAD_COMMAND case of the interface, counted when its     em_bad_command
+                                             completion matches the model (seed 0; kind 3 on insert,
+                                             delete, flush; way 5..7 on each way command; row >= EM_ROWS
+                                             on each row command; codes 0, 7..15; beats 0, 2, 3, 2 with
+                                             one beat; tlast 0)
+``cpl_order_after_bad``                      a good command's matching completion right after a matching  em_bad_command, em_random
+                                             BAD_COMMAND
+``lookup_uncorr_miss, _hit``                 result with ecc (key absent) or the hit (key elsewhere)      em_ecc_lookup (miss: other
+                                             beside an uncorrectable candidate                            em_ecc_* too)
+``lookup_corr, log_filter_hit``              corrected records read; fewer records than errors (filter)   em_ecc_lookup
+``probe_uncorr_insert, _delete``             INSERT, DELETE ECC_ERROR of an uncorrectable candidate       em_ecc_probe
+``clear_row_uncorr, reinsert_ok``            CLEAR_ROW returning state 2; the re-insert OK                em_ecc_*
+``search_row_skipped``                       insert as the model says with an uncorrectable search row    em_ecc_search
+``midpath_uncorr_first, _after_copy``        INSERT ECC_ERROR at the first re-read, after one copy        em_ecc_midpath
+``midpath_no_key_twice``                     rows equal the model's after such a stop                     em_ecc_midpath
+``drain_uncorr``                             REHASH ECC_ERROR of an uncorrectable row of the draining way em_ecc_drain
+``drain_search_skip``                        REHASH as the model says, whose searches skipped an          em_ecc_drain
+                                             uncorrectable row (found on copies of the model)
+``drain_midpath_uncorr``                     REHASH ECC_ERROR when a re-read of a drain's path fails      known miss
+                                             after its first copy
+``flush_uncorr_skip``                        FLUSH ECC_ERROR with one row skipped                         em_ecc_flush
+``result_fifo_uncorr``                       a result damaged in the result FIFO: ecc, hit 0, payload 0,  em_ecc_fifos
+                                             in its place
+``cmd_fifo_uncorr, cpl_fifo_uncorr``         ECC_ERROR of a command damaged in the command FIFO;          em_ecc_fifos
+                                             completion with bit 88
+``log_damaged``                              HEAD0 damaged bit read                                       em_ecc_fifos
+``reset_mid_drain``                          reset with a REHASH in its drain                             em_reset_rehash
+``reset_near_seed_load``                     reset within 40 cycles of an empty way's scan end, where its em_reset_rehash
+                                             seed load starts (not seen inside the load)
+``key_hashed_cycle_before_load,``            a key accepted in the cycle before the load; an insert into  em_matrix_race
+``first_write_after_quiet``                  the new way right after the quiet window
+``joint_accept_63_64,``                      both blocks on one key stream                                known misses: em_joint_ilx_top
+``both_reserved_same_cycle``                                                                              is in make -C dv/em/joint run
+``search_16, search_256``                    the EM_SEARCH 16, 256 builds run                             em_params_search16, _256
+``ratio_16, ratio_256, phase_ext``           CONTROL written with SLOT_RATIO 16, 256, PHASE_EXT 1, read   em_params_ratio*, _phase_ext
+                                             back
+``phase_own``                                em_intake with the own slot counter                          em_intake, em_params_ratio*
+``accept_insert, _delete, _flush, _rehash``  keys per 64 cycles at the target over at least one window,   em_intake, em_params_ratio*,
+                                             per command kind                                             _phase_ext
+``load_no_full``                             synthetic table to 67.5% without TABLE_FULL                  em_load_targets_1k
+``insert_time_histogram``                    insert times of that load in power-of-two bins (METRIC       em_load_targets_1k
+                                             lines)
+``first_full_fill``                          random keys after it up to a TABLE_FULL                      em_load_targets_1k
+``hash_vector_keys``                         the interface's worked-vector keys on both ports of the hash em_hash unit test
+                                             unit, results checked
+``collide_cluster_full, collide_drain_full`` TABLE_FULL of a closed cluster; a drain stopped at its       em_collide
+                                             member
+``reset_under_traffic``                      reset with keys and commands in flight                       em_random
+``irq_cmd_error``                            irq_o with the command-error cause                           em_regs
+============================================ ============================================================ ==============================
+
 
 Exclusions
 ----------
@@ -301,8 +419,13 @@ file                            lines        reason
                                              elaboration only
 ``ilx_lpm_upd_result_copy.sv``  67           ``default`` of a case that lists every state
 ``ilx_cmd_framer.sv``           126          of its enum; the state flop is reset and only
-                                             loaded with listed states, so an unencoded
-                                             value needs a bit upset
+``ilx_em_upd_move.sv``          185          loaded with listed states, so an unencoded
+``ilx_em_upd_search.sv``        501          value needs a bit upset (``ilx_em_hash.sv``:
+``ilx_em_upd_ctrl.sv``          573          its 2-bit enum has all four values listed)
+``ilx_em_hash.sv``              140
+``ilx_em_upd_ctrl.sv``          403-405      ``default`` of the opcode case: the framer
+                                             completes every unknown code BAD_COMMAND
+                                             itself, so only the six opcodes reach it
 =============================== ============ ==============================================
 
 The scratch-base functions of ``ilx_pkg.sv`` now run at simulation time and are counted.
@@ -312,6 +435,11 @@ when those files changed; their new lines are not excluded, so they count as mis
 Figures
 -------
 
+ilx_top
+~~~~~~~
+
+Not rerun since the per-block split of the script, which now counts ``rtl/ilx.f`` over
+``ilx_top``'s runs (before: ``rtl/``, ``rtl/common/`` and ``rtl/em/`` over every run).
 ``make coverage`` as run by ``.ci/run`` on a clean clone of commit 4f601fe, over the data of
 that run's ``make test`` (the top-level suite, 85 runs, and the fifteen unit-test runs, all
 passing; 16 s): lines 99.4%, branches 99.1% (merged per source point), cover points 107 of 107;
@@ -366,3 +494,64 @@ ilx_secded_syn.sv           3/3            100.0%   0/0              100.0%
 ilx_top.sv                  25/25          100.0%   2/2              100.0%
 total                       2754/2772      99.4%    1158/1168        99.1%
 ==========================  =============  =======  ===============  =======
+
+ilx_em_top
+~~~~~~~~~~
+
+``make test TEST_DIRS="dv/unit/em_hash dv/unit/em_upd dv/unit/slot_gen dv/em"`` (the
+block's part of ``make test``: its three 1K builds and 31 runs, and the five unit runs, all
+passing) at commit cee3425, then ``make coverage`` (EM part 3 s; the target itself fails
+there, as ``ilx_top`` has no runs in that list): lines 99.1%, branches 97.2% over
+``rtl/ilx_em.f`` (33 files, 29 with points), cover points 106 of 111 with the five known
+misses; branches per instance, printed for information, 97.9%.
+
+=========================  =============  =======  ===============  =======
+file                       lines          %        branches         %
+=========================  =============  =======  ===============  =======
+``ilx_cmd_framer.sv``      63/73          86.3%    20/28            71.4%
+``ilx_ecc_evt_reg.sv``     12/12          100.0%   4/4              100.0%
+``ilx_em_hash.sv``         102/102        100.0%   40/40            100.0%
+``ilx_em_pipe.sv``         142/142        100.0%   48/48            100.0%
+``ilx_em_pkg.sv``          13/13          100.0%   0/0              100.0%
+``ilx_em_regs.sv``         19/19          100.0%   5/5              100.0%
+``ilx_em_regs_apb.sv``     43/43          100.0%   7/7              100.0%
+``ilx_em_regs_framer.sv``  39/39          100.0%   7/7              100.0%
+``ilx_em_top.sv``          7/7            100.0%   2/2              100.0%
+``ilx_em_upd_ctrl.sv``     246/246        100.0%   86/87            98.9%
+``ilx_em_upd_drain.sv``    103/103        100.0%   40/40            100.0%
+``ilx_em_upd_flush.sv``    67/67          100.0%   22/23            95.7%
+``ilx_em_upd_move.sv``     88/88          100.0%   53/55            96.4%
+``ilx_em_upd_ports.sv``    38/38          100.0%   19/19            100.0%
+``ilx_em_upd_probe.sv``    27/27          100.0%   14/14            100.0%
+``ilx_em_upd_search.sv``   280/280        100.0%   112/112          100.0%
+``ilx_fifo.sv``            49/49          100.0%   38/38            100.0%
+``ilx_ram_1r1w.sv``        6/6            100.0%   6/6              100.0%
+``ilx_ram_sp_ecc.sv``      2/2            100.0%   2/2              100.0%
+``ilx_regs_apb_core.sv``   81/83          97.6%    19/19            100.0%
+``ilx_regs_counters.sv``   17/17          100.0%   10/10            100.0%
+``ilx_regs_ecc_log.sv``    117/120        97.5%    40/44            90.9%
+``ilx_regs_queue.sv``      11/11          100.0%   14/16            87.5%
+``ilx_regs_rr_arb.sv``     22/22          100.0%   4/4              100.0%
+``ilx_rst_sync.sv``        3/3            100.0%   2/2              100.0%
+``ilx_secded_cor.sv``      3/3            100.0%   0/0              100.0%
+``ilx_secded_enc.sv``      3/3            100.0%   0/0              100.0%
+``ilx_secded_syn.sv``      3/3            100.0%   0/0              100.0%
+``ilx_slot_gen.sv``        19/19          100.0%   11/11            100.0%
+total                      1625/1640      99.1%    625/643          97.2%
+=========================  =============  =======  ===============  =======
+
+Not reached by the block's runs (each is reachable in a shipped build unless said):
+
+- ``ilx_cmd_framer.sv``: the two-beat paths (lines 61, 89-92, 102-111, 142-144), not
+  reachable in ``ilx_em_top``, which ties ``code_two_beats_i`` to 0 (no two-beat command);
+  ``ilx_top`` reaches them. An uncorrectable beat in the middle of a dropped packet (157-158)
+  and a gap between the beats of a dropped packet (119).
+- ``ilx_regs_ecc_log.sv``: log overflow (310-313) and the saturated error counters (394,
+  395); the context arm of 329 is not reachable (the block's logs have no context source).
+- ``ilx_regs_apb_core.sv``: reads of ECC_CE_HEAD2 and ECC_UE_HEAD2 (150, 168).
+- ``ilx_regs_queue.sv``: the one-entry arm of 44-45, not reachable (the queues are deeper).
+- ``ilx_em_upd_flush.sv``: the skipped-count saturation (163), past 32K uncorrectable rows.
+- ``ilx_em_upd_move.sv``: a copy or an error step that finds the previous copy still pending
+  (154, 176).
+- ``ilx_em_upd_ctrl.sv``: the init sweep waiting on a way's ack (339).
+

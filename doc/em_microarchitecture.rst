@@ -365,37 +365,40 @@ keys the model holds for it, and every key found again.
 ==================== ==================================================== ==================================
 test                 what                                                 cover points
 ==================== ==================================================== ==================================
-em_smoke             init, insert / lookup / delete of each kind, value   init_done; hit per kind; miss;
-                     bits below a kind's width, kind 3 key                bad_kind; masked value equal
-em_latency           fixed latency 7 with the output ready, every kind;   lat_7 per kind; lat_after_stall;
+em_smoke             init, insert / lookup / delete of each kind, value   init_done; hit_kind_0..2; miss;
+                     bits below a kind's width, kind 3 key                bad_kind; masked_value_equal
+em_latency           fixed latency 7 with the output ready, every kind;   lat_7_kind_0..3; lat_after_stall;
                      long output stall then ready: latency <= 12;         credits_zero; fifo_ram_path
                      credits at 0
-em_insert_moves      table to 90%, each insert's path keys looked up      move_depth_1..4; lookup of a key
-                     every cycle (the moved keys and the new one): no     during its move (two rows);
-                     miss, single-epoch answers; placement equals the     path through the own way's
-                     model's rows                                         candidates
+em_insert_moves      table to 90%, each insert's path keys looked up      move_depth_1..4;
+                     every cycle (the moved keys and the new one): no     lookup_during_move;
+                     miss, single-epoch answers; placement equals the     path_through_own_way
+                     model's rows
 em_replace_delete    replace (new and same payload) and delete of a key   replaced_same; replaced_new;
                      after a move; delete of an absent key                delete_moved; not_found
-em_table_full        fill until TABLE_FULL; every row compared with the   table_full; search reads =
-                     model before and after (EM_READ_ROW and macro        EM_SEARCH; list exhausted
-                     reads): unchanged                                    (small build)
-em_rehash_each_way   at 67.5% fill (1K and 16K builds) EM_REHASH of       rehash_ok per way; drain move
-                     every way in turn under saturating keys and random   depth >= 2; seed load under
-                     output stalls: all OK, no lookup wrong or missing;   lookups; SEED readback
-                     rehash time reported
-em_rehash_fail       rehash at a fill where a drain fails: TABLE_FULL     rehash_table_full; moved count >
-                     partway, every key still found, old matrix and       0
+em_table_full        fill until TABLE_FULL; every row compared with the   table_full;
+                     model before and after (EM_READ_ROW and macro        search_reads_em_search;
+                     reads): unchanged                                    search_list_exhausted
+em_rehash_each_way   at 67.5% fill (1K and 16K builds) EM_REHASH of       rehash_ok_way0..4;
+                     every way in turn under saturating keys and random   drain_move_depth_ge_2;
+                     output stalls: all OK, no lookup wrong or missing;   seed_load_under_lookups;
+                     rehash time reported                                 seed_readback
+em_rehash_fail       rehash at a fill where a drain fails: TABLE_FULL     rehash_table_full;
+                     partway, every key still found, old matrix and       rehash_moved_count_gt_0
                      SEED kept, rows equal the model's
-em_flush_lookups     flush of one table while its keys and another        filter_active_hit_forced_miss;
-                     table's are looked up every cycle; epoch once;       flush_count; epoch_once
+em_flush_lookups     flush of one table while its keys and another        filter_forced_miss; flush_count;
+                     table's are looked up every cycle; epoch once;       epoch_once
                      count; other table untouched
-em_bad_command       seed 0, kind 3 (insert, delete, flush), way 5..7,    each BAD_COMMAND case;
-                     row >= EM_ROWS, every unknown code, stray            completion order kept
-                     continuation, beats != 1, tlast 0; completion
-                     order with good commands between
+em_bad_command       seed 0, kind 3 (insert, delete, flush), way 5..7,    one per case: seed_0;
+                     row >= EM_ROWS, every unknown code, stray            kind_3_insert, _delete, _flush;
+                     continuation, beats != 1, tlast 0; completion        way_ge_5_rehash, _clear_row,
+                     order with good commands between                     _read_row; row_ge_em_rows_clear,
+                                                                          _read; code_0, code_7..15;
+                                                                          beats_0, _2, _3, _2_one_beat;
+                                                                          tlast_0; and cpl_order_after_bad
 em_ecc_lookup        double-bit error in a candidate row: key elsewhere   lookup_uncorr_miss;
                      (hit) and not (ecc); single-bit (corrected); log     lookup_uncorr_hit; lookup_corr;
-                     records, filter, counters                            log filter hit
+                     records, filter, counters                            log_filter_hit
 em_ecc_probe         double-bit error in a candidate of an insert and of  probe_uncorr_insert;
                      a delete probe: ECC_ERROR, nothing written; then     probe_uncorr_delete;
                      EM_CLEAR_ROW returns state 2, re-insert OK           clear_row_uncorr; reinsert_ok
@@ -403,9 +406,9 @@ em_ecc_search        double-bit error in a search row: skipped, the       search
                      insert still finds another path or TABLE_FULL as
                      the model says
 em_ecc_midpath       double-bit error in a row re-read mid-path (after    midpath_uncorr_after_copy;
-                     one copy) and at the first re-read: ECC_ERROR, no    midpath_uncorr_first; E2 holds
-                     key in two rows, every key found; clear and          (checker)
-                     re-insert
+                     one copy) and at the first re-read: ECC_ERROR, no    midpath_uncorr_first;
+                     key in two rows, every key found; clear and          midpath_no_key_twice (E2 holds;
+                     re-insert                                            checker)
 em_ecc_drain         double-bit error in the draining way: ECC_ERROR,     drain_uncorr; drain_search_skip;
                      moved count, old matrix kept; in a drain's search    drain_midpath_uncorr
                      row; mid-path in a drain; repair, rehash again OK
@@ -415,7 +418,7 @@ em_ecc_fifos         double-bit errors in the result, command and         result
                      completion FIFOs and the log RAMs                    cmd_fifo_uncorr; cpl_fifo_uncorr;
                                                                           log_damaged
 em_reset_rehash      reset in mid-drain and in the seed load; after init  reset_mid_drain;
-                     the table is empty, seeds are the reset seeds        reset_mid_seed_load
+                     the table is empty, seeds are the reset seeds        reset_near_seed_load
 em_matrix_race       keys hashed in the cycles just before and during a   key_hashed_cycle_before_load;
                      seed load and its quiet window, then inserts into    first_write_after_quiet
                      the new way at once: every answer single-epoch
@@ -427,19 +430,20 @@ em_joint_ilx_top     both blocks side by side on one key stream, slot     joint_
 em_params            EM_ROWS 1K and 16K (the 16K build: load, rehash,     rows_1k; rows_16k; search_16;
                      insert times only), EM_SEARCH 16 and 256, SLOT_RATIO search_256; ratio_16; ratio_256;
                      16, 64 and 256, own counter and phase input          phase_own; phase_ext
-em_load_targets      fixed-seed synthetic table, IPv4 and IPv6 hosts and  load_no_full; insert_time
-                     labels in the ratio 32 : 12 : 10, to 67.5% of the    histogram; first_full_fill
-                     rows: no TABLE_FULL; insert time at that fill (mean
+em_load_targets      fixed-seed synthetic table, IPv4 and IPv6 hosts and  load_no_full;
+                     labels in the ratio 32 : 12 : 10, to 67.5% of the    insert_time_histogram;
+                     rows: no TABLE_FULL; insert time at that fill (mean  first_full_fill
                      <= 500, worst <= 4,000); fill at the first
                      TABLE_FULL of random keys reported; at 16K rows in
                      em_params and em_perf
-em_hash_unit         the vectors of the interface computed by the hash    every vector
+em_hash_unit         the vectors of the interface computed by the hash    hash_vector_keys
                      unit (unit test of ilx_em_hash), seed load timing
-em_intake            acceptance >= 63/64 during each command kind;        accept per command kind
-                     none lost, duplicated or reordered
+em_intake            acceptance >= 63/64 during each command kind;        accept_insert, _delete, _flush,
+                     none lost, duplicated or reordered                   _rehash
 em_collide           key sets that share candidate rows: chains of 1 to 3 collide_cluster_full;
-                     moves, a closed cluster (TABLE_FULL after EM_SEARCH  collide_drain_full
-                     reads), a drain stopped at the cluster's member
+                     moves (4 at EM_SEARCH 256), a closed cluster         collide_drain_full
+                     (TABLE_FULL after EM_SEARCH reads), a drain stopped
+                     at the cluster's member
 em_random            random mix of every command, key gaps and output     reset_under_traffic
                      stalls, one reset under traffic; three seeds
 em_regs              APB map, access rules and pslverr cases, CONTROL,    irq_cmd_error
@@ -451,6 +455,12 @@ em_perf              16K rows (make perf, outside the block run): the     --
                      synthetic table, every way rehashed, insert time,
                      first TABLE_FULL
 ==================== ==================================================== ==================================
+
+Each cover point is counted by the testbench from the ports and the model and gated by
+``make coverage``; how each is seen, and the points that ``make test`` does not reach, are
+in Ilex-LPM code coverage (Test plan, ilx_em_top). ``em_load_targets`` runs in ``make test``
+at 1K rows as ``em_load_targets_1k``; the 4-move chain of ``em_collide`` runs in the
+EM_SEARCH 256 build as ``em_collide_chain4``.
 
 Targets (exact-match architecture §9; SLOT_RATIO 64, saturating keys, output
 ready):

@@ -165,6 +165,11 @@ target             figure                            measured                   
 ``make coverage``  branch coverage per instance      84.7%                        reported
                    (printed, not gated)
 ``make coverage``  test-plan cover points hit        107 of 107                   all
+``make coverage``  ilx_em_top: line / branch         99.1% / 97.2% (cee3425,      ≥ 90%
+                   coverage of ``rtl/ilx_em.f``      the block's part of make
+                                                     test)
+``make coverage``  ilx_em_top: test-plan cover       106 of 111, 5 known misses   all
+                   points hit
 ``make mutants``   deliberate one-line RTL faults    28 of 30 (m05, m30 waived)   30, at most 2
                    killed                                                         waived
 ``make formal``    allocator, reclamation and        11 of 11 pass (5 unbounded,  all

@@ -112,7 +112,7 @@ solvers, OpenROAD and the ASAP7 platform of OpenROAD-flow-scripts
 ```
 make -j$(nproc) lint elab test   # CI: .ci/run adds formal and mutants to it, then coverage
 make -j$(nproc) formal           # allocator, reclamation and scratch proofs
-make coverage                    # lines, branches (fails under 90%), cover points: make test's data
+make coverage                    # each block's lines, branches (fails under 90%), cover points: make test's data
 make -j$(nproc) mutants          # one-line RTL faults, each on a copy, behind its unmutated test
 make synth                       # full-size synthesis and OpenROAD timing at WC and BC
 make pnr                         # stock OpenROAD flow, unit by unit, reduced sizes (not in CI)
@@ -168,11 +168,12 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 |---|---|---|---|
 | keys accepted per 64 cycles during inserts, deletes, flushes, rehash | 63 | ≥ 63 | `make -C dv/em run`: `em_intake`, `em_flush_lookups` |
 | latency, output ready, every kind; after output stalls | 7; at most 9 | ≤ 12 | `make -C dv/em run`: `em_latency`, every run |
-| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run`: `em_load_targets` |
-| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets` |
-| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets`, `em_table_full` |
+| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run`: `em_load_targets_1k` |
+| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets_1k` |
+| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets_1k`, `em_table_full` |
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
-| block runs passing | 26 of 27 | all | `make -C dv/em run` (3940c18) |
+| block runs passing (dv/em; unit tests em_hash, em_upd, slot_gen) | 31 of 31; 5 of 5 | all | `make test` of those directories (cee3425) |
+| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.1% / 97.2%; 106 of 111, 5 known misses | ≥ 90%; all | `make coverage` (cee3425) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 
 ## Known issues
@@ -242,7 +243,7 @@ A line and a reason each.
 
 `ilx_em_top`
 
-- **The joint test is not in CI**: `dv/test.mk` runs `dv/em` (29 runs at 1K rows, all pass)
+- **The joint test is not in CI**: `dv/test.mk` runs `dv/em` (31 runs at 1K rows, all pass)
   and `dv/unit/em_*`, not `dv/em/joint`.
 - **`dv/unit/em_upd` fails one test**: its `small` build's `drain` test finds no mid-path case
   with two copies before the entry (a case the test could not build, not an RTL result).
@@ -250,8 +251,27 @@ A line and a reason each.
   `em_reduced`): `rtl/em/ilx_em_top.sv` has an unused signal (`slot_phase_own`) and a loop
   through `pipe_upd_way_ack` that Verilator reports and Yosys elab (clean at both sizes) does
   not find; slang is clean.
-- **Block coverage not measured**: the 90% line and branch target and the test plan's cover
-  points are not gated for `ilx_em_top` yet.
+- **Five cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
+  `joint_accept_63_64` and `both_reserved_same_cycle` (the joint test is not in make test),
+  `rows_16k` (the 16K build runs only in `make -C dv/em perf`), `search_list_exhausted` (a
+  search ends at its EM_SEARCH read budget before its list runs out unless uncorrectable rows
+  stop its expansion, and no test builds that), `drain_midpath_uncorr` (no test builds a drain
+  path of two or more re-reads with a node turned uncorrectable between its search read and its
+  re-read).
+- **`reset_near_seed_load` is weaker than its test-plan item**: the resets fall within 40
+  cycles of an empty way's scan end; none is seen to land inside the seed load.
+- **The reference model re-reads a drained entry's own row before its last copy**; the design
+  writes the entry from its scan read (Exact-match block microarchitecture, Move sequencer), and
+  the interface does not say which. A row of the draining way that turns uncorrectable between
+  its scan read and its move is an ECC_ERROR to the model and a clean move to the design; no
+  test reaches the case.
+- **Block lines and branches not reached** by its runs (Ilex-LPM code coverage, Figures): the
+  shared framer's two-beat paths (the block has no two-beat command), the ECC log's overflow
+  and saturated counters, HEAD2 reads, the flush's skipped-count saturation, and a move or
+  error step that meets its previous copy still pending.
+- **make coverage's `ilx_top` half was not rerun after the per-block split**: it now counts
+  `rtl/ilx.f` over `ilx_top`'s runs only (before: `rtl/`, `rtl/common/` and `rtl/em/` over
+  every run); the figures above are from e561a34.
 - **No proofs yet**: E1 and E2 for a tracked key and the move sequencer's write order
   (Exact-match block microarchitecture, Checkers) have no SymbiYosys task in `formal/`.
 - **m31–m40 have no `make mutants` run yet**: each was run by hand with
@@ -262,8 +282,9 @@ A line and a reason each.
 - **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
   `em_load_targets`, `em_params_16k`) has no result; the 1K `em_params_*` runs (EM_SEARCH 16
   and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass.
-- **CI time of the block measured per job only**: `dv/em` and `em_hash` 1,311 CPU s (three
-  builds 834, 29 runs 351, `dv/run_times.txt`), `em_upd` about 600 more, mutants m31–m40
+- **CI time of the block measured per job only**: `dv/em` and `em_hash` 1,341 CPU s (three
+  builds 834, 31 runs 381 with `em_load_targets_1k` 30 and `em_collide_chain4` under 1,
+  `dv/run_times.txt`), `em_upd` about 600 more, mutants m31–m40
   about 2,000 more (nearly all their builds, without ccache); no CI run yet.
 - **First TABLE_FULL comes below the 95% aim** (93.93% and 94.32% at 1K rows): with EM_SEARCH
   128 the reference search itself reaches 92.8% at 16K rows (Exact-match block
