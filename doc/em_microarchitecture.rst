@@ -391,37 +391,40 @@ keys the model holds for it, and every key found again.
 ==================== ==================================================== ==================================
 test                 what                                                 cover points
 ==================== ==================================================== ==================================
-em_smoke             init, insert / lookup / delete of each kind, value   init_done; hit per kind; miss;
-                     bits below a kind's width, kind 3 key                bad_kind; masked value equal
-em_latency           fixed latency 7 with the output ready, every kind;   lat_7 per kind; lat_after_stall;
+em_smoke             init, insert / lookup / delete of each kind, value   init_done; hit_kind_0..2; miss;
+                     bits below a kind's width, kind 3 key                bad_kind; masked_value_equal
+em_latency           fixed latency 7 with the output ready, every kind;   lat_7_kind_0..3; lat_after_stall;
                      long output stall then ready: latency <= 12;         credits_zero; fifo_ram_path
                      credits at 0
-em_insert_moves      table to 90%, each insert's path keys looked up      move_depth_1..4; lookup of a key
-                     every cycle (the moved keys and the new one): no     during its move (two rows);
-                     miss, single-epoch answers; placement equals the     path through the own way's
-                     model's rows                                         candidates
+em_insert_moves      table to 90%, each insert's path keys looked up      move_depth_1..4;
+                     every cycle (the moved keys and the new one): no     lookup_during_move;
+                     miss, single-epoch answers; placement equals the     path_through_own_way
+                     model's rows
 em_replace_delete    replace (new and same payload) and delete of a key   replaced_same; replaced_new;
                      after a move; delete of an absent key                delete_moved; not_found
-em_table_full        fill until TABLE_FULL; every row compared with the   table_full; search reads =
-                     model before and after (EM_READ_ROW and macro        EM_SEARCH; list exhausted
-                     reads): unchanged                                    (small build)
-em_rehash_each_way   at 67.5% fill (1K and 16K builds) EM_REHASH of       rehash_ok per way; drain move
-                     every way in turn under saturating keys and random   depth >= 2; seed load under
-                     output stalls: all OK, no lookup wrong or missing;   lookups; SEED readback
-                     rehash time reported
-em_rehash_fail       rehash at a fill where a drain fails: TABLE_FULL     rehash_table_full; moved count >
-                     partway, every key still found, old matrix and       0
+em_table_full        fill until TABLE_FULL; every row compared with the   table_full;
+                     model before and after (EM_READ_ROW and macro        search_reads_em_search;
+                     reads): unchanged                                    search_list_exhausted
+em_rehash_each_way   at 67.5% fill (1K and 16K builds) EM_REHASH of       rehash_ok_way0..4;
+                     every way in turn under saturating keys and random   drain_move_depth_ge_2;
+                     output stalls: all OK, no lookup wrong or missing;   seed_load_under_lookups;
+                     rehash time reported                                 seed_readback
+em_rehash_fail       rehash at a fill where a drain fails: TABLE_FULL     rehash_table_full;
+                     partway, every key still found, old matrix and       rehash_moved_count_gt_0
                      SEED kept, rows equal the model's
-em_flush_lookups     flush of one table while its keys and another        filter_active_hit_forced_miss;
-                     table's are looked up every cycle; epoch once;       flush_count; epoch_once
+em_flush_lookups     flush of one table while its keys and another        filter_forced_miss; flush_count;
+                     table's are looked up every cycle; epoch once;       epoch_once
                      count; other table untouched
-em_bad_command       seed 0, kind 3 (insert, delete, flush), way 5..7,    each BAD_COMMAND case;
-                     row >= EM_ROWS, every unknown code, stray            completion order kept
-                     continuation, beats != 1, tlast 0; completion
-                     order with good commands between
+em_bad_command       seed 0, kind 3 (insert, delete, flush), way 5..7,    one per case: seed_0;
+                     row >= EM_ROWS, every unknown code, stray            kind_3_insert, _delete, _flush;
+                     continuation, beats != 1, tlast 0; completion        way_ge_5_rehash, _clear_row,
+                     order with good commands between                     _read_row; row_ge_em_rows_clear,
+                                                                          _read; code_0, code_7..15;
+                                                                          beats_0, _2, _3, _2_one_beat;
+                                                                          tlast_0; and cpl_order_after_bad
 em_ecc_lookup        double-bit error in a candidate row: key elsewhere   lookup_uncorr_miss;
                      (hit) and not (ecc); single-bit (corrected); log     lookup_uncorr_hit; lookup_corr;
-                     records, filter, counters                            log filter hit
+                     records, filter, counters                            log_filter_hit
 em_ecc_probe         double-bit error in a candidate of an insert and of  probe_uncorr_insert;
                      a delete probe: ECC_ERROR, nothing written; then     probe_uncorr_delete;
                      EM_CLEAR_ROW returns state 2, re-insert OK           clear_row_uncorr; reinsert_ok
@@ -469,10 +472,10 @@ em_load_targets      fixed-seed synthetic table, IPv4 and IPv6 hosts and  load_n
                      <= 500, worst <= 4,000); fill at the first
                      TABLE_FULL of random keys reported; at 16K rows in
                      em_params and em_perf
-em_hash_unit         the vectors of the interface computed by the hash    every vector
+em_hash_unit         the vectors of the interface computed by the hash    hash_vector_keys
                      unit (unit test of ilx_em_hash), seed load timing
-em_intake            acceptance >= 63/64 during each command kind;        accept per command kind
-                     none lost, duplicated or reordered
+em_intake            acceptance >= 63/64 during each command kind;        accept_insert, _delete, _flush,
+                     none lost, duplicated or reordered                   _rehash
 em_collide           key sets that share candidate rows: chains of 1 to 3 collide_cluster_full;
                      moves, a closed cluster (TABLE_FULL after EM_SEARCH  collide_drain_full
                      reads), a drain stopped at the cluster's member
@@ -489,6 +492,12 @@ em_perf              16K rows (make perf, outside the block run): the     --
                      synthetic table, every way rehashed, insert time,
                      first TABLE_FULL
 ==================== ==================================================== ==================================
+
+Each cover point is counted by the testbench from the ports and the model and gated by
+``make coverage``; how each is seen, and the points that ``make test`` does not reach, are
+in Ilex-LPM code coverage (Test plan, ilx_em_top). ``em_load_targets`` runs in ``make test``
+at 1K rows as ``em_load_targets_1k``; the 4-move chain of ``em_collide`` runs in the
+EM_SEARCH 256 build as ``em_collide_chain4``.
 
 Targets (exact-match architecture §9; SLOT_RATIO 64, saturating keys, output
 ready):

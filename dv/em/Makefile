@@ -35,7 +35,7 @@ TESTS ?= em_model em_smoke em_latency em_insert_moves em_insert_moves@2 em_repla
          em_table_full em_load_targets_1k em_rehash_each_way em_rehash_fail em_flush_lookups \
          em_bad_command em_ecc_lookup em_ecc_probe em_ecc_search em_ecc_midpath em_ecc_drain \
          em_ecc_drain_path em_ecc_flush em_ecc_fifos em_reset_rehash em_matrix_race em_regs \
-         em_intake em_random@1 em_random@2 em_random@3 em_collide em_params_search16 \
+         em_intake em_random@1 em_random@2 em_random@3 em_collide em_collide_chain4 em_params_search16 \
          em_params_search256 em_params_ratio16 em_params_ratio256 em_params_phase_ext \
          em_params_rows16k
 
@@ -51,6 +51,7 @@ DEFINES_rows16k_cov := $(DEFINES_rows16k)
 BUILD_em_params_search16 := search16
 BUILD_em_params_search256 := search256
 BUILD_em_params_rows16k := rows16k_cov
+BUILD_em_collide_chain4 := search256
 # Full-size targets (`make perf`, outside make test), 16K rows at SLOT_RATIO 64: the
 # synthetic table, five rehashes, insert times and the first TABLE_FULL (em_perf, some 25M
 # cycles); the 54K-entry load one command at a time (em_load_targets, em_params_16k).

@@ -112,7 +112,7 @@ solvers, OpenROAD and the ASAP7 platform of OpenROAD-flow-scripts
 ```
 make -j$(nproc) lint elab test   # CI: .ci/run adds formal and mutants to it, then coverage
 make -j$(nproc) formal           # allocator, reclamation, scratch and exact-match engine proofs
-make coverage                    # lines, branches (fails under 90%), cover points: make test's data
+make coverage                    # each block's lines, branches (fails under 90%), cover points: make test's data
 make -j$(nproc) mutants          # one-line RTL faults, each on a copy, behind its unmutated test
 make synth                       # full-size synthesis and OpenROAD timing at WC and BC
 make pnr                         # stock OpenROAD flow, unit by unit, reduced sizes (not in CI)
@@ -174,6 +174,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
 | block runs passing (33 at 1K rows, `em_params_rows16k` at 16K) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
+| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.1% / 97.2%; 106 of 111, 5 known misses | ≥ 90%; all | `make coverage` (cee3425) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 
 ## Known issues
@@ -238,9 +239,22 @@ A line and a reason each.
 
 - **Release 1.1 not made**: the block is released once its coverage gate, proofs, layout and
   gate-level runs below have passed.
-- **Block coverage not gated**: `make coverage` counts `rtl/em/` in the combined line and
-  branch figures, but the block's own 90% gate and its test plan's cover points are not
-  collected yet.
+- **Five cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
+  `joint_accept_63_64` and `both_reserved_same_cycle` (the joint test is not in make test),
+  `rows_16k` (the 16K build runs only in `make -C dv/em perf`), `search_list_exhausted` (a
+  search ends at its EM_SEARCH read budget before its list runs out unless uncorrectable rows
+  stop its expansion, and no test builds that), `drain_midpath_uncorr` (no test builds a drain
+  path of two or more re-reads with a node turned uncorrectable between its search read and its
+  re-read).
+- **`reset_near_seed_load` is weaker than its test-plan item**: the resets fall within 40
+  cycles of an empty way's scan end; none is seen to land inside the seed load.
+- **Block lines and branches not reached** by its runs (Ilex-LPM code coverage, Figures): the
+  shared framer's two-beat paths (the block has no two-beat command), the ECC log's overflow
+  and saturated counters, HEAD2 reads, the flush's skipped-count saturation, and a move or
+  error step that meets its previous copy still pending.
+- **make coverage's `ilx_top` half was not rerun after the per-block split**: it now counts
+  `rtl/ilx.f` over `ilx_top`'s runs only (before: `rtl/`, `rtl/common/` and `rtl/em/` over
+  every run); the figures above are from e561a34.
 - **Exact-match engine proofs are bounded** (`em_upd.insert` 39 cycles, `em_upd.drain` 29,
   `em_upd.stalls` 20; 3 ways x 4 rows, EM_SEARCH 8, 4-bit keys, any start table with each entry
   at a candidate row, the engine's unreset flops free): one command each (two under stalls).
