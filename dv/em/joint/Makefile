@@ -15,7 +15,7 @@ MODELS := $(REPO)/dv/models/ilx_sram_fault_pkg.sv \
           $(filter-out %_pkg.sv,$(wildcard $(REPO)/dv/models/*.sv))
 TB_SRCS := $(REPO)/dv/tb/ilx_tb_if.sv $(REPO)/dv/tb/ilx_tb_pkg.sv $(REPO)/dv/tests/route_churn.sv \
            $(REPO)/dv/em/ilx_em_hash_model_pkg.sv $(REPO)/dv/em/tb/ilx_em_tb_if.sv \
-           $(REPO)/dv/em/tb/ilx_em_tb_pkg.sv em_joint_test.sv \
+           $(REPO)/dv/em/tb/ilx_em_tb_pkg.sv ilx_em_joint_if.sv em_joint_test.sv \
            $(REPO)/dv/tb/ilx_tb_mon_tap.sv $(REPO)/dv/tb/ilx_tb_mon_flop_ram.sv \
            $(REPO)/dv/tb/ilx_tb_mon_ram.sv $(REPO)/dv/em/tb/ilx_em_tb_tap.sv ilx_em_joint_tb.sv
 DEPS := $(RTL_LISTS) $(RTL_SRCS) $(MODELS) $(TB_SRCS) $(wildcard $(REPO)/dv/tb/*.svh $(REPO)/dv/em/tb/*.svh)

@@ -16,14 +16,16 @@ package em_joint_pkg;
     } host_t;
 
     ilx_em_tb_pkg::em_env em_env;
+    virtual ilx_em_joint_if joint_vif;  // the parser's view of ilx_top's key handshake
     bit phase_ext;  // CONTROL.PHASE_EXT of the exact-match block
     int unsigned n_hosts = 800;  // exact-match entries before the measured phase (16% at 1K)
     host_t hosts[$];
     bit churn_done;
-    // Joint intake: keys taken (both blocks took them) in each 64-cycle window in which a key
-    // was offered in every cycle and both outputs were ready.
+    // Joint intake: the fewer of the keys that ilx_top and ilx_em_top each took in a 64-cycle
+    // window in which the parser was offered a key in every cycle and both outputs were ready.
     bit measuring;
     bit win_taken[64];
+    bit win_em_taken[64];
     bit win_ok[64];
     int unsigned win_pos;
     int unsigned joint_min = 64;
@@ -42,7 +44,7 @@ package em_joint_pkg;
       em_env.sink.stall_pct = 15;
     endfunction
 
-    // The exact-match block's key valid is ilx_top's ready while a key is offered.
+    // Each block's own handshake: ilx_top's from the parser, ilx_em_top's from its queue.
     task watch_joint();
       forever begin
         @(posedge env.vif.clk);
@@ -50,29 +52,35 @@ package em_joint_pkg;
           foreach (win_ok[i]) win_ok[i] = 0;
         end else begin
           bit offered;
-          bit top_ready;
-          bit em_ready;
-          int unsigned sum;
+          bit top_refused;
+          bit em_refused;
+          int unsigned top_sum;
+          int unsigned em_sum;
           bit full;
-          offered   = env.vif.key_valid === 1'b1;
-          top_ready = em_env.vif.key_valid === 1'b1;
-          em_ready  = em_env.vif.key_ready === 1'b1;
-          if (offered && !top_ready && !em_ready) both_reserved++;
-          else if (offered && !top_ready) top_only++;
-          else if (offered && !em_ready) em_only++;
-          win_taken[win_pos] = offered && top_ready && em_ready;
+          offered = env.vif.key_valid === 1'b1;
+          top_refused = joint_vif.top_key_valid === 1'b1 && joint_vif.top_key_ready !== 1'b1;
+          em_refused = em_env.vif.key_valid === 1'b1 && em_env.vif.key_ready !== 1'b1;
+          if (top_refused && em_refused) both_reserved++;
+          else if (top_refused) top_only++;
+          else if (em_refused) em_only++;
+          win_taken[win_pos] = joint_vif.top_key_valid === 1'b1 &&
+              joint_vif.top_key_ready === 1'b1;
+          win_em_taken[win_pos] = em_env.vif.key_valid === 1'b1 && !em_refused;
           win_ok[win_pos] = offered && env.vif.result_ready === 1'b1 &&
               em_env.vif.result_ready === 1'b1;
           win_pos = (win_pos + 1) % 64;
-          sum = 0;
+          top_sum = 0;
+          em_sum = 0;
           full = 1;
           for (int i = 0; i < 64; i++) begin
-            sum += win_taken[i];
+            top_sum += win_taken[i];
+            em_sum += win_em_taken[i];
             full &= win_ok[i];
           end
           if (full) begin
             joint_windows++;
-            if (sum < joint_min) joint_min = sum;
+            if (top_sum < joint_min) joint_min = top_sum;
+            if (em_sum < joint_min) joint_min = em_sum;
           end
         end
       end

@@ -1,5 +1,5 @@
-// Joint testbench: ilx_top and ilx_em_top on one key stream (each IP key offered to both and
-// taken only when both take it), ilx_top's slot_phase_o into ilx_em_top, each block with its
+// Joint testbench: ilx_top and ilx_em_top on one key stream (each IP key to ilx_top and, through
+// a two-key queue, to ilx_em_top), ilx_top's slot_phase_o into ilx_em_top, each block with its
 // own agents, reference model and scoreboard.
 `timescale 1ps / 1ps
 `include "ilx_tb_defs.svh"
@@ -12,23 +12,52 @@ module ilx_em_joint_tb;
   logic clk = 1'b0;
   always #1250 clk = ~clk;  // 2.5 ns
 
-  ilx_tb_if tb_if (.clk(clk));  // ilx_top agents; key_ready is the joint ready
+  ilx_tb_if tb_if (.clk(clk));  // ilx_top agents: the parser's input, ilx_top's handshake
   ilx_em_tb_if em_if (.clk(clk));  // exact-match agents; their key port is observed only
+  ilx_em_joint_if joint_if (.clk(clk));  // parser state for the joint test
 
+  localparam int unsigned EM_QUEUE_DEPTH = 2;
+
+  logic        top_key_valid;
   logic        top_key_ready;
+  logic        top_key_taken;
+  logic        em_key_valid;
   logic        em_key_ready;
+  logic        em_key_taken;
   logic        top_slot_phase;
-  ilx_em_key_t em_key;
+  ilx_em_key_t em_key_in;
+  ilx_em_key_t em_queue[EM_QUEUE_DEPTH];
+  logic [1:0]  em_queue_count;
+  logic        em_queue_room;
 
   // The exact-match key of an IP key: host of its destination in its VRF.
   always_comb begin
-    em_key.tag      = tb_if.key.tag;
-    em_key.kind     = tb_if.key.af ? EM_KIND_IPV6 : EM_KIND_IPV4;
-    em_key.table_id = EM_TABLE_W'(tb_if.key.vrf);
-    em_key.value    = tb_if.key.dst;
+    em_key_in.tag      = tb_if.key.tag;
+    em_key_in.kind     = tb_if.key.af ? EM_KIND_IPV6 : EM_KIND_IPV4;
+    em_key_in.table_id = EM_TABLE_W'(tb_if.key.vrf);
+    em_key_in.value    = tb_if.key.dst;
   end
 
-  assign tb_if.key_ready = top_key_ready && em_key_ready;
+  // Parser: ilx_top takes a key while the queue has room, and the queue holds the exact-match
+  // copy until ilx_em_top takes it. Room changes only with ilx_top's handshake and the queue
+  // head only with ilx_em_top's, so both streams keep valid and data until their transfer.
+  assign em_queue_room   = em_queue_count < EM_QUEUE_DEPTH;
+  assign top_key_valid   = tb_if.key_valid && em_queue_room;
+  assign tb_if.key_ready = top_key_ready && em_queue_room;
+  assign top_key_taken   = top_key_valid && top_key_ready;
+  assign em_key_valid    = em_queue_count != 0;
+  assign em_key_taken    = em_key_valid && em_key_ready;
+
+  always_ff @(posedge clk or negedge em_if.rst_ni) begin
+    if (!em_if.rst_ni) begin
+      em_queue_count <= '0;
+      em_queue       <= '{default: '0};
+    end else begin
+      if (em_key_taken) em_queue[0] <= em_queue[1];
+      if (top_key_taken) em_queue[em_queue_count-2'(em_key_taken)] <= em_key_in;
+      em_queue_count <= em_queue_count + 2'(top_key_taken) - 2'(em_key_taken);
+    end
+  end
 
   ilx_top #(
       .VRF_COUNT       (`ILX_VRF_COUNT),
@@ -44,7 +73,7 @@ module ilx_em_joint_tb;
   ) dut (
       .clk           (clk),
       .rst_ni        (tb_if.rst_ni),
-      .key_valid_i   (tb_if.key_valid && em_key_ready),
+      .key_valid_i   (top_key_valid),
       .key_ready_o   (top_key_ready),
       .key_i         (tb_if.key),
       .result_valid_o(tb_if.result_valid),
@@ -79,9 +108,9 @@ module ilx_em_joint_tb;
   ) em_dut (
       .clk           (clk),
       .rst_ni        (em_if.rst_ni),
-      .key_valid_i   (tb_if.key_valid && top_key_ready),
+      .key_valid_i   (em_key_valid),
       .key_ready_o   (em_key_ready),
-      .key_i         (em_key),
+      .key_i         (em_queue[0]),
       .result_valid_o(em_if.result_valid),
       .result_ready_i(em_if.result_ready),
       .result_o      (em_if.result),
@@ -113,10 +142,12 @@ module ilx_em_joint_tb;
   // block's key handshake and phase input are written between edges, after the agents'
   // own (idle) key drive, so that the agents see what the block saw.
   always @(negedge clk) begin
-    em_if.key_valid  <= tb_if.key_valid && top_key_ready;
-    em_if.key_ready  <= em_key_ready;
-    em_if.key        <= em_key;
-    em_if.slot_phase <= top_slot_phase;
+    em_if.key_valid        <= em_key_valid;
+    em_if.key_ready        <= em_key_ready;
+    em_if.key              <= em_queue[0];
+    em_if.slot_phase       <= top_slot_phase;
+    joint_if.top_key_valid <= top_key_valid;
+    joint_if.top_key_ready <= top_key_ready;
   end
 
   // Monitors of both testbenches, as in their own tops.
@@ -191,15 +222,11 @@ module ilx_em_joint_tb;
     end
     ilx_tb_pkg::tb_verbose = $test$plusargs("VERBOSE");
     ilx_em_tb_pkg::tb_verbose = $test$plusargs("VERBOSE");
-    // The parser offers a key to each block only while the other is ready, so a block can see
-    // valid drop without a handshake; both blocks tolerate it, and each block's own testbench
-    // checks its sources hold valid. Only those two input-rule checks are off here.
-    $assertoff(0, dut.u_key.u_ilx_key_chk.m_key_hold);
-    $assertoff(0, em_dut.u_pipe.u_em_pipe_chk.m_key_hold);
     top_env = new(tb_if);
     em_tb_env = new(em_if);
     test.env = top_env;
     test.em_env = em_tb_env;
+    test.joint_vif = joint_if;
     test.configure();
     top_env.watchdog_cycles   = test.max_cycles;
     em_tb_env.watchdog_cycles = test.max_cycles;
