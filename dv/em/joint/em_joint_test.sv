@@ -156,6 +156,15 @@ package em_joint_pkg;
       env.keys.gap_pct = 60;
       load_table(240, 80, vrfs);
       set_slot_ratio(64);
+      // Both blocks leave the first reset together, so their own counters run in step; with
+      // its own counter, the exact-match block is reset again 24 cycles after a phase pulse
+      // of ilx_top so that the two blocks reserve different cycles.
+      if (!phase_ext) begin
+        do em_env.wait_cycles(1); while (em_env.vif.slot_phase !== 1'b1);
+        em_env.wait_cycles(24);
+        em_env.reset();
+        em_env.wait_init();
+      end
       // Exact-match block: slot phase from ilx_top or its own counter, SLOT_RATIO 64; hosts.
       em_env.apb.wr(ilx_em_tb_pkg::REG_CONTROL, {15'h0, phase_ext, 7'h0, 9'd64});
       em_env.check_phase = phase_ext;
