@@ -548,7 +548,7 @@ initial state, fixed seeds; saturating keys unless a gap is named. 27 runs: 26 p
 ``em_ecc_fifos`` fails (known issues). Each figure is a METRIC line of the run named; targets
 are those of the exact-match architecture (§9), a run fails when a figure with a target misses
 it. The builds ``rows16k``, ``search16``, ``search256``, ``ratio16`` and ``ratio256``
-(``em_params_*``) and ``make -C dv/em perf`` have no result yet.
+(``em_params_*``) had no result then; ``make -C dv/em perf`` is under Full size below.
 
 ======================  ============================================  =================  ===========
 run                     figure                                        measured           target
@@ -595,6 +595,91 @@ rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
 
 The hash unit alone, synthesized at 16K rows, is in the Exact-match block microarchitecture
 (Hash unit).
+
+Full size
+~~~~~~~~~
+
+``make -C dv/em perf -j2`` on commit e82829c: build ``rows16k`` (EM_ROWS 16K, EM_SEARCH 128,
+SLOT_RATIO 64; -O2, no coverage, assertions on, random initial state), seed 1, saturating keys
+with the output ready unless a gap is named. The build took 15 minutes wall; the machine was
+shared (load about 20 on the six cores left to these runs), so each run got about a quarter
+of a core, at some 12,000 simulated cycles per CPU second.
+
+===================  ============================================  ====================  ===========
+run                  figure                                        measured              target
+===================  ============================================  ====================  ===========
+``em_perf``          fixed-seed synthetic table (32,768 IPv4,      0                     0
+                     12,288 IPv6, 10,240 labels; digest
+                     2ad8f51eb3887224; 67.50% of the rows), 8
+                     commands queued: TABLE_FULL
+``em_perf``          load time                                     7,170,946 cycles      reported
+``em_perf``          insert time at that fill, 1,000 inserts each  147.15 / 448 cycles   ≤ 500 /
+                     followed by a delete: mean / worst                                  ≤ 4,000
+``em_perf``          EM_REHASH of way 0 / 1 / 2 at that fill:      OK / OK / OK;         all OK;
+                     status; keys of the table not looked up       0 / 0 / 0             0
+                     during the drain
+``em_perf``          EM_REHASH time of way 0 / 1 / 2; entries      4,807,869 /           reported
+                     moved                                         4,496,874 /
+                                                                   4,372,778 cycles;
+                                                                   15,482 / 15,631 /
+                                                                   15,642
+``em_perf``          rehash of ways 3 and 4, fill at the first     not reached           --
+                     TABLE_FULL after the synthetic table
+``em_load_targets``  random keys (32 : 12 : 10) one at a time to   0                     0
+                     67.5%: TABLE_FULL
+``em_load_targets``  insert time of that load: mean / worst        127.57 / 448 cycles   ≤ 500 /
+                                                                                         ≤ 4,000
+``em_load_targets``  fill at the first TABLE_FULL, random keys     91.31%                reported
+                     (40% key gaps)                                                      (aim ≥ 95%)
+``em_load_targets``  latency with the output ready                 7                     ≤ 12
+``em_params_16k``    the load of ``em_load_targets`` again, then   the same figures      as there
+                     back to 67.5% by deletes
+``em_params_16k``    EM_REHASH of way 0 at 67.5%, 40% key gaps:    489,320 cycles;       reported
+                     time; entries moved                           12,004
+===================  ============================================  ====================  ===========
+
+``em_load_targets`` passed (7.7 M cycles, 624 CPU s, 42 minutes wall), as did
+``em_params_16k`` (8.4 M cycles, 726 CPU s, 44 minutes). ``em_perf`` had not ended when the
+figures were taken: after 7.2 M cycles of load and 4.5 to 4.8 M for each drain under
+saturating keys, its five rehashes and the fill to the first TABLE_FULL come to about 40 M
+cycles; it was stopped after the rehash of way 2 (its figures above are its METRIC lines,
+flushed from the running simulator). A drain at 16K rows moves some 15,500 entries at about
+4.8 update slots each, one slot in 64 cycles; with 40% key gaps (free cycles are update slots)
+the same drain takes a tenth of the time.
+
+Joint test
+~~~~~~~~~~
+
+``make -C dv/em/joint run`` on commit efc877d: ``ilx_top`` at the reduced ``make test`` build
+(64 VRFs, NODE_DEPTH 1K) and ``ilx_em_top`` at 1K rows, one key stream, route churn on
+``ilx_top`` and exact-match inserts, deletes and one EM_REHASH together; figures over windows
+in which a key was offered in every cycle and both outputs were ready.
+
+======================  ============================================  ===============  ===========
+run                     figure                                        measured         target
+======================  ============================================  ===============  ===========
+``em_joint_ilx_top``    keys taken by each block per 64 cycles (min   63               ≥ 63
+                        over windows), PHASE_EXT 1
+``em_joint_ilx_top``    cycles both blocks refused a key / only the   278 / 822 / 0    reported
+                        exact-match block / only ``ilx_top``
+``em_joint_own_phase``  keys taken by each block per 64 cycles,       62               reported
+                        PHASE_EXT 0                                                    (62
+                                                                                       expected)
+``em_joint_own_phase``  cycles both refused / exact-match only /      0 / 1,653 / 224  reported
+                        ``ilx_top`` only
+both runs               exact-match latency with the output ready,    9                ≤ 12
+                        after output stalls: max
+======================  ============================================  ===============  ===========
+
+The parser feeds ``ilx_top`` directly and ``ilx_em_top`` through a two-key queue: ``ilx_top``
+takes a key only while the queue has room, so each block sees a stream that keeps valid and
+data until its transfer (Ilex-LPM interface, Ports), and both blocks' key-hold checks are on. The
+parser before (commit e82829c, those two checks off) offered a key to each block only while
+the other was ready, so a block saw valid drop without a transfer; it passed with the same
+63 (273 cycles both refused, 791 the exact-match block alone). Its ``em_joint_own_phase`` run gave
+the same figures as the joined phase: both blocks leave the first reset together, so their own
+counters ran in step. The exact-match block is now reset again 24 cycles after a phase pulse
+of ``ilx_top`` in that run, which then gives 62, with no cycle refused by both.
 
 Mutants
 ~~~~~~~
