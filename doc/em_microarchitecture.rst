@@ -423,7 +423,9 @@ em_joint_ilx_top     both blocks side by side on one key stream, slot     joint_
                      phase joined (PHASE_EXT 1), route churn and em       both_reserved_same_cycle
                      inserts together: joint acceptance >= 63/64 in
                      every 64-cycle window; the same with PHASE_EXT 0
-                     (62/64 expected, reported)
+                     and the counters out of step (62/64 expected,
+                     reported); ilx_em_top's keys through a two-key
+                     queue, so both streams keep the valid/ready rules
 em_params            EM_ROWS 1K and 16K (the 16K build: load, rehash,     rows_1k; rows_16k; search_16;
                      insert times only), EM_SEARCH 16 and 256, SLOT_RATIO search_256; ratio_16; ratio_256;
                      16, 64 and 256, own counter and phase input          phase_own; phase_ext
