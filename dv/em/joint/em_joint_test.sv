@@ -63,8 +63,7 @@ package em_joint_pkg;
           if (top_refused && em_refused) both_reserved++;
           else if (top_refused) top_only++;
           else if (em_refused) em_only++;
-          win_taken[win_pos] = joint_vif.top_key_valid === 1'b1 &&
-              joint_vif.top_key_ready === 1'b1;
+          win_taken[win_pos] = joint_vif.top_key_valid === 1'b1 && joint_vif.top_key_ready === 1'b1;
           win_em_taken[win_pos] = em_env.vif.key_valid === 1'b1 && !em_refused;
           win_ok[win_pos] = offered && env.vif.result_ready === 1'b1 &&
               em_env.vif.result_ready === 1'b1;

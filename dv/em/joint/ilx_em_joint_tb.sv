@@ -18,17 +18,17 @@ module ilx_em_joint_tb;
 
   localparam int unsigned EM_QUEUE_DEPTH = 2;
 
-  logic        top_key_valid;
-  logic        top_key_ready;
-  logic        top_key_taken;
-  logic        em_key_valid;
-  logic        em_key_ready;
-  logic        em_key_taken;
-  logic        top_slot_phase;
-  ilx_em_key_t em_key_in;
-  ilx_em_key_t em_queue[EM_QUEUE_DEPTH];
-  logic [1:0]  em_queue_count;
-  logic        em_queue_room;
+  logic              top_key_valid;
+  logic              top_key_ready;
+  logic              top_key_taken;
+  logic              em_key_valid;
+  logic              em_key_ready;
+  logic              em_key_taken;
+  logic              top_slot_phase;
+  ilx_em_key_t       em_key_in;
+  ilx_em_key_t       em_queue       [EM_QUEUE_DEPTH];
+  logic        [1:0] em_queue_count;
+  logic              em_queue_room;
 
   // The exact-match key of an IP key: host of its destination in its VRF.
   always_comb begin
