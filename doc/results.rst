@@ -602,8 +602,8 @@ Full size
 ``make -C dv/em perf -j2`` on commit e82829c: build ``rows16k`` (EM_ROWS 16K, EM_SEARCH 128,
 SLOT_RATIO 64; -O2, no coverage, assertions on, random initial state), seed 1, saturating keys
 with the output ready unless a gap is named. The build took 15 minutes wall; the machine was
-shared (load about 20 on the six cores left to these runs), so each run got about a quarter
-of a core, at some 12,000 simulated cycles per CPU second.
+shared (load 17 to 21 on the six cores left to these runs), so a run got a quarter to nearly
+all of a core; the simulator ran some 13,000 cycles per CPU second.
 
 ===================  ============================================  ====================  ===========
 run                  figure                                        measured              target
@@ -615,16 +615,21 @@ run                  figure                                        measured     
 ``em_perf``          load time                                     7,170,946 cycles      reported
 ``em_perf``          insert time at that fill, 1,000 inserts each  147.15 / 448 cycles   ≤ 500 /
                      followed by a delete: mean / worst                                  ≤ 4,000
-``em_perf``          EM_REHASH of way 0 / 1 / 2 at that fill:      OK / OK / OK;         all OK;
-                     status; keys of the table not looked up       0 / 0 / 0             0
-                     during the drain
-``em_perf``          EM_REHASH time of way 0 / 1 / 2; entries      4,807,869 /           reported
-                     moved                                         4,496,874 /
-                                                                   4,372,778 cycles;
-                                                                   15,482 / 15,631 /
-                                                                   15,642
-``em_perf``          rehash of ways 3 and 4, fill at the first     not reached           --
-                     TABLE_FULL after the synthetic table
+``em_perf``          EM_REHASH of ways 0 to 4 in turn at that      all OK; 0 each        all OK;
+                     fill: status; keys of the table not looked                          0
+                     up during each drain
+``em_perf``          EM_REHASH time of way 0 / 1 / 2 / 3 / 4       4,807,869 /           reported
+                                                                   4,496,874 /
+                                                                   4,372,778 /
+                                                                   4,590,890 /
+                                                                   4,426,538 cycles
+``em_perf``          entries moved out of way 0 / 1 / 2 / 3 / 4    15,482 / 15,631 /     reported
+                                                                   15,642 / 15,133 /
+                                                                   14,597
+``em_perf``          fill at the first TABLE_FULL, random keys     92.79%                reported
+                     one at a time after the rehashes                                    (aim ≥ 95%)
+``em_perf``          keys accepted per 64 cycles (min over         63                    ≥ 63
+                     windows with a command in progress)
 ``em_load_targets``  random keys (32 : 12 : 10) one at a time to   0                     0
                      67.5%: TABLE_FULL
 ``em_load_targets``  insert time of that load: mean / worst        127.57 / 448 cycles   ≤ 500 /
@@ -638,14 +643,12 @@ run                  figure                                        measured     
                      time; entries moved                           12,004
 ===================  ============================================  ====================  ===========
 
-``em_load_targets`` passed (7.7 M cycles, 624 CPU s, 42 minutes wall), as did
-``em_params_16k`` (8.4 M cycles, 726 CPU s, 44 minutes). ``em_perf`` had not ended when the
-figures were taken: after 7.2 M cycles of load and 4.5 to 4.8 M for each drain under
-saturating keys, its five rehashes and the fill to the first TABLE_FULL come to about 40 M
-cycles; it was stopped after the rehash of way 2 (its figures above are its METRIC lines,
-flushed from the running simulator). A drain at 16K rows moves some 15,500 entries at about
-4.8 update slots each, one slot in 64 cycles; with 40% key gaps (free cycles are update slots)
-the same drain takes a tenth of the time.
+All three runs passed: ``em_perf`` 34.7 M cycles (2,519 CPU s, 111 minutes wall; 34.1 M keys,
+each result checked by the scoreboard), ``em_load_targets`` 7.7 M (624 CPU s, 42 minutes),
+``em_params_16k`` 8.4 M (726 CPU s, 44 minutes), two at a time; latency with the output ready
+7 in each. A drain at 16K rows moves some 15,000 entries at about 4.6 update slots each, one
+slot in 64 cycles under saturating keys; with 40% key gaps (free cycles are update slots) the
+same drain takes a tenth of the time.
 
 Joint test
 ~~~~~~~~~~

@@ -184,11 +184,12 @@ they stand):
 | fixed-seed synthetic table, 32K IPv4 + 12K IPv6 hosts + 10K labels (67.5% of the rows): TABLE_FULL | 0 (load 7,170,946 cycles, 8 commands queued) | 0 | `make -C dv/em perf`: `em_perf` |
 | random keys in the same ratio to 67.5%, one at a time: TABLE_FULL | 0 | 0 | `make -C dv/em perf`: `em_load_targets`, `em_params_16k` |
 | insert time at 67.5%: mean / worst | 147.15 / 448 cycles (1,000 inserts, each followed by a delete); 127.57 / 448 (the random-key load) | ≤ 500 / ≤ 4,000 | `make -C dv/em perf`: `em_perf`; `em_load_targets` |
-| EM_REHASH of every way in turn at 67.5%: all OK, every key of the table looked up during each drain | ways 0, 1, 2: OK, 0 keys not looked up; ways 3, 4 not reached (run stopped, known issues) | all OK, 0 | `make -C dv/em perf`: `em_perf` |
-| EM_REHASH time of one way at 67.5% | 4,807,869 / 4,496,874 / 4,372,778 cycles (ways 0 / 1 / 2, saturating keys; 15,482 / 15,631 / 15,642 moved); 489,320 cycles with 40% key gaps (way 0, 12,004 moved) | reported | `make -C dv/em perf`: `em_perf`; `em_params_16k` |
-| fill at the first TABLE_FULL, random keys | 91.31% | reported (aim ≥ 95%) | `make -C dv/em perf`: `em_load_targets`, `em_params_16k` |
-| latency with the output ready, every kind | 7 | ≤ 12 | `make -C dv/em perf`: `em_load_targets`, `em_params_16k` |
-| runs passing | 2 of 3 finished (`em_load_targets`, `em_params_16k`); `em_perf` not finished | all | `make -C dv/em perf` |
+| EM_REHASH of every way in turn at 67.5%: all OK, every key of the table looked up during each drain | all five OK, 0 keys not looked up | all OK, 0 | `make -C dv/em perf`: `em_perf` |
+| EM_REHASH time of one way at 67.5% | 4,372,778–4,807,869 cycles (ways 0 to 4, saturating keys; 14,597–15,642 moved); 489,320 cycles with 40% key gaps (way 0, 12,004 moved) | reported | `make -C dv/em perf`: `em_perf`; `em_params_16k` |
+| fill at the first TABLE_FULL, random keys | 92.79% (after the synthetic table and the rehashes); 91.31% (after the random-key load) | reported (aim ≥ 95%) | `make -C dv/em perf`: `em_perf`; `em_load_targets`, `em_params_16k` |
+| keys accepted per 64 cycles during the load, inserts, deletes and rehashes | 63 | ≥ 63 | `make -C dv/em perf`: `em_perf` |
+| latency with the output ready, every kind | 7 | ≤ 12 | `make -C dv/em perf`: every run |
+| runs passing | 3 of 3 | all | `make -C dv/em perf` |
 
 Both blocks (`make -C dv/em/joint run` on commit efc877d: `ilx_top` at the reduced `make test`
 build, `ilx_em_top` at 1K rows; one key stream, both updating, saturating keys, outputs ready):
@@ -282,16 +283,11 @@ A line and a reason each.
   use the `rows1k` build, whose unmutated run passes.
 - **No make synth, make pnr or make gls of the block**: only the hash unit has been
   synthesized alone; the Makefile's targets take `ilx_top`.
-- **`em_perf` has not run to its end** (`make -C dv/em perf`): on the shared machine it got
-  about a quarter of a core, some 12,000 cycles per CPU second, and each drain at 16K rows
-  under saturating keys takes 4.5 to 4.8 M cycles, so the run (about 40 M cycles) was stopped
-  after the rehash of way 2; the rehashes of ways 3 and 4 and its fill to the first TABLE_FULL
-  have no figure. `em_load_targets` and `em_params_16k` pass.
 - **CI time of the block measured per job only**: `dv/em` and `em_hash` 1,311 CPU s (three
   builds 834, 29 runs 351, `dv/run_times.txt`), `em_upd` about 600 more, mutants m31–m40
   about 2,000 more (nearly all their builds, without ccache); no CI run yet.
-- **First TABLE_FULL comes below the 95% aim** (91.31% at 16K rows, `em_load_targets`;
-  93.93% and 94.32% at 1K rows): with EM_SEARCH 128 the reference search itself reaches 92.8%
+- **First TABLE_FULL comes below the 95% aim** (92.79% and 91.31% at 16K rows, `em_perf` and
+  `em_load_targets`; 93.93% and 94.32% at 1K rows): with EM_SEARCH 128 the reference search itself reaches 92.8%
   at 16K rows (Exact-match block microarchitecture, Search budget).
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
