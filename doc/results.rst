@@ -553,7 +553,7 @@ initial state, fixed seeds; saturating keys unless a gap is named. 27 runs: 26 p
 ``em_ecc_fifos`` fails (known issues). Each figure is a METRIC line of the run named; targets
 are those of the exact-match architecture (§9), a run fails when a figure with a target misses
 it. The builds ``rows16k``, ``search16``, ``search256``, ``ratio16`` and ``ratio256``
-(``em_params_*``) and ``make -C dv/em perf`` have no result yet.
+(``em_params_*``) had no result then; ``make -C dv/em perf`` is under Full size below.
 
 ======================  ============================================  =================  ===========
 run                     figure                                        measured           target
@@ -650,7 +650,7 @@ step, one command at a time. Uncorrectable reads come within the bounds on the p
 search, the drain scan and a move's first re-read. No task is k-induction; each bound is its
 depth.
 
-=========================  ==========================================  ===========  ========
+=========================  ==========================================  ===========  =
 task                       covers                                      result       CPU s
 =========================  ==========================================  ===========  ========
 ``em_upd.insert``          one EM_INSERT or EM_DELETE, cycles 0-38:    PASS         195
@@ -678,6 +678,94 @@ about 300 CPU s, so ``make formal`` keeps depth 39.
 A one-line fault run by hand on a copy (``ilx_em_upd_move.sv:223``, the new key written into
 ``path[1]`` instead of ``path[0]``) fails ``em_upd.insert`` at cycle 38 on ``a_order_legal`` and
 ``a_order_on_source``; it is not in the mutant table.
+=======
+Full size
+~~~~~~~~~
+
+``make -C dv/em perf -j2`` on commit e82829c: build ``rows16k`` (EM_ROWS 16K, EM_SEARCH 128,
+SLOT_RATIO 64; -O2, no coverage, assertions on, random initial state), seed 1, saturating keys
+with the output ready unless a gap is named. The build took 15 minutes wall; the machine was
+shared (load 17 to 21 on the six cores left to these runs), so a run got a quarter to nearly
+all of a core; the simulator ran some 13,000 cycles per CPU second.
+
+===================  ============================================  ====================  ===========
+run                  figure                                        measured              target
+===================  ============================================  ====================  ===========
+``em_perf``          fixed-seed synthetic table (32,768 IPv4,      0                     0
+                     12,288 IPv6, 10,240 labels; digest
+                     2ad8f51eb3887224; 67.50% of the rows), 8
+                     commands queued: TABLE_FULL
+``em_perf``          load time                                     7,170,946 cycles      reported
+``em_perf``          insert time at that fill, 1,000 inserts each  147.15 / 448 cycles   ≤ 500 /
+                     followed by a delete: mean / worst                                  ≤ 4,000
+``em_perf``          EM_REHASH of ways 0 to 4 in turn at that      all OK; 0 each        all OK;
+                     fill: status; keys of the table not looked                          0
+                     up during each drain
+``em_perf``          EM_REHASH time of way 0 / 1 / 2 / 3 / 4       4,807,869 /           reported
+                                                                   4,496,874 /
+                                                                   4,372,778 /
+                                                                   4,590,890 /
+                                                                   4,426,538 cycles
+``em_perf``          entries moved out of way 0 / 1 / 2 / 3 / 4    15,482 / 15,631 /     reported
+                                                                   15,642 / 15,133 /
+                                                                   14,597
+``em_perf``          fill at the first TABLE_FULL, random keys     92.79%                reported
+                     one at a time after the rehashes                                    (aim ≥ 95%)
+``em_perf``          keys accepted per 64 cycles (min over         63                    ≥ 63
+                     windows with a command in progress)
+``em_load_targets``  random keys (32 : 12 : 10) one at a time to   0                     0
+                     67.5%: TABLE_FULL
+``em_load_targets``  insert time of that load: mean / worst        127.57 / 448 cycles   ≤ 500 /
+                                                                                         ≤ 4,000
+``em_load_targets``  fill at the first TABLE_FULL, random keys     91.31%                reported
+                     (40% key gaps)                                                      (aim ≥ 95%)
+``em_load_targets``  latency with the output ready                 7                     ≤ 12
+``em_params_16k``    the load of ``em_load_targets`` again, then   the same figures      as there
+                     back to 67.5% by deletes
+``em_params_16k``    EM_REHASH of way 0 at 67.5%, 40% key gaps:    489,320 cycles;       reported
+                     time; entries moved                           12,004
+===================  ============================================  ====================  ===========
+
+All three runs passed: ``em_perf`` 34.7 M cycles (2,519 CPU s, 111 minutes wall; 34.1 M keys,
+each result checked by the scoreboard), ``em_load_targets`` 7.7 M (624 CPU s, 42 minutes),
+``em_params_16k`` 8.4 M (726 CPU s, 44 minutes), two at a time; latency with the output ready
+7 in each. A drain at 16K rows moves some 15,000 entries at about 4.6 update slots each, one
+slot in 64 cycles under saturating keys; with 40% key gaps (free cycles are update slots) the
+same drain takes a tenth of the time.
+
+Joint test
+~~~~~~~~~~
+
+``make -C dv/em/joint run`` on commit efc877d: ``ilx_top`` at the reduced ``make test`` build
+(64 VRFs, NODE_DEPTH 1K) and ``ilx_em_top`` at 1K rows, one key stream, route churn on
+``ilx_top`` and exact-match inserts, deletes and one EM_REHASH together; figures over windows
+in which a key was offered in every cycle and both outputs were ready.
+
+======================  ============================================  ===============  ===========
+run                     figure                                        measured         target
+======================  ============================================  ===============  ===========
+``em_joint_ilx_top``    keys taken by each block per 64 cycles (min   63               ≥ 63
+                        over windows), PHASE_EXT 1
+``em_joint_ilx_top``    cycles both blocks refused a key / only the   278 / 822 / 0    reported
+                        exact-match block / only ``ilx_top``
+``em_joint_own_phase``  keys taken by each block per 64 cycles,       62               reported
+                        PHASE_EXT 0                                                    (62
+                                                                                       expected)
+``em_joint_own_phase``  cycles both refused / exact-match only /      0 / 1,653 / 224  reported
+                        ``ilx_top`` only
+both runs               exact-match latency with the output ready,    9                ≤ 12
+                        after output stalls: max
+======================  ============================================  ===============  ===========
+
+The parser feeds ``ilx_top`` directly and ``ilx_em_top`` through a two-key queue: ``ilx_top``
+takes a key only while the queue has room, so each block sees a stream that keeps valid and
+data until its transfer (Ilex-LPM interface, Ports), and both blocks' key-hold checks are on. The
+parser before (commit e82829c, those two checks off) offered a key to each block only while
+the other was ready, so a block saw valid drop without a transfer; it passed with the same
+63 (273 cycles both refused, 791 the exact-match block alone). Its ``em_joint_own_phase`` run gave
+the same figures as the joined phase: both blocks leave the first reset together, so their own
+counters ran in step. The exact-match block is now reset again 24 cycles after a phase pulse
+of ``ilx_top`` in that run, which then gives 62, with no cycle refused by both.
 
 Mutants
 ~~~~~~~

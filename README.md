@@ -177,6 +177,30 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.1% / 97.2%; 106 of 111, 5 known misses | ≥ 90%; all | `make coverage` (cee3425) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 
+`ilx_em_top` full size (build `rows16k`: EM_ROWS 16K, EM_SEARCH 128, SLOT_RATIO 64; saturating
+keys, output ready; `make -C dv/em perf` on commit e82829c, the block's RTL and testbench as
+they stand):
+
+| figure | measured | target | make target: run |
+|---|---|---|---|
+| fixed-seed synthetic table, 32K IPv4 + 12K IPv6 hosts + 10K labels (67.5% of the rows): TABLE_FULL | 0 (load 7,170,946 cycles, 8 commands queued) | 0 | `make -C dv/em perf`: `em_perf` |
+| random keys in the same ratio to 67.5%, one at a time: TABLE_FULL | 0 | 0 | `make -C dv/em perf`: `em_load_targets`, `em_params_16k` |
+| insert time at 67.5%: mean / worst | 147.15 / 448 cycles (1,000 inserts, each followed by a delete); 127.57 / 448 (the random-key load) | ≤ 500 / ≤ 4,000 | `make -C dv/em perf`: `em_perf`; `em_load_targets` |
+| EM_REHASH of every way in turn at 67.5%: all OK, every key of the table looked up during each drain | all five OK, 0 keys not looked up | all OK, 0 | `make -C dv/em perf`: `em_perf` |
+| EM_REHASH time of one way at 67.5% | 4,372,778–4,807,869 cycles (ways 0 to 4, saturating keys; 14,597–15,642 moved); 489,320 cycles with 40% key gaps (way 0, 12,004 moved) | reported | `make -C dv/em perf`: `em_perf`; `em_params_16k` |
+| fill at the first TABLE_FULL, random keys | 92.79% (after the synthetic table and the rehashes); 91.31% (after the random-key load) | reported (aim ≥ 95%) | `make -C dv/em perf`: `em_perf`; `em_load_targets`, `em_params_16k` |
+| keys accepted per 64 cycles during the load, inserts, deletes and rehashes | 63 | ≥ 63 | `make -C dv/em perf`: `em_perf` |
+| latency with the output ready, every kind | 7 | ≤ 12 | `make -C dv/em perf`: every run |
+| runs passing | 3 of 3 | all | `make -C dv/em perf` |
+
+Both blocks (`make -C dv/em/joint run` on commit efc877d: `ilx_top` at the reduced `make test`
+build, `ilx_em_top` at 1K rows; one key stream, both updating, saturating keys, outputs ready):
+
+| figure | measured | target | make target: run |
+|---|---|---|---|
+| keys taken by each block per 64 cycles (min over windows), slot phase joined (PHASE_EXT 1) | 63 | ≥ 63 | `make -C dv/em/joint run`: `em_joint_ilx_top` |
+| the same with the exact-match block on its own counter (PHASE_EXT 0) | 62 | reported (62 expected) | `make -C dv/em/joint run`: `em_joint_own_phase` |
+
 ## Known issues
 
 A line and a reason each.
@@ -273,27 +297,21 @@ A line and a reason each.
 - **No layout and no gate-level run of the block**: `make synth` of the full-size block meets
   setup and hold before placement (Ilex-LPM results, Exact-match synthesis); `make pnr` lists
   its units (`EM_PNR_UNITS`) but none has a run, and `make gls` takes `ilx_top` only.
-- **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
-  `em_load_targets`, `em_params_16k`) has no result; the 1K runs and the `em_params_*` runs
-  (EM_SEARCH 16 and 256 builds, SLOT_RATIO 16 and 256, phase input) pass in `make test`, where
-  the 16K build runs only as `em_params_rows16k` (chains of moves, a closed cluster, 4,096
-  keys, one rehash, every key looked up), with no load, rehash at fill or insert times.
-- **The joint test is not in CI and has no passing run**: `make -C dv/em/joint run` (about 900
-  CPU s to build) failed its first run on the key-hold input check, as the testbench's key
-  parser withdraws a key from one block while the other is not ready; the two key-hold checks
-  are turned off in that test (with the reason) and the rerun has not finished.
+- **The joint test is not in CI**: `make -C dv/em/joint run` (about 900 CPU s to build)
+  passes by hand (63 of 64 with the slot phase joined, 62 with the block's own counter; Ilex-LPM
+  results, Joint test); `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
 - **Some top-level cases rest on the testbench's timing of the ports**: `em_ecc_drain_path`
   and `em_ecc_midpath` flip a row once the macro model has seen a given number of engine
   reads of a row that the model's plan says no other search reads; `em_reset_rehash` places
   its resets in the seed load from the duration of the same rehash run to its end. A design
   that reads rows in another order makes the run fail, not pass.
-- **First TABLE_FULL comes below the 95% aim** (93.93% and 94.32% at 1K rows): with EM_SEARCH
-  128 the reference search itself reaches 92.8% at 16K rows (Exact-match block
-  microarchitecture, Search budget).
+- **First TABLE_FULL comes below the 95% aim** (92.79% and 91.31% at 16K rows, `em_perf` and
+  `em_load_targets`; 93.93% and 94.32% at 1K rows): with EM_SEARCH 128 the reference search
+  itself reaches 92.8% at 16K rows (Exact-match block microarchitecture, Search budget).
 - **A path's writes never share an update slot**: the microarchitecture lets a write and the
   next re-read, or two writes to different banks, go in one slot (about 2 slots per move); the
   sequencer takes one slot each, about one slot more per move. Insert times meet their
-  targets at 1K rows.
+  targets at 1K and 16K rows.
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
   whether a drain's count includes the entry it was moving when an ECC stop came.
