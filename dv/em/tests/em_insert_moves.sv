@@ -95,6 +95,7 @@ package em_insert_moves_pkg;
         for (int attempt = 0; attempt < 8 && done < 3; attempt++) begin
           ilx_em_hkey_t k;
           em_node_t path[$], nodes[$];
+          ilx_em_hkey_t keys[$];
           if (!env.find_mover(want, want, want >= 3 ? 20000 : 3000, k, path, nodes)) break;
           env.path_keys(path, k, keys);
           env.keys.targets = keys;
