@@ -595,7 +595,9 @@ every run               latency with the output ready, after output   9         
 ======================  ============================================  =================  ===========
 
 ``make -C dv/em run`` on commit c9af16f: 34 runs, 33 on the 1K builds and
-``em_params_rows16k`` on ``rows16k_cov`` (16K rows, line coverage); all 34 pass (1,725 CPU s with the four builds, at load 20). The figures
+``em_params_rows16k`` on ``rows16k_cov`` (16K rows, line coverage); all 34 pass (1,725 CPU s
+with the four builds, at load 20). ``em_params_rows16k`` has since moved to ``make -C dv/em
+perf`` (build ``rows16k``, no coverage), for CI time, and has not run there yet. The figures
 above are unchanged on it; the runs and checks added since the test plan was reviewed against
 the interface:
 

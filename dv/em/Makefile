@@ -29,33 +29,30 @@ TEST_SRCS := $(filter-out %/em_params.sv,$(wildcard $(REPO)/dv/em/tests/em_*.sv)
 
 # A run is <test> or <test>@<seed> (seed 1 when absent); BUILD_<test> picks its build and
 # ARGS_<test> adds simulator arguments. `make run` (make test at the top) covers every item of
-# the test plan at 1K rows, and em_params_rows16k a short run of the 16K build; the long 16K
-# runs are `make perf`.
+# the test plan at 1K rows; the 16K runs are `make perf` (em_params_rows16k among them: a short
+# run of the 16K build, kept out of make test for its 430 CPU s build).
 TESTS ?= em_model em_smoke em_latency em_insert_moves em_insert_moves@2 em_replace_delete \
          em_table_full em_load_targets_1k em_rehash_each_way em_rehash_fail em_flush_lookups \
          em_bad_command em_ecc_lookup em_ecc_probe em_ecc_search em_ecc_midpath em_ecc_drain \
          em_ecc_drain_path em_ecc_flush em_ecc_fifos em_reset_rehash em_matrix_race em_regs \
          em_intake em_random@1 em_random@2 em_random@3 em_collide em_collide_chain4 em_params_search16 \
-         em_params_search256 em_params_ratio16 em_params_ratio256 em_params_phase_ext \
-         em_params_rows16k
+         em_params_search256 em_params_ratio16 em_params_ratio256 em_params_phase_ext
 
 # Builds: EM_ROWS, EM_SEARCH, SLOT_RATIO_RESET. SLOT_RATIO 16 and 256 are CONTROL writes at
 # run time (em_params_ratio*, or +SLOT_RATIO=N for any test), so they share `small`.
-BUILDS := small search16 search256 rows16k rows16k_cov
+BUILDS := small search16 search256 rows16k
 DEFINES_small := ILX_EM_ROWS=1024 ILX_EM_SEARCH=128 ILX_EM_SLOT_RATIO=64
 DEFINES_search16 := ILX_EM_ROWS=1024 ILX_EM_SEARCH=16 ILX_EM_SLOT_RATIO=64
 DEFINES_search256 := ILX_EM_ROWS=1024 ILX_EM_SEARCH=256 ILX_EM_SLOT_RATIO=64
 DEFINES_rows16k := ILX_EM_ROWS=16384 ILX_EM_SEARCH=128 ILX_EM_SLOT_RATIO=64
-# The short 16K run of make run: built as the 1K builds are, with line coverage.
-DEFINES_rows16k_cov := $(DEFINES_rows16k)
 BUILD_em_params_search16 := search16
 BUILD_em_params_search256 := search256
-BUILD_em_params_rows16k := rows16k_cov
+BUILD_em_params_rows16k := rows16k
 BUILD_em_collide_chain4 := search256
 # Full-size targets (`make perf`, outside make test), 16K rows at SLOT_RATIO 64: the
 # synthetic table, five rehashes, insert times and the first TABLE_FULL (em_perf, some 25M
 # cycles); the 54K-entry load one command at a time (em_load_targets, em_params_16k).
-PERF_TESTS ?= em_perf em_load_targets em_params_16k
+PERF_TESTS ?= em_perf em_load_targets em_params_16k em_params_rows16k
 BUILD_em_perf := rows16k
 BUILD_em_load_targets := rows16k
 BUILD_em_params_16k := rows16k

@@ -172,7 +172,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets_1k` |
 | fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets_1k`, `em_table_full` |
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
-| block runs passing (33 at 1K rows, `em_params_rows16k` at 16K) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
+| block runs passing (33 at 1K rows, and `em_params_rows16k` at 16K, since moved to `make -C dv/em perf`) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
 | line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.1% / 97.2%; 106 of 111, 5 known misses | ≥ 90%; all | `make coverage` (cee3425) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
