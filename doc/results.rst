@@ -197,7 +197,25 @@ the repair (``a_acl_claim_ecc``) lies past the 20-cycle bound; the cover task re
 CI time
 ~~~~~~~
 
-Limits: 30 minutes on eight cores, 100 minutes held to two. Held to two cores (``taskset -c 0,1
+Limits: 30 minutes on eight cores, 100 minutes held to two (CI's own limit is 120 minutes).
+
+Both blocks, held to two cores (``taskset -c 0,1`` on ``.ci/run`` with an empty environment,
+clean clone of commit e82829c; the other six cores ran layout, synthesis and simulations at load
+15 to 25): 7,928 s (132 minutes), over both limits. The test step took 7,914 s wall and 14,099
+CPU s; of these the 40 mutants 2,602 CPU s (m39, m31-m33, m11, m12 and m14 at 150 to 270 s
+each, nearly all of it their builds; the others 10 to 60 s from ccache); coverage 14 s; 7.7
+GB in ``build/`` at the end; the largest job 3.5 GB resident (the ``em_upd`` unit builds and
+their mutants). Per-job records of the first 64 jobs, the builds among them, were overwritten
+during the run by a second make started in the same tree, and five unit runs (``acl_pipe``
+rpb8 and rpb4, ``em_upd`` rows1k and small, ``slot_gen``) were reported failed with only their
+command line in the log; the step totals are GNU time's for the whole step. Changes since, by
+their CPU seconds: ``ilx_top``'s four parameter builds are two (``vrf4k`` with 4 rules per
+bucket and full-size ACL memories, ``node16k`` also for ``route_map_ecc``), about 1,300 less;
+``em_params_rows16k`` moved to ``make -C dv/em perf`` with its 430 CPU s build; the runs and
+proofs added since, about 300 more. That leaves some 12,700 CPU s, about 119 minutes at the
+same 1.78 cores' worth: still over the 100-minute limit.
+
+``ilx_top`` alone, held to two cores (``taskset -c 0,1
 bash .ci/run``, clean clone of commit e561a34, the other six cores running two layout runs and
 other builds at load 16 to 23): 5,002 s (83 minutes), passed; the test step 4,976 s wall and
 9,410 CPU s (five top-level builds 3,247, fifteen unit builds 864, 85 top-level runs 2,622, unit
