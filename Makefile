@@ -167,57 +167,104 @@ synth:
 	done
 endif
 
-# --- gls: the reduced netlist in Icarus, a top-level smoke test and from X through reset --
+# --- gls: each block's reduced netlist in Icarus, a top-level smoke test and from X through reset --
+# ilx_top at REDUCED_PARAMS in $(GLS_DIR), ilx_em_top at EM_REDUCED_PARAMS in $(GLS_EM_DIR).
 GLS_DIR ?= $(BUILD)/gls
+GLS_EM_DIR ?= $(BUILD)/gls_em
 GLS_NETLIST := $(GLS_DIR)/synth/$(TOP).v
+GLS_EM_NETLIST := $(GLS_EM_DIR)/synth/$(EM_TOP).v
 CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
 IVERILOG ?= iverilog
 VVP ?= vvp
 GLS_DEFINES := $(addprefix ILX_,$(REDUCED_PARAMS))
+GLS_EM_DEFINES := $(addprefix ILX_,$(EM_REDUCED_PARAMS))
 GLS_MODELS := $(filter-out dv/models/ilx_sram_fault_pkg.sv,$(MODELS))  # no bit flips in Icarus
 GLS_CELLS := $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
-# One testbench on the netlist in Icarus (about 20 minutes and 6 GB to compile, so each
-# build is kept): run log and pass line; the rc file holds 0 on a pass.
-gls_icarus = rm -f $(GLS_DIR)/$(1).log; { $(MAKE) --no-print-directory $(GLS_DIR)/$(1).vvp && \
-	       $(VVP) -n $(GLS_DIR)/$(1).vvp > $(GLS_DIR)/$(1).log 2>&1 && \
-	       grep -q "^TEST gls_$(1) PASSED" $(GLS_DIR)/$(1).log; }; echo $$? > $(GLS_DIR)/$(1).rc; \
-	     grep -hE "^(INFO|ERROR|TEST)" $(GLS_DIR)/$(1).log 2>/dev/null | head -40
-.PHONY: gls gls_rtl
-# Both checks run; either failing fails the target.
-gls: $(GLS_NETLIST)
+EM_RTL := $(filter %.sv,$(shell sed 's|//.*||' $(EM_RTL_F)))
+# One testbench on a netlist in Icarus (ilx_top's takes about 20 minutes and 6 GB to compile,
+# so each build is kept): $(1) directory, $(2) check, $(3) its pass line's name. Run log and
+# pass line; the rc file holds 0 on a pass.
+gls_icarus = rm -f $(1)/$(2).log; { $(MAKE) --no-print-directory $(1)/$(2).vvp && \
+	       $(VVP) -n $(1)/$(2).vvp > $(1)/$(2).log 2>&1 && \
+	       grep -q "^TEST $(3) PASSED" $(1)/$(2).log; }; echo $$? > $(1)/$(2).rc; \
+	     grep -hE "^(INFO|ERROR|TEST)" $(1)/$(2).log 2>/dev/null | head -40
+gls_rc = $$(cat $(1)/$(2).rc 2>/dev/null || echo missing)
+.PHONY: gls gls_top gls_em gls_rtl gls_rtl_top gls_rtl_em
+# Both blocks and both checks of each run; any of the four failing fails the target.
+gls: gls_top gls_em
+	@echo "gls: ilx_top smoke test rc $(call gls_rc,$(GLS_DIR),smoke), X check rc $(call gls_rc,$(GLS_DIR),xcheck)"
+	@echo "gls: ilx_em_top smoke test rc $(call gls_rc,$(GLS_EM_DIR),smoke), X check rc $(call gls_rc,$(GLS_EM_DIR),xcheck)"
+	@for rc in $(GLS_DIR)/smoke.rc $(GLS_DIR)/xcheck.rc $(GLS_EM_DIR)/smoke.rc $(GLS_EM_DIR)/xcheck.rc; do \
+	  [ "$$(cat $$rc 2>/dev/null)" = 0 ] || exit 1; \
+	done
+
+# Each block's checks record their rc and leave the verdict to `gls`, so that one block's
+# failure (its synthesis included) does not stop the other's run.
+gls_top:
 	@mkdir -p $(GLS_DIR)
-	@echo "gls smoke test on the netlist in Icarus (log $(GLS_DIR)/smoke.log)"
-	@start=$$(date +%s); $(call gls_icarus,smoke); \
-	  echo "gls smoke test: $$(( $$(date +%s) - start )) s wall"
-	@echo "gls X check in Icarus (log $(GLS_DIR)/xcheck.log)"
-	@$(call gls_icarus,xcheck)
-	@echo "gls: smoke test rc $$(cat $(GLS_DIR)/smoke.rc), X check rc $$(cat $(GLS_DIR)/xcheck.rc)"
-	@[ "$$(cat $(GLS_DIR)/smoke.rc)" = 0 ] && [ "$$(cat $(GLS_DIR)/xcheck.rc)" = 0 ]
+	@rm -f $(GLS_DIR)/smoke.rc $(GLS_DIR)/xcheck.rc
+	@echo "gls ilx_top smoke test on the netlist in Icarus (log $(GLS_DIR)/smoke.log)"
+	@start=$$(date +%s); $(call gls_icarus,$(GLS_DIR),smoke,gls_smoke); \
+	  echo "gls ilx_top smoke test: $$(( $$(date +%s) - start )) s wall"
+	@echo "gls ilx_top X check in Icarus (log $(GLS_DIR)/xcheck.log)"
+	@start=$$(date +%s); $(call gls_icarus,$(GLS_DIR),xcheck,gls_xcheck); \
+	  echo "gls ilx_top X check: $$(( $$(date +%s) - start )) s wall"
+
+gls_em:
+	@mkdir -p $(GLS_EM_DIR)
+	@rm -f $(GLS_EM_DIR)/smoke.rc $(GLS_EM_DIR)/xcheck.rc
+	@echo "gls ilx_em_top smoke test on the netlist in Icarus (log $(GLS_EM_DIR)/smoke.log)"
+	@start=$$(date +%s); $(call gls_icarus,$(GLS_EM_DIR),smoke,gls_em_smoke); \
+	  echo "gls ilx_em_top smoke test: $$(( $$(date +%s) - start )) s wall"
+	@echo "gls ilx_em_top X check in Icarus (log $(GLS_EM_DIR)/xcheck.log)"
+	@start=$$(date +%s); $(call gls_icarus,$(GLS_EM_DIR),xcheck,gls_em_xcheck); \
+	  echo "gls ilx_em_top X check: $$(( $$(date +%s) - start )) s wall"
+
+# $(1) testbench, $(2) netlist, $(3) defines, $(4) build log.
+gls_compile = $(IVERILOG) -g2012 -DILX_GLS -DILX_SRAM_NO_FLIP $(addprefix -D,$(3)) -o $@.tmp \
+	  $(1) $(2) $(GLS_CELLS) $(GLS_MODELS) > $(4) 2>&1 || \
+	  { grep -v "sorry: ifnone" $(4) | tail -10; rm -f $@.tmp; exit 1; }; mv $@.tmp $@
 
 $(GLS_DIR)/%.vvp: dv/gls/ilx_gls_%_tb.sv $(GLS_NETLIST) $(GLS_MODELS)
-	@echo "gls build $* (log $(GLS_DIR)/$*_build.log)"
-	@$(IVERILOG) -g2012 -DILX_GLS -DILX_SRAM_NO_FLIP $(addprefix -D,$(GLS_DEFINES)) -o $@.tmp \
-	  $< $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MODELS) > $(GLS_DIR)/$*_build.log 2>&1 || \
-	  { grep -v "sorry: ifnone" $(GLS_DIR)/$*_build.log | tail -10; rm -f $@.tmp; exit 1; }
-	@mv $@.tmp $@
+	@echo "gls build ilx_top $* (log $(GLS_DIR)/$*_build.log)"
+	@$(call gls_compile,$<,$(GLS_NETLIST),$(GLS_DEFINES),$(GLS_DIR)/$*_build.log)
 
-# The same smoke test on the RTL at the reduced sizes (Verilator), to debug the test itself.
-gls_rtl:
-	@mkdir -p $(GLS_DIR)/rtl
-	@echo "gls smoke test on the RTL in Verilator (log $(GLS_DIR)/rtl/smoke.log)"
-	+@$(VERILATOR) --binary --timing --assert --timescale 1ps/1ps --top-module ilx_gls_smoke_tb \
+$(GLS_EM_DIR)/%.vvp: dv/gls/ilx_em_gls_%_tb.sv $(GLS_EM_NETLIST) $(GLS_MODELS)
+	@echo "gls build ilx_em_top $* (log $(GLS_EM_DIR)/$*_build.log)"
+	@$(call gls_compile,$<,$(GLS_EM_NETLIST),$(GLS_EM_DEFINES),$(GLS_EM_DIR)/$*_build.log)
+
+# The same smoke tests on the RTL at the reduced sizes (Verilator, random initial state), to
+# debug the tests themselves: $(1) directory, $(2) top module, $(3) defines, $(4) sources,
+# $(5) pass line's name.
+gls_verilator = mkdir -p $(1); \
+	  $(VERILATOR) --binary --timing --assert --timescale 1ps/1ps --top-module $(2) \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_FAST=-O1 \
-	  $(addprefix +define+,$(GLS_DEFINES)) --Mdir $(GLS_DIR)/rtl/obj -o ../Vsmoke \
-	  $(RTL) $(MODELS) dv/gls/ilx_gls_smoke_tb.sv > $(GLS_DIR)/rtl/build.log 2>&1 || \
-	  { tail -30 $(GLS_DIR)/rtl/build.log; exit 1; }
-	@$(GLS_DIR)/rtl/Vsmoke +verilator+rand+reset+2 > $(GLS_DIR)/rtl/smoke.log 2>&1; \
-	  grep -hE "^(INFO|ERROR|TEST)" $(GLS_DIR)/rtl/smoke.log | head -40; \
-	  grep -q "^TEST gls_smoke PASSED" $(GLS_DIR)/rtl/smoke.log
+	  $(addprefix +define+,$(3)) --Mdir $(1)/obj -o ../Vsmoke \
+	  $(4) > $(1)/build.log 2>&1 || { tail -30 $(1)/build.log; exit 1; }; \
+	  $(1)/Vsmoke +verilator+rand+reset+2 > $(1)/smoke.log 2>&1; \
+	  grep -hE "^(INFO|ERROR|TEST)" $(1)/smoke.log | head -40; \
+	  grep -q "^TEST $(5) PASSED" $(1)/smoke.log
+
+gls_rtl: gls_rtl_top gls_rtl_em
+
+gls_rtl_top:
+	@echo "gls ilx_top smoke test on the RTL in Verilator (log $(GLS_DIR)/rtl/smoke.log)"
+	+@$(call gls_verilator,$(GLS_DIR)/rtl,ilx_gls_smoke_tb,$(GLS_DEFINES),\
+	  $(RTL) $(MODELS) dv/gls/ilx_gls_smoke_tb.sv,gls_smoke)
+
+gls_rtl_em:
+	@echo "gls ilx_em_top smoke test on the RTL in Verilator (log $(GLS_EM_DIR)/rtl/smoke.log)"
+	+@$(call gls_verilator,$(GLS_EM_DIR)/rtl,ilx_em_gls_smoke_tb,$(GLS_EM_DEFINES),\
+	  $(EM_RTL) $(MODELS) dv/gls/ilx_em_gls_smoke_tb.sv,gls_em_smoke)
 
 $(GLS_NETLIST):
 	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP) SYNTH_PARAMS="$(REDUCED_PARAMS)" \
 	  SYNTH_DIR=$(GLS_DIR)/synth
+
+$(GLS_EM_NETLIST):
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(EM_TOP) SYNTH_PARAMS="$(EM_REDUCED_PARAMS)" \
+	  SYNTH_DIR=$(GLS_EM_DIR)/synth
 
 # --- pnr: the stock OpenROAD flow, unit by unit at the reduced sizes (syn/config.mk) --
 FLOW_HOME ?= /opt/orfs/flow
