@@ -196,10 +196,15 @@ module ilx_em_gls_xcheck_tb;
     end
     repeat (AFTER_INIT) @(posedge clk);
     $display("INFO  control outputs checked on %0d cycles", checks);
-    for (int i = CONTROL_OUTPUTS - 1; i >= 0; i--)
-    $display(
-        "INFO  %s: %0d cycles unknown, first at cycle %0d", output_name(i), x_cycles[i], x_first[i]
-    );
+    for (int i = CONTROL_OUTPUTS - 1; i >= 0; i--) begin
+      string name;
+      name = output_name(i);
+      if (x_cycles[i] == 0) $display("INFO  %s: never unknown", name);
+      else
+        $display(
+            "INFO  %s: %0d cycles unknown, the first at cycle %0d", name, x_cycles[i], x_first[i]
+        );
+    end
     if (errors == 0) $display("TEST gls_em_xcheck PASSED");
     else $display("TEST gls_em_xcheck FAILED (%0d errors)", errors);
     $finish;
