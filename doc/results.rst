@@ -596,6 +596,40 @@ rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
 The hash unit alone, synthesized at 16K rows, is in the Exact-match block microarchitecture
 (Hash unit).
 
+Gate level
+~~~~~~~~~~
+
+``make gls`` (its ``gls_em`` half), commit b499dd7 (the block's RTL as on e82829c), on a machine shared with other builds and
+layout runs: the reduced netlist (EM_REDUCED_PARAMS of ``syn/reduced.mk``: EM_ROWS 1K,
+EM_SEARCH 64) in Icarus with zero-delay ASAP7 cell models and the SRAM macro models without bit
+flips; both checks pass. Synthesis and OpenROAD timing, the first step, took 37 minutes wall
+(2,195 s): 171,367 cells and 34 macros (20 ``fakeram7_256x256`` for the ways, 12
+``fakeregfile_32x46`` and 2 ``fakeregfile_64x64`` for the FIFOs and ECC logs). Before
+placement, as mapped, setup WC -6,384.6 ps from unbuffered high-fanout nets; after buffering and
+hold repair setup WC +837.5 ps, BC +1,473.8 ps, hold WC +54.7 ps, BC +0.8 ps
+(``build/gls_em/synth/report.txt``). Each check's Icarus build takes under two minutes; builds
+and runs together peak at 1.9 GB.
+
+* ``dv/gls/ilx_em_gls_smoke_tb.sv``, driving only the block's ports: reset and init; seven
+  EM_INSERTs, each completion checked whole (status, tag, epoch, way and row, changed): keys A,
+  B and C of the interface's hash vectors (IPv4, IPv6, label) to way 0 at their stated rows, an
+  IPv4 key D whose way-0 row is A's to way 1 (row 461 by the interface's vector script), A with
+  its ignored value bits set and a new payload (REPLACED, changed), C with the same payload
+  (REPLACED, no change), kind 3 (BAD_COMMAND); 12 lookups with stated results (a hit and misses
+  of each kind, ignored value bits, another table, bad_kind), the first at latency 7; an
+  EM_DELETE (OK) and its repeat (NOT_FOUND), an EM_READ_ROW of D's row; 5 lookups under result
+  backpressure; EPOCH, STATUS, ENTRIES and the key, result, hit, lookup-error, command and
+  completion counters read back. Passes: init done 1,027 cycles after reset release, the test
+  ends at cycle 1,168; 294 s wall for the run, its build kept from the first run (399 s
+with it). The RTL run (``make gls_rtl``, Verilator,
+  random initial state) gives the same cycle counts.
+* ``dv/gls/ilx_em_gls_xcheck_tb.sv``: started from X with reset asserted and released, every
+  control output (key_ready, result_valid, cmd_tready, cpl_tvalid, pready, pslverr, irq) stays
+  known over the 1,237 cycles checked through init and 200 idle cycles after it, and STATUS reads
+  0x9. 416 s wall with its build.
+
+Not run at gate level: the full-size netlist, the block's class testbench, timing after layout.
+
 Mutants
 ~~~~~~~
 

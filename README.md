@@ -116,8 +116,8 @@ make coverage                    # lines, branches (fails under 90%), cover poin
 make -j$(nproc) mutants          # one-line RTL faults, each on a copy, behind its unmutated test
 make synth                       # full-size synthesis and OpenROAD timing at WC and BC
 make pnr                         # stock OpenROAD flow, unit by unit, reduced sizes (not in CI)
-make gls                         # reduced netlist in Icarus: smoke test, X check (not in CI)
-make gls_rtl                     # the same smoke test on the RTL
+make gls                         # both blocks' reduced netlists in Icarus: smoke test, X check (not in CI)
+make gls_rtl                     # the same smoke tests on the RTL
 make -C dv perf                  # ilx_top full-size table load and churn (long; not in CI)
 make -C dv/em run                # ilx_em_top block tests, "N passed, M failed"
 make -C dv/em perf               # ilx_em_top at 16K rows (em_perf, em_load_targets, em_params_16k; long)
@@ -174,6 +174,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
 | block runs passing | 26 of 27 | all | `make -C dv/em run` (3940c18) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
+| reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b499dd7) |
 
 ## Known issues
 
@@ -257,8 +258,13 @@ A line and a reason each.
 - **m31–m40 have no `make mutants` run yet**: each was run by hand with
   `dv/mutants/run_mutant.sh` (10 of 10 killed; Ilex-LPM results, Mutants); the `em_upd` ones
   use the `rows1k` build, whose unmutated run passes.
-- **No make synth, make pnr or make gls of the block**: only the hash unit has been
-  synthesized alone; the Makefile's targets take `ilx_top`.
+- **No full-size make synth or make pnr result of the block**: the whole block has been
+  synthesized only at EM_REDUCED_PARAMS, as the first step of `make gls` (before placement:
+  setup WC +837.5 ps, hold BC +0.8 ps after buffering and hold repair); the hash unit alone at
+  16K rows.
+- **The block's gate-level test is a directed smoke test** (zero-delay cells): no lookup runs
+  during a command, and no insert searches or moves; flush, rehash, row clear and ECC cases
+  are not run on the netlist.
 - **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
   `em_load_targets`, `em_params_16k`) has no result; the 1K `em_params_*` runs (EM_SEARCH 16
   and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass.
