@@ -599,14 +599,14 @@ The hash unit alone, synthesized at 16K rows, is in the Exact-match block microa
 Gate level
 ~~~~~~~~~~
 
-``make gls`` (its ``gls_em`` half), commit b499dd7 (the block's RTL as on e82829c), on a machine shared with other builds and
-layout runs: the reduced netlist (EM_REDUCED_PARAMS of ``syn/reduced.mk``: EM_ROWS 1K,
-EM_SEARCH 64) in Icarus with zero-delay ASAP7 cell models and the SRAM macro models without bit
-flips; both checks pass. Synthesis and OpenROAD timing, the first step, took 37 minutes wall
-(2,195 s): 171,367 cells and 34 macros (20 ``fakeram7_256x256`` for the ways, 12
-``fakeregfile_32x46`` and 2 ``fakeregfile_64x64`` for the FIFOs and ECC logs). Before
-placement, as mapped, setup WC -6,384.6 ps from unbuffered high-fanout nets; after buffering and
-hold repair setup WC +837.5 ps, BC +1,473.8 ps, hold WC +54.7 ps, BC +0.8 ps
+``make gls`` (its ``gls_em`` half), commit b499dd7 (the block's RTL as on e82829c), on a machine
+shared with other builds and layout runs: the reduced netlist (EM_REDUCED_PARAMS of
+``syn/reduced.mk``: EM_ROWS 1K, EM_SEARCH 64) in Icarus with zero-delay ASAP7 cell models and
+the SRAM macro models without bit flips; both checks pass. Synthesis and OpenROAD timing, the
+first step, took 37 minutes wall (2,195 s): 171,367 cells and 34 macros (20 ``fakeram7_256x256``
+for the ways, 12 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64`` for the FIFOs and ECC logs).
+Before placement, as mapped, setup WC -6,384.6 ps from unbuffered high-fanout nets; after
+buffering and hold repair setup WC +837.5 ps, BC +1,473.8 ps, hold WC +54.7 ps, BC +0.8 ps
 (``build/gls_em/synth/report.txt``). Each check's Icarus build takes under two minutes; builds
 and runs together peak at 1.9 GB.
 
