@@ -536,6 +536,16 @@ The suite's class testbench (``route_smoke`` with its reference model and random
 not fit on the netlist: its Verilator build with the ASAP7 cell models needed over 7 GB and had
 not finished Verilating after 21 minutes.
 
+``make gls`` was run again on commit 99c6d5f, where it takes both blocks one after the other (44
+minutes wall with ilx_top's netlist already built, 7.1 GB peak while Icarus compiled it): all
+four checks pass. ilx_top's netlist, synthesized afresh from the RTL of that commit (26 of its
+synthesized files differ from 85519e1's, 18 of them shared units in ``rtl/common``; 622,934
+cells, 110 macros; setup WC +800.0 ps, hold BC +0.5 ps after buffering and hold repair; 114
+minutes for synthesis and timing on the loaded machine, the Icarus build started once the
+netlist was written), passes both checks with the same cycle counts as before; its smoke test
+took 27 minutes to compile and run, its X check 12. ilx_em_top's are in its Gate level section
+below.
+
 ilx_em_top
 ----------
 
@@ -627,6 +637,9 @@ with it). The RTL run (``make gls_rtl``, Verilator,
   control output (key_ready, result_valid, cmd_tready, cpl_tvalid, pready, pslverr, irq) stays
   known over the 1,237 cycles checked through init and 200 idle cycles after it, and STATUS reads
   0x9. 416 s wall with its build.
+
+In ``make gls`` on commit 99c6d5f (both blocks, above) the two checks pass again, with their
+builds kept: 141 s and 147 s wall.
 
 Not run at gate level: the full-size netlist, the block's class testbench, timing after layout.
 

@@ -160,7 +160,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | proofs | 11 of 11 | all | `make formal` (e561a34) |
 | full-size setup WC / BC, hold WC / BC, before placement | +727.5 / +1,442.6 ps, +54.4 / +0.5 ps | ≥ 0 | `make synth` (13fd9b5) |
 | units routed clean with timing met, reduced sizes | 14 of 18 | 18 | `make pnr` |
-| reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (85519e1) |
+| reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (85519e1, 99c6d5f) |
 
 `ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; `make -C dv/em run`):
 
@@ -174,7 +174,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
 | block runs passing | 26 of 27 | all | `make -C dv/em run` (3940c18) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
-| reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b499dd7) |
+| reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b499dd7, 99c6d5f) |
 
 ## Known issues
 
