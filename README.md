@@ -116,8 +116,8 @@ make coverage                    # each block's lines, branches (fails under 90%
 make -j$(nproc) mutants          # one-line RTL faults, each on a copy, behind its unmutated test
 make synth                       # full-size synthesis and OpenROAD timing at WC and BC
 make pnr                         # stock OpenROAD flow, unit by unit, reduced sizes (not in CI)
-make gls                         # reduced netlist in Icarus: smoke test, X check (not in CI)
-make gls_rtl                     # the same smoke test on the RTL
+make gls                         # both blocks' reduced netlists in Icarus: smoke test, X check (not in CI)
+make gls_rtl                     # the same smoke tests on the RTL
 make -C dv perf                  # ilx_top full-size table load and churn (long; not in CI)
 make -C dv/em run                # ilx_em_top block tests, "N passed, M failed"
 make -C dv/em perf               # ilx_em_top at 16K rows (em_perf, em_load_targets, em_params_16k; long)
@@ -160,7 +160,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | proofs | 11 of 11 | all | `make formal` (e561a34) |
 | full-size setup WC / BC, hold WC / BC, before placement | +727.5 / +1,442.6 ps, +54.4 / +0.5 ps | ≥ 0 | `make synth` (13fd9b5) |
 | units routed clean with timing met, reduced sizes | 14 of 18 | 18 | `make pnr` |
-| reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (85519e1) |
+| reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (85519e1, 99c6d5f) |
 
 `ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; `make -C dv/em run`):
 
@@ -176,6 +176,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
 | line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.1% / 97.2%; 106 of 111, 5 known misses | ≥ 90%; all | `make coverage` (cee3425) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
+| reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b499dd7, 99c6d5f) |
 
 `ilx_em_top` full size (build `rows16k`: EM_ROWS 16K, EM_SEARCH 128, SLOT_RATIO 64; saturating
 keys, output ready; `make -C dv/em perf` on commit e82829c, the block's RTL and testbench as
@@ -294,9 +295,11 @@ A line and a reason each.
 - **The proofs take a hash model, not `ilx_em_hash`**: the reset seeds' rows without the
   55-cycle seed expansion, any fixed rows for a loaded seed; the expansion itself is shown by
   the `em_hash` unit test only.
-- **No layout and no gate-level run of the block**: `make synth` of the full-size block meets
-  setup and hold before placement (Ilex-LPM results, Exact-match synthesis); `make pnr` lists
-  its units (`EM_PNR_UNITS`) but none has a run, and `make gls` takes `ilx_top` only.
+- **No layout of the block**: `make pnr` lists its units (`EM_PNR_UNITS`) but none has a
+  passing run.
+- **The block's gate-level test is a directed smoke test** (zero-delay cells): no lookup runs
+  during a command, and no insert searches or moves; flush, rehash, row clear and ECC cases
+  are not run on the netlist.
 - **The joint test is not in CI**: `make -C dv/em/joint run` (about 900 CPU s to build)
   passes by hand (63 of 64 with the slot phase joined, 62 with the block's own counter; Ilex-LPM
   results, Joint test); `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
