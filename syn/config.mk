@@ -95,5 +95,12 @@ export ILX_CTS_HOLD_MARGIN = $(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT))
 export POST_CTS_TCL = $(ILX_SYN_DIR)pnr_post_cts_hold.tcl
 endif
 
+# The ECC log's write pointer into its register file's waddr_in missed hold at BC by 4.9 ps in
+# two runs (routing makes the macro clock later); the flow's hold repairs keep 20 ps in hand.
+ILX_HOLD_SLACK_MARGIN_ilx_regs_ecc_log = 20
+ifneq ($(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT)),)
+export HOLD_SLACK_MARGIN = $(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT))
+endif
+
 # Per-corner slack, unrouted nets and cell figures for make pnr, after the final report.
 export POST_FINAL_REPORT_TCL = $(ILX_SYN_DIR)pnr_report.tcl
