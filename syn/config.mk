@@ -56,7 +56,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(ILX_MACRO_PLACE_HALO_$(ILX_UNIT)),2 2)
+# The exact-match pipe's 20 way macros sit in rows 4 um apart at a 2 um halo, which leaves
+# M2 rail channels too narrow for the power grid to connect (PDN-0179).
+ILX_MACRO_PLACE_HALO_ilx_em_pipe = 5 5
+# The hash unit's five matrices are flops by design (every row hashed in one cycle); Yosys
+# infers their row writes as a 6,816-bit memory, past the flow's 4,096-bit check.
+ifeq ($(ILX_UNIT),ilx_em_hash)
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif
 export PLACE_DENSITY = 0.60
 # Narrow units are pin-bound: the die edge needs about two pin slots (0.1 um) per port bit.
 # The detailed router's memory grows with the die's area (about 14 GB for ilx_regs at 20%),
