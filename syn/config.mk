@@ -82,10 +82,11 @@ ILX_CORE_UTILIZATION_ilx_lpm_upd_ctrl = 18
 ILX_CORE_UTILIZATION_ilx_lpm_upd_node_copy = 15
 ILX_CORE_UTILIZATION_ilx_lpm_upd_result_copy = 15
 ILX_CORE_UTILIZATION_ilx_alloc_dfl = 15
-# Exact-match sub-units: the search has 3,260 port bits; the control about as many (five way
-# ports, the probe words and the command and completion), estimated, not yet run.
+# Exact-match sub-units: the search has 3,260 port bits (4,307 um^2 after synthesis), the
+# control 5,090 (3,081 um^2), which at 20% leaves about 5,200 slots, so it takes 18% (5,450),
+# as ilx_lpm_upd_ctrl does.
 ILX_CORE_UTILIZATION_ilx_em_upd_search = 20
-ILX_CORE_UTILIZATION_ilx_em_upd_ctrl = 20
+ILX_CORE_UTILIZATION_ilx_em_upd_ctrl = 18
 # The result bank's 2048-word macros are 166.6 um tall, past the side of a 40% core.
 ILX_CORE_UTILIZATION_ilx_lpm_result_stage = 30
 ILX_CORE_UTILIZATION_ilx_result_stage_fifo = 30
