@@ -232,12 +232,12 @@ PNR_UNITS ?= ilx_key ilx_commit ilx_regs_ecc_log ilx_regs_framer ilx_regs_apb \
              ilx_regs_counters ilx_regs_cpl_merge ilx_acl_cut_stage ilx_acl_bucket ilx_lpm_vrf_stage \
              ilx_lpm_node_stage ilx_lpm_result_stage ilx_result_stage_fifo ilx_lpm_upd_ctrl \
              ilx_lpm_upd_node_copy ilx_lpm_upd_result_copy ilx_alloc_pool ilx_alloc_dfl
-# Exact-match units at EM_REDUCED_PARAMS (syn/reduced.mk), cells from make synth: ilx_em_pipe
-# (23,442 and 20 macros), ilx_em_hash at 64 rows (36,878), ilx_em_regs. ilx_em_upd (45,489
-# even at EM_SEARCH 16) goes by its sub-units: the search with the move sequencer (34,857)
-# and the control (ilx_em_upd_ctrl: drain and flush scans, way ports, probe compare; not yet
-# synthesized alone).
-EM_PNR_UNITS ?= ilx_em_hash ilx_em_pipe ilx_em_upd_search ilx_em_upd_ctrl ilx_em_regs
+# Exact-match units at EM_REDUCED_PARAMS (syn/reduced.mk), cells from the flow's synthesis:
+# ilx_em_upd_ctrl 21,963 (drain and flush scans, way ports, probe compare), ilx_em_regs 22,269
+# and 14 macros, ilx_em_pipe 27,237 and 20 macros, ilx_em_upd_search 33,733 (with the move
+# sequencer), ilx_em_hash at 64 rows 37,260. ilx_em_upd (45,489 even at EM_SEARCH 16) goes by
+# its two sub-units.
+EM_PNR_UNITS ?= ilx_em_upd_ctrl ilx_em_regs ilx_em_pipe ilx_em_upd_search ilx_em_hash
 ALL_PNR_UNITS = $(PNR_UNITS) $(EM_PNR_UNITS)
 PNR_DIR ?= $(BUILD)/pnr
 NUM_CORES ?= $(shell nproc)
