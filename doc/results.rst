@@ -425,8 +425,11 @@ a 25 ps hold margin after CTS), each routed with no DRC violation, no unrouted n
 pointer flop through one inverter into its register file's ``waddr_in``, whose clock arrives
 21.6 ps later, against the macro's 50 ps hold time (``6_ilx_worst_hold_BC.rpt``). The margin
 changed nothing (after CTS no endpoint was within it; routing made the macro's clock later), so
-the config no longer sets it. Next: hold repair after global route with a margin, or the write
-address from a flop beside the macro.
+the config no longer sets it. A third run with a 20 ps margin on the flow's own hold repairs
+(``HOLD_SLACK_MARGIN``, ``syn/config.mk``) met hold after global route (+19.88 ps at BC) and was
+killed by the out-of-memory killer in detailed routing (iteration 0 at 40%, 1,212 violations)
+while other jobs ran; the config keeps that margin for the unit, which has not been run again.
+Next: that run to its end, or the write address from a flop beside the macro.
 
 ``ilx_acl_bucket``, three runs on the release's RTL (b512e5a, bba2a06, d5b1ea9). The first left
 989 write-data endpoints up to 67 ps short of hold at BC after global route and was stopped
@@ -595,6 +598,46 @@ rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
 
 The hash unit alone, synthesized at 16K rows, is in the Exact-match block microarchitecture
 (Hash unit).
+
+Layout
+~~~~~~
+
+``make pnr`` takes the block unit by unit (``EM_PNR_UNITS`` in the Makefile) from the same
+``syn/config.mk`` and ``syn/constraints.sdc`` as ``ilx_top``'s units: 400 MHz, 500 ps delays on
+every port, WC and BC corners, at ``EM_REDUCED_PARAMS`` (``syn/reduced.mk``: EM_ROWS 1K,
+EM_SEARCH 64; the hash unit at 64 rows). No unit is past 40,000 cells at these sizes, so none
+needed a smaller size. Cells after the flow's synthesis (its ``synth`` goal alone, commit
+e82829c, the hash unit after 6efdc9e; ``synth_stat.txt``):
+
+========================  ======  ======  =========  =========  ===========
+unit                      cells   macros  area µm²   port bits  utilization
+========================  ======  ======  =========  =========  ===========
+``ilx_em_upd_ctrl``       21,963  0       3,081      5,090      18%
+``ilx_em_regs``           22,269  14      4,686      1,870      40%
+``ilx_em_pipe``           27,237  20      59,020     2,583      40%
+``ilx_em_upd_search``     33,733  0       4,307      3,260      20%
+``ilx_em_hash`` (64 rows) 37,260  0       5,286      838        40%
+========================  ======  ======  =========  =========  ===========
+
+Runs, one at a time, ``make pnr PNR_UNITS= EM_PNR_UNITS=<unit>``, on a machine shared with other
+builds (load 16 to 27 on its 6 free cores):
+
+* ``ilx_em_pipe`` (commit e82829c, 2 µm macro halo): stopped in the power grid after 21
+  minutes (``PDN-0179``, an M2 rail channel left between way macros that the macro placer put 4
+  µm apart). The pipe now takes a 5 µm halo (commit 6efdc9e); not run again.
+* ``ilx_em_regs`` (commit f44a559; the later commits change no setting of this unit): not
+  finished. 22,269 cells after synthesis, 14 macros, 5,274 µm² after CTS (43%); pins placed (1,870 of 4,648 slots), CTS hold repair 4 buffers;
+  after global route (``5_global_route.rpt``) setup WC +845.7 ps, hold BC +12.2 ps, no
+  violation for the flow's repair. Its least hold margin is the ECC log's write pointer into
+  its register file, the path that ``ilx_regs_ecc_log`` misses by 4.9 ps after routing.
+  Detailed routing ended iteration 0 with 6,072 violations (24 minutes, 9.4 GB peak) and was
+  stopped at 30% of iteration 1 (4,433 violations) for time, 2 h 4 min after the run began.
+* ``ilx_em_hash``: the flow's synthesis stopped at its inferred-memory check (the five matrices,
+  flops by design, seen as a 6,816-bit memory); the unit now passes that check with a limit of
+  8,192 bits (commit 6efdc9e) and synthesizes; no layout run.
+* ``ilx_em_upd_ctrl``, ``ilx_em_upd_search``: no layout run (time).
+
+No exact-match unit has a passing ``make pnr`` run.
 
 Mutants
 ~~~~~~~

@@ -173,6 +173,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets`, `em_table_full` |
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
 | block runs passing | 26 of 27 | all | `make -C dv/em run` (3940c18) |
+| units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 
 ## Known issues
@@ -190,8 +191,9 @@ A line and a reason each.
   and command sequences rest on the block tests, where the same checker (`ilx_em_set_chk`) runs.
 - **make pnr misses four units** (`ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit`,
   `ilx_regs_ecc_log`): after two or more runs each, the ECC log misses hold at BC by 4.9 ps on
-  its register file's write address and the others did not finish detailed routing on the
-  shared machine (Ilex-LPM results, Units without a passing run).
+  its register file's write address (a third run with a 20 ps hold margin met hold after
+  global route and was killed for memory in detailed routing) and the others did not finish
+  detailed routing on the shared machine (Ilex-LPM results, Units without a passing run).
 - **Parts of the block are not laid out**: each parent's own glue, `ilx_regs`' FIFOs and
   command queues, and all but one instance of a repeated unit, since the block goes by
   sub-units and `ilx_regs` whole outgrew the router's memory.
@@ -257,8 +259,13 @@ A line and a reason each.
 - **m31–m40 have no `make mutants` run yet**: each was run by hand with
   `dv/mutants/run_mutant.sh` (10 of 10 killed; Ilex-LPM results, Mutants); the `em_upd` ones
   use the `rows1k` build, whose unmutated run passes.
-- **No make synth, make pnr or make gls of the block**: only the hash unit has been
-  synthesized alone; the Makefile's targets take `ilx_top`.
+- **make pnr has no passing exact-match unit** (Ilex-LPM results, `ilx_em_top` Layout): the
+  pipe's one run stopped in the power grid (macros too close; the halo is now 5 um, not rerun),
+  `ilx_em_regs` met timing after global route and was stopped in detailed routing
+  for time; `ilx_em_hash`, `ilx_em_upd_search` and `ilx_em_upd_ctrl` have
+  no layout run yet (time).
+- **No make synth or make gls of the block**: the units were synthesized alone only (the hash
+  unit by `make synth`, all five by the layout flow's synthesis); the gls target takes `ilx_top`.
 - **Full-size figures not yet measured**: `make -C dv/em perf` (16K rows: `em_perf`,
   `em_load_targets`, `em_params_16k`) has no result; the 1K `em_params_*` runs (EM_SEARCH 16
   and 256 builds, SLOT_RATIO 16 and 256 as CONTROL writes, phase input) pass.
