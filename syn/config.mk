@@ -56,7 +56,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(ILX_MACRO_PLACE_HALO_$(ILX_UNIT)),2 2)
+# The exact-match pipe's 20 way macros sit in rows 4 um apart at a 2 um halo, which leaves
+# M2 rail channels too narrow for the power grid to connect (PDN-0179).
+ILX_MACRO_PLACE_HALO_ilx_em_pipe = 5 5
+# The hash unit's five matrices are flops by design (every row hashed in one cycle); Yosys
+# infers their row writes as a 6,816-bit memory, past the flow's 4,096-bit check.
+ifeq ($(ILX_UNIT),ilx_em_hash)
+export SYNTH_MEMORY_MAX_BITS = 8192
+endif
 export PLACE_DENSITY = 0.60
 # Narrow units are pin-bound: the die edge needs about two pin slots (0.1 um) per port bit.
 # The detailed router's memory grows with the die's area (about 14 GB for ilx_regs at 20%),
@@ -74,10 +82,11 @@ ILX_CORE_UTILIZATION_ilx_lpm_upd_ctrl = 18
 ILX_CORE_UTILIZATION_ilx_lpm_upd_node_copy = 15
 ILX_CORE_UTILIZATION_ilx_lpm_upd_result_copy = 15
 ILX_CORE_UTILIZATION_ilx_alloc_dfl = 15
-# Exact-match sub-units: the search has 3,260 port bits; the control about as many (five way
-# ports, the probe words and the command and completion), estimated, not yet run.
+# Exact-match sub-units: the search has 3,260 port bits (4,307 um^2 after synthesis), the
+# control 5,090 (3,081 um^2), which at 20% leaves about 5,200 slots, so it takes 18% (5,450),
+# as ilx_lpm_upd_ctrl does.
 ILX_CORE_UTILIZATION_ilx_em_upd_search = 20
-ILX_CORE_UTILIZATION_ilx_em_upd_ctrl = 20
+ILX_CORE_UTILIZATION_ilx_em_upd_ctrl = 18
 # The result bank's 2048-word macros are 166.6 um tall, past the side of a 40% core.
 ILX_CORE_UTILIZATION_ilx_lpm_result_stage = 30
 ILX_CORE_UTILIZATION_ilx_result_stage_fifo = 30
@@ -93,6 +102,13 @@ ILX_CTS_HOLD_MARGIN_ilx_acl_bucket = 60
 ifneq ($(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT)),)
 export ILX_CTS_HOLD_MARGIN = $(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT))
 export POST_CTS_TCL = $(ILX_SYN_DIR)pnr_post_cts_hold.tcl
+endif
+
+# The ECC log's write pointer into its register file's waddr_in missed hold at BC by 4.9 ps in
+# two runs (routing makes the macro clock later); the flow's hold repairs keep 20 ps in hand.
+ILX_HOLD_SLACK_MARGIN_ilx_regs_ecc_log = 20
+ifneq ($(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT)),)
+export HOLD_SLACK_MARGIN = $(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT))
 endif
 
 # Per-corner slack, unrouted nets and cell figures for make pnr, after the final report.

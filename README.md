@@ -175,6 +175,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | block runs passing (33 at 1K rows, and `em_params_rows16k` at 16K, since moved to `make -C dv/em perf`) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
 | line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.1% / 97.2%; 106 of 111, 5 known misses | ≥ 90%; all | `make coverage` (cee3425) |
+| units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b499dd7, 99c6d5f) |
 
@@ -210,8 +211,9 @@ A line and a reason each.
 
 - **make pnr misses four units** (`ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit`,
   `ilx_regs_ecc_log`): after two or more runs each, the ECC log misses hold at BC by 4.9 ps on
-  its register file's write address and the others did not finish detailed routing on the
-  shared machine (Ilex-LPM results, Units without a passing run).
+  its register file's write address (a third run with a 20 ps hold margin met hold after
+  global route and was killed for memory in detailed routing) and the others did not finish
+  detailed routing on the shared machine (Ilex-LPM results, Units without a passing run).
 - **Parts of the block are not laid out**: each parent's own glue, `ilx_regs`' FIFOs and
   command queues, and all but one instance of a repeated unit, since the block goes by
   sub-units and `ilx_regs` whole outgrew the router's memory.
@@ -295,8 +297,12 @@ A line and a reason each.
 - **The proofs take a hash model, not `ilx_em_hash`**: the reset seeds' rows without the
   55-cycle seed expansion, any fixed rows for a loaded seed; the expansion itself is shown by
   the `em_hash` unit test only.
-- **No layout of the block**: `make pnr` lists its units (`EM_PNR_UNITS`) but none has a
-  passing run.
+- **make pnr has no passing exact-match unit** (Ilex-LPM results, `ilx_em_top` Layout): the
+  pipe's one run stopped in the power grid (macros too close; the halo is now 5 um, not rerun),
+  `ilx_em_regs` met timing after global route and was stopped in detailed routing for time
+  (its least hold margin, +12.2 ps at BC, is on the ECC log's register-file write address, as
+  in `ilx_regs_ecc_log`); `ilx_em_hash`, `ilx_em_upd_search` and `ilx_em_upd_ctrl` have no
+  layout run yet.
 - **The block's gate-level test is a directed smoke test** (zero-delay cells): no lookup runs
   during a command, and no insert searches or moves; flush, rehash, row clear and ECC cases
   are not run on the netlist.
