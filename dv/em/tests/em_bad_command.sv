@@ -10,8 +10,12 @@ package em_bad_command_pkg;
     function new();
       super.new("em_bad_command");
       max_cycles = 400_000;
-      required   = '{"seed_0", "kind_3", "way_ge_5", "bad_commands_nothing_done"};
-      if (TB_EM_ROWS < 16384) required.push_back("row_ge_em_rows");
+      required   = '{"seed_0", "kind_3_insert", "kind_3_delete", "kind_3_flush", "way_ge_5_rehash",
+                     "way_ge_5_clear_row", "way_ge_5_read_row", "bad_commands_nothing_done"};
+      if (TB_EM_ROWS < 16384) begin
+        required.push_back("row_ge_em_rows_clear");
+        required.push_back("row_ge_em_rows_read");
+      end
     endfunction
 
     // A good command between the bad ones: an insert of a fresh key.
