@@ -59,10 +59,9 @@ DEFINES_small := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
                  ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
 DEFINES_full := ILX_VRF_COUNT=4096 ILX_NODE_DEPTH=16384 ILX_RESULT_DEPTH=98304 \
                 ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
-# 2K-word node banks: their allocator maps (32 x 137 bits) are macros that can flip bits.
-DEFINES_node2k := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=2048 ILX_RESULT_DEPTH=2048 \
-                  ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=8
-BUILD_route_map_ecc := node2k
+# Allocator map words that can flip bits are macros, as at 2K words and up: the node16k
+# build (dv/tests/param_suite.mk).
+BUILD_route_map_ecc := node16k
 
 # Init code (large constant tables) compiles unoptimised; the per-cycle code at -O1, and
 # at -O2 in the full build (VOPT_<build> replaces VOPT_default); the runtime library at -O2

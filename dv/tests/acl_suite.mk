@@ -12,12 +12,10 @@ EXTRA_TESTS += regs_access cmd_hostile ecc_inject ecc_log ecc_acl_map fit_layout
                ecc_acl_stage
 PERF_TESTS += fit_full
 
-# The small build carries full-size ACL memories (8 rules per bucket); the 4-rule build
-# differs only in RULES_PER_BUCKET.
-DEFINES_acl4 := ILX_VRF_COUNT=64 ILX_NODE_DEPTH=1024 ILX_RESULT_DEPTH=2048 \
-                ILX_CUT_DEPTH=4096 ILX_RULE_ROWS=1024 ILX_RULES_PER_BUCKET=4
-BUILD_acl_replace_rpb4 := acl4
-BUILD_acl_deep_cut_rpb4 := acl4
+# The small build carries full-size ACL memories (8 rules per bucket); 4 rules per bucket
+# are in the vrf4k build (dv/tests/param_suite.mk).
+BUILD_acl_replace_rpb4 := vrf4k
+BUILD_acl_deep_cut_rpb4 := vrf4k
 BUILD_fit_full := full
 # The full table load takes hours, as in route_perf.
 TIMEOUT_fit_full ?= 14400

@@ -264,8 +264,8 @@ A line and a reason each.
 
 `ilx_em_top`
 
-- **Release 1.1 not made**: the block is released once its coverage gate, proofs, layout and
-  gate-level runs below have passed.
+- **Release 1.1 not made**: the block's units have no passing layout run, and CI held to two
+  cores is over its time limit (both below).
 - **Five cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
   `joint_accept_63_64` and `both_reserved_same_cycle` (the joint test is not in make test),
   `rows_16k` (the 16K build runs only in `make -C dv/em perf`), `search_list_exhausted` (a
@@ -324,6 +324,7 @@ A line and a reason each.
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
   whether a drain's count includes the entry it was moving when an ECC stop came.
-- **CI time with both blocks not yet measured as a whole**: per job, the block's runs, unit
-  tests, proofs and mutants m31-m40 add about 4,300 CPU s to `ilx_top`'s 9,410 (Ilex-LPM
-  results, CI time).
+- **CI held to two cores is over its limit**: 132 minutes for both blocks on e82829c (Ilex-LPM
+  results, CI time), against 100 (CI's own limit is 120); the cuts since (two of `ilx_top`'s
+  parameter builds merged into the other two, the 16K exact-match run moved to `make -C dv/em
+  perf`) leave an estimated 119 minutes, not measured.
