@@ -174,7 +174,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
 | block runs passing (33 at 1K rows, and `em_params_rows16k` at 16K, since moved to `make -C dv/em perf`) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
-| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.1% / 97.2%; 106 of 111, 5 known misses | ≥ 90%; all | `make coverage` (cee3425) |
+| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 108 of 111 (`rows_16k` from the 16K run since moved to `make -C dv/em perf`) | ≥ 90%; all | `make coverage` over the block's runs of `make test` (4610171; `em_bad_command` on f15558d) |
 | units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b499dd7, 99c6d5f) |
@@ -266,13 +266,11 @@ A line and a reason each.
 
 - **Release 1.1 not made**: the block's units have no passing layout run, and CI held to two
   cores is over its time limit (both below).
-- **Five cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
+- **Four cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
   `joint_accept_63_64` and `both_reserved_same_cycle` (the joint test is not in make test),
   `rows_16k` (the 16K build runs only in `make -C dv/em perf`), `search_list_exhausted` (a
   search ends at its EM_SEARCH read budget before its list runs out unless uncorrectable rows
-  stop its expansion, and no test builds that), `drain_midpath_uncorr` (no test builds a drain
-  path of two or more re-reads with a node turned uncorrectable between its search read and its
-  re-read).
+  stop its expansion, and no test builds that).
 - **`reset_near_seed_load` is weaker than its test-plan item**: the resets fall within 40
   cycles of an empty way's scan end; none is seen to land inside the seed load.
 - **Block lines and branches not reached** by its runs (Ilex-LPM code coverage, Figures): the
