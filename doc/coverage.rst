@@ -374,7 +374,7 @@ point                                        observed                           
 ``drain_uncorr``                             REHASH ECC_ERROR of an uncorrectable row of the draining way em_ecc_drain
 ``drain_search_skip``                        REHASH as the model says, whose searches skipped an          em_ecc_drain
                                              uncorrectable row (found on copies of the model)
-``drain_midpath_uncorr``                     REHASH ECC_ERROR when a re-read of a drain's path fails      known miss
+``drain_midpath_uncorr``                     REHASH ECC_ERROR when a re-read of a drain's path fails      em_ecc_drain_path
                                              after its first copy
 ``flush_uncorr_skip``                        FLUSH ECC_ERROR with one row skipped                         em_ecc_flush
 ``result_fifo_uncorr``                       a result damaged in the result FIFO: ecc, hit 0, payload 0,  em_ecc_fifos
@@ -503,7 +503,10 @@ block's part of ``make test``: its three 1K builds and 31 runs, and the five uni
 passing) at commit cee3425, then ``make coverage`` (EM part 3 s; the target itself fails
 there, as ``ilx_top`` has no runs in that list): lines 99.1%, branches 97.2% over
 ``rtl/ilx_em.f`` (33 files, 29 with points), cover points 106 of 111 with the five known
-misses; branches per instance, printed for information, 97.9%.
+misses; branches per instance, printed for information, 97.9%. With the block's runs of
+``make test`` on commit 4610171 (and ``em_bad_command`` on f15558d): lines 99.2%, branches
+97.2%, cover points 108 of 111 (``drain_midpath_uncorr`` hit by ``em_ecc_drain_path``, and
+``rows_16k`` by a 16K run since moved to ``make -C dv/em perf``).
 
 =========================  =============  =======  ===============  =======
 file                       lines          %        branches         %
