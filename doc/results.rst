@@ -12,7 +12,10 @@ Release 1.0
 
 Release 1.0 of ``ilx_top`` is commit ac27da8: ``VERSION`` reads 1.0, and so does the VERSION
 register (0x00010000). Its synthesized RTL (``rtl/ilx.f``) is unchanged since commit 13fd9b5,
-so each step below ran on the release's RTL, on the commit named:
+so each step below ran on the release's RTL, on the commit named. After the release,
+``ilx_top``'s RTL changed for the exact-match block: the slot generator, command framing and
+command intake moved into shared units in ``rtl/common`` and ``slot_phase_o`` was added; the
+later runs of this document name their commits.
 
 +------------------------------+--------------+----------+-----------------------------------------+
 | step                         | target       | commit   | result                                  |
