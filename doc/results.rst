@@ -837,6 +837,18 @@ In ``make gls`` on commit 99c6d5f (both blocks, above) the two checks pass again
 builds kept: 141 s and 147 s wall.
 
 Not run at gate level: the full-size netlist, the block's class testbench, timing after layout.
+Synthesis and timing
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_TOP=ilx_em_top`` (the second half of plain ``make synth``) on commit a030c2a,
+whose RTL is the block's as it stands: full size (EM_ROWS 16K, EM_SEARCH 128), 400 MHz, 500 ps
+port delays, before placement (hierarchical mapping, ideal clock, no wires). 225,016 cells,
+214 macros, 702,742 µm². As mapped, setup WC -6,623.0 ps and BC -1,399.9 ps from unbuffered
+high-fanout nets; after ``repair_design`` and hold repair setup WC +873.4 ps, BC +1,474.2 ps,
+hold WC +54.7 ps, BC +0.8 ps. The worst setup path runs from the move sequencer into the update
+control; the least hold margin is the ECC log's register-file address from its own flop, as in
+``ilx_top``. 3,483 s wall, 1.5 GB peak, on the shared machine.
+
 Layout
 ~~~~~~
 

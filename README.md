@@ -177,6 +177,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 108 of 111 (`rows_16k` from the 16K run since moved to `make -C dv/em perf`) | ≥ 90%; all | `make coverage` over the block's runs of `make test` (4610171; `em_bad_command` on f15558d) |
 | units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
+| full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,016, 214; +873.4 / +1,474.2 ps, +54.7 / +0.8 ps | ≥ 0 | `make synth` (a030c2a) |
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b499dd7, 99c6d5f) |
 
 `ilx_em_top` full size (build `rows16k`: EM_ROWS 16K, EM_SEARCH 128, SLOT_RATIO 64; saturating
