@@ -218,6 +218,15 @@ bucket and full-size ACL memories, ``node16k`` also for ``route_map_ecc``), abou
 proofs added since, about 300 more. That leaves some 12,700 CPU s, about 119 minutes at the
 same 1.78 cores' worth: still over the 100-minute limit.
 
+Both blocks on eight cores (``.ci/run`` with an empty environment, clean clone of commit
+6989147, nothing else running): passed, 142 runs, 16 proofs, 40 mutants (38 killed, m05 and
+m30 waived), both coverage gates; 2,300 s (38 minutes), over the 30-minute limit. The test step
+took 2,285 s wall and 15,843 CPU s: three ``ilx_top`` builds 2,666, twenty unit builds 1,765,
+88 top-level runs 3,638 (those of ``ilx_em_top`` among them), unit runs 705, proofs 2,048,
+mutants 2,959 (CPU seconds count more with eight jobs on the machine's eight threads than with
+two); its longest chain is the ``node16k`` build (802 s) and ``param_fill_half_node16k`` (742
+s); coverage 15 s; 6.7 GB in ``build/`` at the end; the largest job 3.5 GB resident.
+
 ``ilx_top`` alone, held to two cores (``taskset -c 0,1
 bash .ci/run``, clean clone of commit e561a34, the other six cores running two layout runs and
 other builds at load 16 to 23): 5,002 s (83 minutes), passed; the test step 4,976 s wall and
@@ -919,4 +928,5 @@ m40  ``ilx_em_hash.sv:263``        datapath  ``unit:em_hash:rows1k``            
 
 m31 survived the ``em_upd`` midpath test, whose damage flipped key bits so that the re-hash
 missed as well; its last two cases now damage the payload. m38 survived ``em_smoke`` until it
-read each entry back with EM_READ_ROW. ``make mutants`` has not run m31–m40 yet.
+read each entry back with EM_READ_ROW. ``make mutants`` in CI's run of commit 6989147 on eight cores kills all ten, with ccache: 30
+to 210 s each (m31-m33, the first ``em_upd`` builds, 203 to 210 s; m39 127 s).

@@ -154,7 +154,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | full size: synthetic table loaded, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf`: `route_perf` |
 | full size: route command time on the loaded table, mean / worst | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf`: `route_perf` |
 | full size: fullest node bank / result bank after the load | 76.4% / 76.9% | ≤ 85% | `make -C dv perf`: `route_perf` |
-| unit and top-level runs passing | 100 | all | `make test` (e561a34) |
+| unit and top-level runs passing | 100 | all | `make test` (e561a34); both blocks 142 (6989147) |
 | RTL lines / branches; test-plan cover points | 99.4% / 99.1%; 107 of 107 | ≥ 90%; all | `make coverage` (e561a34) |
 | one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (e561a34) |
 | proofs | 11 of 11 | all | `make formal` (e561a34) |
@@ -176,7 +176,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
 | line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 108 of 111 (`rows_16k` from the 16K run since moved to `make -C dv/em perf`) | ≥ 90%; all | `make coverage` over the block's runs of `make test` (4610171; `em_bad_command` on f15558d) |
 | units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
-| one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `dv/mutants/run_mutant.sh`, one at a time |
+| one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (6989147) |
 | full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,016, 214; +873.4 / +1,474.2 ps, +54.7 / +0.8 ps | ≥ 0 | `make synth` (a030c2a) |
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b499dd7, 99c6d5f) |
 
@@ -265,8 +265,8 @@ A line and a reason each.
 
 `ilx_em_top`
 
-- **Release 1.1 not made**: the block's units have no passing layout run, and CI held to two
-  cores is over its time limit (both below).
+- **Release 1.1 not made**: the block's units have no passing layout run, and CI is over its
+  time limits (both below).
 - **Four cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
   `joint_accept_63_64` and `both_reserved_same_cycle` (the joint test is not in make test),
   `rows_16k` (the 16K build runs only in `make -C dv/em perf`), `search_list_exhausted` (a
@@ -323,7 +323,8 @@ A line and a reason each.
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
   whether a drain's count includes the entry it was moving when an ECC stop came.
-- **CI held to two cores is over its limit**: 132 minutes for both blocks on e82829c (Ilex-LPM
-  results, CI time), against 100 (CI's own limit is 120); the cuts since (two of `ilx_top`'s
-  parameter builds merged into the other two, the 16K exact-match run moved to `make -C dv/em
-  perf`) leave an estimated 119 minutes, not measured.
+- **CI is over its time limits**: on eight cores 38 minutes for both blocks on 6989147, against
+  30 (CPU bound: 15,843 CPU s); held to two cores 132 minutes on e82829c, against 100 (CI's
+  own limit is 120); the cuts between the two (two of `ilx_top`'s parameter builds merged into
+  the other two, the 16K exact-match run moved to `make -C dv/em perf`) leave an estimated 119
+  minutes held to two, not measured (Ilex-LPM results, CI time).
