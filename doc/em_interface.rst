@@ -212,7 +212,8 @@ INSERT OK, REPLACED; DELETE OK   row [13:0], way [16:14], moves [23:20]: where
                                  moved by the insert's path (0..7)
 INSERT, DELETE ECC_ERROR         row [13:0], way [16:14] of the uncorrectable
                                  word that stopped it
-INSERT TABLE_FULL                [8:0] rows read by the search
+INSERT TABLE_FULL                [8:0] rows read by the reference search (at
+                                 most EM_SEARCH; read-ahead is not counted)
 REHASH (any status)              [15:0] entries moved out of the way
 FLUSH (OK, ECC_ERROR)            [16:0] entries cleared, [31:17] uncorrectable
                                  rows skipped (saturating)
@@ -481,7 +482,8 @@ addr     name             access  content
                                   EM_SEARCH
 0x020    CONTROL          RW      [8:0] SLOT_RATIO (16..256, reset
                                   SLOT_RATIO_RESET), [16] PHASE_EXT (reset 0):
-                                  slot cycles from ``slot_phase_i``
+                                  slot cycles from ``slot_phase_i``; other bits
+                                  ignored, read 0
 0x024    STATUS           RO      [0] init_done, [1] busy (a command in
                                   progress), [2] flush filter active, [3]
                                   command path empty (FIFO, framer, no command
@@ -490,7 +492,8 @@ addr     name             access  content
 0x030    IRQ_STATUS       RO/W1C  [0] an ECC log not empty (live), [1]
                                   uncorrectable error seen (W1C), [2] command
                                   error: a completion with status >= 3 left
-                                  (W1C)
+                                  (W1C); set one cycle after STATUS_COUNT
+                                  counts it at its handshake (irq_o one more)
 0x034    IRQ_ENABLE       RW      [2:0], reset 0
 0x040    ECC_CORR_COUNT   RO      corrected errors, saturating
 0x044    ECC_UNCORR_COUNT RO      uncorrectable errors, saturating

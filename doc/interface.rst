@@ -73,8 +73,9 @@ bits    field         meaning
 11:4    epoch         low 8 bits of the key's entry epoch
 3       lpm_ecc       an uncorrectable word on the route path
 2       acl_ecc       an uncorrectable word on the ACL path
-1       bad_vrf       vrf >= VRF_COUNT: route_hit 0, next_hop 0
-0       bad_acl_table table never flipped valid: action 0, acl_hit 0
+1       bad_vrf       vrf >= VRF_COUNT: route_hit 0, next_hop 0, route_len 0
+0       bad_acl_table the table's current root is not valid (never flipped, or
+                      flipped to a root with valid 0): action 0, acl_hit 0
 ======= ============= ========================================================
 
 Route answer: the longest prefix in the key's (vrf, af) table that covers the
@@ -85,10 +86,11 @@ ACL answer: among the valid rules of the key's table that match, the lowest
 bucket. A rule matches when: ``af_care`` is 0 or ``af`` equals the key's;
 the top ``src_len`` bits of ``src_prefix`` equal those of the key's 64-bit
 src; the top ``dst_len`` bits of ``dst_prefix`` equal those of the 128-bit
-dst; ``sport_lo <= sport <= sport_hi`` and likewise dport; proto, dscp and
-tcp_flags are equal under their masks. No match: the table's default action,
-acl_hit 0. The tree the host compiles decides which rules a key meets (its
-bucket); the block compares exactly the rules of that bucket.
+dst (a ``src_len`` above 64 compares the whole field, as 64; a ``dst_len``
+above 128, as 128); ``sport_lo <= sport <= sport_hi`` and likewise dport;
+proto, dscp and tcp_flags are equal under their masks. No match: the table's
+default action, acl_hit 0. The tree the host compiles decides which rules a
+key meets (its bucket); the block compares exactly the rules of that bucket.
 
 Errors on lookup:
 
@@ -117,7 +119,11 @@ Timing
 * The block accepts a key in every cycle except: before init is done, when it
   has no output credit (46 results in the pipe or in the 48-entry result
   FIFO), and in one reserved cycle in every SLOT_RATIO cycles while update
-  work is pending. At the default SLOT_RATIO 64 that is at least 63 keys in
+  work is pending: a route or ACL command in its class queue, in progress (a
+  delete until its move-out is done) or with its completion not yet in the
+  completion FIFO; staged ACL writes; a flush walk, which runs after its
+  completion; a block on a deferred-free list until its release is done. At
+  the default SLOT_RATIO 64 that is at least 63 keys in
   every 64 cycles under route churn and ACL commits.
 * Slot cycles are one in every SLOT_RATIO cycles of a free-running counter
   (period exact; a new SLOT_RATIO takes effect from the next slot cycle); the
@@ -223,10 +229,12 @@ status name           when
 2      NOT_FOUND      delete of an absent route or default
 3      OUT_OF_MEMORY  insert or ACL_ALLOC that found no room; nothing changed
 4      BAD_LENGTH     IPv4 len > 32, IPv6 len > 64
-5      BAD_VRF        vrf >= VRF_COUNT
+5      BAD_VRF        vrf >= VRF_COUNT, whatever the len
 6      BAD_COMMAND    framing error, unknown opcode, ACL field out of range
                       (ACL_WRITE_RULE: bank >= RULES_PER_BUCKET, so 4..7 in
-                      the 4-rule build, or row >= RULE_ROWS; nothing written)
+                      the 4-rule build, or row >= RULE_ROWS; nothing written.
+                      ACL_FREE: pool > 6, order > 6 or a base past the pool,
+                      checked before BAD_BLOCK and ECC_ERROR)
 7      ECC_ERROR      route command that met an uncorrectable word; nothing
                       changed. ACL_FREE into a superblock whose allocator
                       map word is unreadable (nothing changes). ACL_CLAIM
@@ -300,7 +308,8 @@ only when its root flips.
   completes ECC_ERROR.
 * ACL_FLIP (table, root) makes a table live: it waits for every earlier ACL
   write to be in memory, then replaces the root; its completion carries the
-  new epoch.
+  new epoch. A valid root of kind 3, a cut root with row >= CUT_DEPTH or a
+  leaf root with row >= RULE_ROWS completes BAD_COMMAND (nothing changes).
 * ACL_REBUILD (pool, phase) and ACL_CLAIM (pool, base, order) give an ACL
   pool back the superblocks taken out of use after an unreadable map word
   (the ECC log names them: RAM id 39 + pool, address = superblock). The host
@@ -331,8 +340,10 @@ only when its root flips.
 * Completions within the route class come in order, and within the ACL class
   in order except that write completions come when the write is in memory;
   match completions to commands by tag. A packet the framer rejects
-  (BAD_COMMAND, or ECC_ERROR for an uncorrectable beat) belongs to neither
-  class: its completion may pass those of earlier commands.
+  (BAD_COMMAND for a framing error or an unknown code, or ECC_ERROR for an
+  uncorrectable beat) belongs to neither class: its completion may pass those
+  of earlier commands. An ACL command with a field out of range completes
+  BAD_COMMAND in ACL order.
 
 Cut node word (40 bits, ``ilx_cut_node_t``): kind [39:38] (0 empty, 1 cut,
 2 leaf), field_a [37:35], lsb_a [34:28], nbits_a [27:25], field_b [24:22],
@@ -342,10 +353,11 @@ child_base[9:0]. Fields: 0 src (64 bits), 1 dst (128), 2 sport, 3 dport,
 right-aligned field value; nbits_a + nbits_b <= 6. The child row is
 ``child_base | {bits_a, bits_b}`` in the next level's cut bank. The root
 (ACL_FLIP) of kind cut points at a row of cut bank 0; of kind leaf at a bucket
-in row[9:0]; of kind empty: every key gets the default action. A cut at
-level 5 names its bucket directly: bucket ``child_base | {bits_a, bits_b}``
-(a block of rule rows), so a path cuts up to 36 bits in six levels. A leaf's
-bucket is row ``bucket`` of every rule bank.
+in row[9:0]. An empty root, or an empty node at any level, gives every key
+that reaches it the table's default action, acl_hit 0. A cut at level 5 names
+its bucket directly: bucket ``child_base | {bits_a, bits_b}`` (a block of rule
+rows), so a path cuts up to 36 bits in six levels. A leaf's bucket is row
+``bucket`` of every rule bank.
 
 ACL_WRITE_NODE completes BAD_COMMAND with nothing written when level > 5, row
 >= CUT_DEPTH, kind is 3, or a cut has a field > 6, nbits_a + nbits_b > 6,
@@ -378,7 +390,8 @@ pstrb other than 0xF, an address not aligned to a word, or an illegal CTRL
 value; such an access changes nothing. Unlisted words in 0x000..0xFFF are
 unmapped. ``irq_o`` is registered: it follows IRQ_STATUS and IRQ_ENABLE one
 cycle later. IRQ_STATUS[2] and STATUS_COUNT count a completion when it leaves
-on the completion stream.
+on the completion stream: STATUS_COUNT at its handshake, IRQ_STATUS[2] one
+cycle later (irq_o one more).
 
 ======== ================ ======= =================================================
 addr     name             access  content
@@ -392,7 +405,9 @@ addr     name             access  content
 0x014    PARAM_ACL        RO      [7:0] RULES_PER_BUCKET, [15:8] ACL_STAGE_DEPTH,
                                   [23:16] ACL_TABLES, [31:24] OUT_CREDITS
 0x018    PARAM_ACL_MEM    RO      [15:0] CUT_DEPTH, [31:16] RULE_ROWS
-0x020    CTRL             RW      [8:0] SLOT_RATIO (16..256), reset 64
+0x020    CTRL             RW      [8:0] SLOT_RATIO (16..256), reset 64; [31:9]
+                                  ignored, read 0 (only SLOT_RATIO outside
+                                  16..256 is an illegal value)
 0x024    STATUS           RO      [0] init_done, [1] route busy, [2] ACL busy,
                                   [3] command path empty (FIFO, framer and
                                   class queues)
