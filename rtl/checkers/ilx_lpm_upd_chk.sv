@@ -214,8 +214,9 @@ module ilx_lpm_upd_chk
   logic               vis_ack;
   logic               copies_busy;
 
+  // Only the visible write: the reclaim walk's VRF reads share the port.
   always_comb begin
-    vis_ack = upd_lpm_vrf_req_o.valid && lpm_upd_vrf_ack_i;
+    vis_ack = upd_lpm_vrf_req_o.valid && upd_lpm_vrf_req_o.visible && lpm_upd_vrf_ack_i;
     copies_busy = copy_res_busy;
     for (int k = 0; k < LEVELS; k++) begin
       vis_ack = vis_ack || (upd_lpm_node_req_o[k].valid && upd_lpm_node_req_o[k].visible &&

@@ -204,6 +204,8 @@ module tb_lpm_upd;
   int unsigned                   drain_min = 0;
   int unsigned                   drain_max = 40;
   int unsigned                   flip_pct = 0;  // epoch moves by other visible writes (ACL flips)
+  // Flips granted ahead of the engine's waiting request (the arbiter alternates).
+  int unsigned                   flips_under_req = 0;
   int unsigned                   gnt_delay;
   logic                          older_q;
   // One long-lived key: armed, it enters right after the next visible write
@@ -806,7 +808,11 @@ module tb_lpm_upd;
       recompute_reach(epoch_q + 1);
       for (int p = 0; p < NUM_LPM_POOLS; p++) for (int w = 0; w < MAX_DEPTH; w++) fresh[p][w] = 0;
     end else begin
-      if (!gnt_q && vis_req && !older_q && gnt_delay == 0) begin
+      if (!gnt_q && vis_req && !older_q && flips_under_req != 0) begin
+        epoch_q <= epoch_q + 1;
+        flips_under_req--;
+        drain_timer = $urandom_range(drain_min, drain_max);
+      end else if (!gnt_q && vis_req && !older_q && gnt_delay == 0) begin
         gnt_q <= 1'b1;
       end else if (!gnt_q && !vis_req && !older_q && flip_pct != 0 && $urandom_range(
               0, 999

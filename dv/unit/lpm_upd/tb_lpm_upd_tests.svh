@@ -1163,6 +1163,29 @@ task automatic test_reclaim_slots();
   end_test();
 endtask
 
+// ROUTE_RECLAIM reads every VRF entry and writes none visibly. Right behind
+// it, a same next hop insert is REPLACED with no write and the epoch unchanged;
+// a new route is written with another unit's write moving the epoch while its
+// request waits for the grant.
+task automatic test_reclaim_then_insert();
+  int unsigned same_at_start;
+  start_test("reclaim, then a same next hop insert and a new route under an epoch move");
+  for (int i = 0; i < 20; i++) ins(44, 0, 8 + i, v4(8'(10 + i), 8'(i), 8'(3 * i), 0), i + 1);
+  wait_quiet();
+  reclaim_check("reclaim before a same next hop insert");
+  same_at_start = same_nh_cmds;
+  ins(44, 0, 17, v4(19, 9, 27, 0), 10);
+  if (same_nh_cmds != same_at_start + 1) fail("insert behind the reclaim was not a same next hop");
+  wait_quiet();
+  reclaim_check("reclaim before a new route");
+  flips_under_req = 1;
+  ins(44, 0, 30, v4(10, 0, 0, 4), 200);
+  if (flips_under_req != 0) fail("no epoch move under the insert's request: case not set up");
+  flips_under_req = 0;
+  quiet_and_account();
+  end_test();
+endtask
+
 initial begin
   int unsigned seed;
   seed = 1;
@@ -1208,6 +1231,7 @@ initial begin
   test_reclaim_faults();
   test_reclaim_claim_errors();
   test_reclaim_slots();
+  test_reclaim_then_insert();
   test_reset();
 
   $display("visible writes %0d, allocations %0d (%0d out of memory), scratch writes %0d",
