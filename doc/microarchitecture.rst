@@ -83,15 +83,19 @@ flop                   content
 ``slot_count_q``       down counter; at 0 reloads ratio - 1 (ratio clamped to
                        16..256, sampled at the reload): the period is exact
 ``slot_phase_q``       count is 0: the cycle before a slot cycle; drives
-                       ``slot_phase_o`` of ``ilx_top`` with or without work
+                       ``slot_phase_o`` of ``ilx_top`` with or without work;
+                       no asynchronous reset (it feeds ``ilx_em_top``):
+                       cleared at each edge in reset, so the count of 0
+                       in the first cycle out of reset is no phase
 ``reserved_q``         slot cycle with work pending and init done:
                        ``commit_key_reserved``
 ====================== =======================================================
 
 With ``phase_ext_i`` (``ilx_em_top``, CONTROL.PHASE_EXT) the slot cycle is the
 cycle after each ``phase_i`` pulse instead, so both blocks reserve the same
-cycle. A bound checker asserts the period, at most one reserved cycle in any
-SLOT_RATIO window on the own counter, and a reserved cycle only after a phase.
+cycle. A bound checker asserts the phase low in reset, the period, at most one
+reserved cycle in any SLOT_RATIO window on the own counter, and a reserved
+cycle only after a phase.
 
 Probes are injected by ``ilx_key`` in an empty slot when ``ilx_lpm_upd``
 holds ``upd_key_probe_valid``; the probe's ``vrf``, ``af`` and ``prefix``

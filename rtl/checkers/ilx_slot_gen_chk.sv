@@ -1,5 +1,5 @@
-// Assertions for ilx_slot_gen: own-counter period and reservation spacing, reserved
-// cycles only after a phase (own or phase_i) with update work and enable.
+// Assertions for ilx_slot_gen: phase low in reset, one-cycle phase pulses at the own-counter
+// period, reservation spacing, reserved cycles only after a phase with work and enable.
 `ifndef SYNTHESIS
 // disable iff samples the asynchronous reset: assertion-only use
 // verilator lint_off SYNCASYNCNET
@@ -37,24 +37,50 @@ module ilx_slot_gen_chk
   a_reserved_taken :
   assert property (slot_phase_o && !phase_ext_i && update_pending_i && enable_i |=> reserved_o);
 
-  // Own counter: each period equals the clamped ratio seen at the phase that starts it.
+  // The phase output is cleared at every clock edge in reset (it feeds another block's
+  // flop, so it has no asynchronous reset): low in any cycle after an edge in reset.
+  // Checked from the second edge, when the first sample of rst_ni is known.
+  bit   clock_seen;
+  logic reset_at_edge_q;
+  initial clock_seen = 1'b0;
+  always @(posedge clk) begin
+    clock_seen <= 1'b1;
+    reset_at_edge_q <= !rst_ni;
+  end
+
+  a_phase_low_in_reset :
+  assert property (disable iff (!clock_seen) reset_at_edge_q |-> !slot_phase_o);
+
+  // Own counter: the counter reloads in the first cycle out of reset, which is no phase,
+  // and at each phase; each period equals the clamped ratio seen at the reload.
+  logic             out_of_reset_q;
+  logic             phase_reload;
   logic [GAP_W-1:0] phase_gap_q;
   logic [GAP_W-1:0] phase_period_q;
   logic             phase_seen_q;
+  assign phase_reload = slot_phase_o || !out_of_reset_q;
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
       phase_gap_q    <= '0;
       phase_period_q <= '0;
       phase_seen_q   <= 1'b0;
-    end else if (slot_phase_o) begin
-      phase_gap_q    <= GAP_W'(1);
-      phase_period_q <= GAP_W'(slot_ratio);
-      phase_seen_q   <= 1'b1;
     end else begin
-      phase_gap_q <= phase_gap_q + 1'b1;
+      out_of_reset_q <= 1'b1;
+      if (phase_reload) begin
+        phase_gap_q    <= GAP_W'(1);
+        phase_period_q <= GAP_W'(slot_ratio);
+        phase_seen_q   <= 1'b1;
+      end else begin
+        phase_gap_q <= phase_gap_q + 1'b1;
+      end
     end
   end
 
+  a_phase_not_first_cycle :
+  assert property (!out_of_reset_q |-> !slot_phase_o);
+  a_phase_one_cycle :
+  assert property (slot_phase_o |=> !slot_phase_o);
   a_phase_period :
   assert property (slot_phase_o && phase_seen_q |-> phase_gap_q == phase_period_q);
   a_phase_not_late :

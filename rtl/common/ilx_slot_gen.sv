@@ -4,7 +4,7 @@ module ilx_slot_gen
   import ilx_pkg::*;
 (
     input  logic                    clk,
-    input  logic                    rst_ni,
+    input  logic                    rst_ni,            // synchronized reset
     input  logic                    enable_i,          // init done
     input  logic [SLOT_RATIO_W-1:0] slot_ratio_i,      // clamped to 16..256
     input  logic                    phase_ext_i,       // 1: slot cycles follow phase_i
@@ -15,7 +15,7 @@ module ilx_slot_gen
 );
   logic [SLOT_RATIO_W-1:0] slot_ratio;
   logic [SLOT_RATIO_W-1:0] slot_count_q;
-  logic                    slot_phase_q;  // slot_count_q == 0, from a flop
+  logic                    slot_phase_q;  // slot_count_q == 0, from a flop; low in reset
   logic                    slot_phase_sel;
   logic                    reserved_q;
 
@@ -30,13 +30,22 @@ module ilx_slot_gen
 
   // Down counter reloaded with ratio - 1 at zero: the period is exact and a new ratio
   // takes effect at the next reload. The ratio is at least 16, so a reload never lands
-  // on zero and the phase flop is set only from count 1.
+  // on zero and the phase flop is set only from count 1. The first cycle out of reset
+  // (count 0) reloads with no phase: the phase flop saw reset at that edge.
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_count_q <= '0;
-      slot_phase_q <= 1'b1;
     end else begin
-      slot_count_q <= slot_phase_q ? slot_ratio - 1'b1 : slot_count_q - 1'b1;
+      slot_count_q <= (slot_count_q == '0) ? slot_ratio - 1'b1 : slot_count_q - 1'b1;
+    end
+  end
+
+  // slot_phase_o feeds a flop of ilx_em_top, which has its own reset: no asynchronous
+  // reset here, so that it changes only at clock edges; cleared at every edge in reset.
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      slot_phase_q <= 1'b0;
+    end else begin
       slot_phase_q <= slot_count_q == SLOT_RATIO_W'(1);
     end
   end

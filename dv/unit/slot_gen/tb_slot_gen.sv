@@ -1,6 +1,6 @@
 // ilx_slot_gen unit test: slot phase and reserved cycles, own counter (every ratio, changes
 // at every point of a period) and phase input, enable and pending toggling, mode switches
-// and resets, against a model that keeps the absolute cycle of the next slot.
+// and resets (some asserted between clock edges), against a model of the next slot cycle.
 module tb_slot_gen;
   import ilx_pkg::*;
 
@@ -31,14 +31,17 @@ module tb_slot_gen;
   localparam int unsigned MAX_ERRORS = 20;
 
   // ---------------------------------------------------------------------------
-  // Model: own phase cycles are a schedule of absolute cycle numbers. The first
-  // cycle out of reset is one; each next one is the clamped ratio of the current
-  // one later. A reserved cycle is the cycle after a phase of the selected
-  // source in which there was work and enable.
+  // Model: own phase cycles are a schedule of absolute cycle numbers. The counter
+  // reloads in the first cycle out of reset, which is no phase (the phase flop is
+  // cleared in reset), so the first phase is the clamped ratio of that cycle later
+  // and each next one the clamped ratio of the current one later. A reserved cycle
+  // is the cycle after a phase of the selected source in which there was work and
+  // enable.
   // ---------------------------------------------------------------------------
   longint unsigned cycle;
   longint unsigned next_phase;  // absolute cycle of the next own phase
   bit in_reset;
+  bit reset_at_last_edge;  // rst_ni low at the previous rising edge
   bit exp_reserved;  // for the cycle being sampled
   int unsigned errors;
   int unsigned checks;
@@ -54,6 +57,9 @@ module tb_slot_gen;
   int unsigned cov_ext_back_to_back;
   int unsigned cov_mode_switch;
   int unsigned cov_disabled_phase;
+  int unsigned cov_reset_in_phase;  // asserted while slot_phase_o was high
+  int unsigned cov_reset_before_phase;  // asserted in the cycle before a phase
+  int unsigned cov_reset_async;
   bit ratio_seen[1<<SLOT_RATIO_W];
   logic [SLOT_RATIO_W-1:0] ratio_last;
   bit phase_in_last;
@@ -79,12 +85,17 @@ module tb_slot_gen;
     if (!rst_ni) begin
       checks++;
       if (reserved !== 1'b0) fail("reserved_o high in reset");
+      // the cycle that this edge ends followed an edge in reset
+      if (reset_at_last_edge) begin
+        checks++;
+        if (slot_phase !== 1'b0) fail($sformatf("slot_phase_o %b in reset", slot_phase));
+      end
       in_reset     = 1;
       exp_reserved = 0;
     end else begin
       bit model_phase;
       if (in_reset) begin
-        next_phase = cycle;
+        next_phase = cycle + clamp_ratio(int'(slot_ratio));
         in_reset   = 0;
       end
       model_phase = cycle == next_phase;
@@ -122,6 +133,30 @@ module tb_slot_gen;
       ratio_last = slot_ratio;
       phase_in_last = phase_in;
       phase_ext_last = phase_ext;
+    end
+    reset_at_last_edge = !rst_ni;
+  end
+
+  // slot_phase_o feeds a flop of another block with its own reset: it may change only at a
+  // rising clock edge (never when rst_ni falls between edges) and never rises in reset.
+  realtime last_rise;
+  bit      clock_started;  // before the first edge the output is its initial value
+  always @(posedge clk) begin
+    last_rise = $realtime;
+    clock_started = 1;
+  end
+  always @(slot_phase) begin
+    if (clock_started) begin
+      checks++;
+      if ($realtime != last_rise)
+        fail($sformatf(
+             "slot_phase_o changed to %b at %0t, between clock edges (last rising edge %0t)",
+             slot_phase,
+             $realtime,
+             last_rise
+             ));
+      if (slot_phase !== 1'b0 && !rst_ni)
+        fail($sformatf("slot_phase_o rose to %b in reset", slot_phase));
     end
   end
 
@@ -161,6 +196,20 @@ module tb_slot_gen;
     rst_ni <= 1'b1;
   endtask
 
+  // Reset asserted between two rising edges (delay after the edge, 1..9 of the 10-unit
+  // period) and held for length cycles; released between edges, as the synchronized
+  // reset is, so that the next rising edge is the first out of reset.
+  task automatic do_async_reset(int unsigned delay, int unsigned length);
+    @(posedge clk);
+    #(delay);
+    if (slot_phase === 1'b1) cov_reset_in_phase++;
+    if (cycle + 2 == next_phase) cov_reset_before_phase++;
+    cov_reset_async++;
+    rst_ni = 1'b0;
+    cycles(length);
+    rst_ni <= 1'b1;
+  endtask
+
   initial begin
     int unsigned order[$];
     errors = 0;
@@ -168,7 +217,7 @@ module tb_slot_gen;
     checks = 0;
     cycle = 0;
     in_reset = 1;
-    rst_ni = 1'b0;
+    rst_ni = 1'b1;  // falls at time 1: a reset edge whatever rst_ni's random initial value
     enable = 1'b0;
     pending = 1'b0;
     phase_ext = 1'b0;
@@ -179,6 +228,7 @@ module tb_slot_gen;
     enable_pct = 0;
     phase_pct = 0;
     random_phase_in = 0;
+    #1 rst_ni = 1'b0;
     cycles(3);
     rst_ni  <= 1'b1;
 
@@ -255,6 +305,29 @@ module tb_slot_gen;
       do_reset($urandom_range(3, 1));
       cycles($urandom_range(300, 50));
     end
+
+    // Long resets asserted between clock edges: at random points, in the cycle before a
+    // phase and in the phase cycle, in both modes, with work and enable toggling.
+    pending_pct = 20;
+    enable_pct  = 5;
+    phase_pct   = 5;
+    for (int unsigned r = 0; r < 24; r++) begin
+      phase_ext <= r[0];
+      random_phase_in = r[0];
+      slot_ratio <= SLOT_RATIO_W'($urandom_range(300, 0));
+      cycles($urandom_range(300, 20));
+      case (r % 3)
+        1: begin
+          wait_phase_offset(-2);  // the delay below lands in the cycle before the phase
+        end
+        2: begin
+          wait_phase_offset(-1);  // ... in the phase cycle
+        end
+        default: ;
+      endcase
+      do_async_reset(r == 0 ? 10 / 3 : $urandom_range(9, 1), $urandom_range(80, 20));
+      cycles($urandom_range(600, 300));
+    end
     random_phase_in = 0;
     pending_pct = 0;
     enable_pct = 0;
@@ -275,6 +348,8 @@ module tb_slot_gen;
       fail("cover: ratio change at, before or after a phase missing");
     if (cov_ext_back_to_back == 0) fail("cover: no back-to-back phase input pulses");
     if (cov_mode_switch == 0) fail("cover: no mode switch");
+    if (cov_reset_in_phase == 0 || cov_reset_before_phase == 0)
+      fail("cover: no reset asserted in a phase cycle or in the cycle before one");
     $display("INFO  cover: reserved own %0d, ext %0d; phase without work %0d, enable low %0d",
              cov_reserved_own, cov_reserved_ext, cov_phase_no_work, cov_disabled_phase);
     $display("INFO  cover: clamp below %0d, above %0d; change at/before/after phase %0d/%0d/%0d",
@@ -282,6 +357,8 @@ module tb_slot_gen;
              cov_change_after_phase);
     $display("INFO  cover: ext back-to-back %0d, mode switches %0d", cov_ext_back_to_back,
              cov_mode_switch);
+    $display("INFO  cover: resets between edges %0d, in a phase %0d, before a phase %0d",
+             cov_reset_async, cov_reset_in_phase, cov_reset_before_phase);
     $display("%0d passed, %0d failed", (checks > errors) ? checks - errors : 0, errors);
     if (errors != 0) $fatal(1, "slot_gen unit test failed");
     $finish;
