@@ -101,6 +101,13 @@ task automatic test_bad_free();
   end_test("bad frees", e);
 endtask
 
+// A random block of the pool still queued on a deferred list.
+function automatic int unsigned pending_base(int unsigned p);
+  int unsigned bases[$];
+  foreach (pending[p][b]) bases.push_back(b);
+  return bases[$urandom_range(bases.size() - 1)];
+endfunction
+
 // Random traffic on one pool: allocs, frees, deferred frees, claims, bad frees.
 task automatic random_pool(int unsigned p, int unsigned n_ops);
   ilx_alloc_status_e status;
@@ -127,6 +134,11 @@ task automatic random_pool(int unsigned p, int unsigned n_ops);
       if ($urandom_range(3) == 0) base = base + 1;
       if ($urandom_range(1) == 0) pool_op(p, ALLOC_OP_CLAIM, order, base, status, base);
       else if (!pending[p].exists(base)) pool_op(p, ALLOC_OP_FREE, order, base, status, base);
+    end
+    // ACL_FREE again of a block still queued (its release may start meanwhile)
+    if (acl_refree && p >= NUM_LPM_POOLS && pending[p].size() != 0 && $urandom_range(3) == 0) begin
+      base = pending_base(p);
+      acl_defer(p, base, model[p].order_of[base], status);
     end
     wait_cycles($urandom_range(3));
   end
@@ -801,6 +813,115 @@ task automatic test_acl_repair();
   end_test("ACL repair", e);
 endtask
 
+// Keys of an older epoch stay in flight: deferred frees queued now are held.
+task automatic hold_releases();
+  keys_inflight[epoch_now]++;
+  wait_cycles(2);
+  epoch_now++;
+  hold_keys = 1'b1;
+  wait_cycles(2);
+endtask
+
+task automatic allow_releases();
+  keys_inflight.delete();
+  hold_keys = 1'b0;
+endtask
+
+// ACL_FREE of a block already queued for release, or being released, completes
+// ALLOC_BAD_BLOCK and changes nothing; no later alloc hands the block out twice.
+task automatic test_acl_double_free();
+  int unsigned e = errors;
+  int unsigned p = POOL_RULE;
+  int unsigned base;
+  int unsigned block;
+  int unsigned spare;
+  int unsigned order;
+  int unsigned got[3];
+  ilx_alloc_status_e got_status[3];
+  ilx_alloc_status_e status;
+  start_test("ACL double free");
+  reset_dut();
+  wait_init();
+  // The rule rows full: order-6 blocks, then the last superblock row by row.
+  for (int i = 0; i < RULE_ROWS / 64 - 1; i++) pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
+  pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, block);
+  pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, spare);
+  do pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base); while (status == ALLOC_OK);
+  quiesce();
+  if (free_words[p] != 0) error($sformatf("rule rows not full: %0d free", free_words[p]));
+  // the second free while the first is queued
+  hold_releases();
+  acl_defer(p, block, 0, status);
+  if (status != ALLOC_OK) error($sformatf("ACL free of row %0d: %s", block, status.name()));
+  acl_defer(p, block, 0, status);
+  if (status != ALLOC_BAD_BLOCK)
+    error($sformatf("second ACL free of queued row %0d: %s", block, status.name()));
+  // one other row free: the first alloc takes it, the second waits for the
+  // release and takes the freed row, the third finds the pool full
+  pool_op(p, ALLOC_OP_FREE, 0, spare, status, base);
+  pool_op(p, ALLOC_OP_ALLOC, 0, 0, got_status[0], got[0]);
+  fork
+    pool_op(p, ALLOC_OP_ALLOC, 0, 0, got_status[1], got[1]);
+    begin
+      wait_cycles(100);
+      allow_releases();
+    end
+  join
+  pool_op(p, ALLOC_OP_ALLOC, 0, 0, got_status[2], got[2]);
+  for (int i = 0; i < 3; i++) begin
+    for (int j = i + 1; j < 3; j++) begin
+      if (got_status[i] == ALLOC_OK && got_status[j] == ALLOC_OK && got[i] == got[j])
+        error($sformatf("allocs %0d and %0d both returned row %0d", i + 1, j + 1, got[i]));
+    end
+  end
+  quiesce();
+  while (pick_block(p, base, order)) pool_op(p, ALLOC_OP_FREE, order, base, status, base);
+  quiesce();
+  // The second free at every offset from the first one's release: before it,
+  // between its pop and its map write, and after it (the row reads free).
+  for (int offset = -3; offset <= 14; offset++) begin
+    pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, block);
+    hold_releases();
+    acl_defer(p, block, 0, status);
+    if (status != ALLOC_OK) error($sformatf("ACL free of row %0d: %s", block, status.name()));
+    fork
+      begin
+        wait_cycles((offset < 0) ? -offset : 0);
+        allow_releases();
+      end
+      begin
+        wait_cycles((offset > 0) ? offset : 0);
+        acl_defer(p, block, 0, status);
+        if (status != ALLOC_BAD_BLOCK)
+          error($sformatf("second ACL free of row %0d, %0d cycles after the release: %s", block,
+                          offset, status.name()));
+      end
+    join
+    for (int i = 0; i < 3; i++) pool_op(p, ALLOC_OP_ALLOC, 0, 0, got_status[i], got[i]);
+    quiesce();
+    while (pick_block(p, base, order)) pool_op(p, ALLOC_OP_FREE, order, base, status, base);
+    quiesce();
+  end
+  // random traffic on the ACL pools with frees repeated while their blocks are queued
+  key_churn = 1'b1;
+  acl_refree = 1'b1;
+  for (int q = NUM_LPM_POOLS; q < NUM_POOLS; q++) begin
+    fork
+      automatic int unsigned pool = q;
+      random_pool(pool, 150);
+    join_none
+  end
+  wait fork;
+  acl_refree = 1'b0;
+  quiesce();
+  key_churn = 1'b0;
+  for (int q = NUM_LPM_POOLS; q < NUM_POOLS; q++) begin
+    while (pick_block(q, base, order)) pool_op(q, ALLOC_OP_FREE, order, base, status, base);
+  end
+  quiesce();
+  end_test("ACL double free", e);
+endtask
+
 task automatic run_tests();
   test_sweep();
   test_exhaust();
@@ -814,4 +935,5 @@ task automatic run_tests();
   test_map_ecc();
   test_map_ecc_route();
   test_acl_repair();
+  test_acl_double_free();
 endtask

@@ -93,6 +93,7 @@ module tb_alloc;
   ilx_dfl_entry_t   acl_fifo       [$];
   int unsigned      outstanding = 0;  // requests in flight from the drivers
   bit               abort_traffic = 1'b0;  // reset under traffic: drivers give up
+  bit               acl_refree = 1'b0;  // random traffic repeats ACL frees of queued blocks
   int unsigned      lpm_wait = 0;
   int unsigned      acl_wait = 0;
   int unsigned      releases = 0;
@@ -183,6 +184,9 @@ module tb_alloc;
     if (older_than(entry.epoch))
       error($sformatf("%s list released %p while a key older than epoch %0d is in flight", list,
                       entry, entry.epoch));
+    if (!pending[entry.pool].exists(entry.base))
+      error($sformatf("%s list released pool %0d %0d/%0d, a block not queued", list, entry.pool,
+                      entry.base, entry.order));
     // a release into a superblock out of use is dropped: the block stays
     if (model[entry.pool].dead_sb[entry.base/64]) begin
     end else if (model[entry.pool].is_block(entry.base, entry.order)) begin
@@ -444,7 +448,7 @@ module tb_alloc;
     else if (status != expect_st)
       error($sformatf("ACL deferred free pool %0d %0d/%0d: %s, expected %s", p, base, order,
                       status.name(), expect_st.name()));
-    if (status != ALLOC_OK) pending[p].delete(base);
+    if (expect_ok && status != ALLOC_OK) pending[p].delete(base);
     commit_port.put();
   endtask
 
