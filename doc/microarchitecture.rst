@@ -190,7 +190,13 @@ command runs). It is released to its pool when
 epoch order: LPM list 32 deep (``alloc_upd_dfl_space`` tells the free room;
 the route engine waits before its visible write until the room covers its
 superseded blocks), ACL list 16 deep. ACL_FREE is checked against the map
-when queued (exact allocated block, else BAD_BLOCK and nothing queued).
+when queued (exact allocated block, else BAD_BLOCK and nothing queued). The
+map changes only at the release, so ``ilx_alloc`` keeps each accepted ACL free
+``{pool, base}`` in one of 16 pending slots (flops, one per list entry) until
+its release has written the map; a free that matches a pending slot is
+BAD_BLOCK, nothing queued (map blocks are disjoint, so an exact block that
+overlaps a pending one is that block). ACL_FREE waits until the slot of the
+next list entry is free.
 
 An allocation that fails while the LPM list holds blocks of that pool waits
 for their release and retries; only then does it answer ``ALLOC_OOM``.

@@ -265,6 +265,78 @@ module ilx_alloc
   end
 
   // ---------------------------------------------------------------------------
+  // Pending ACL frees: the map shows the block allocated from the accepted
+  // check until its release writes the map, so a repeated free is refused
+  // here. Slot k follows the ACL list's entry k and stays valid until that
+  // release is done. Map blocks are disjoint: a free that passes the map check
+  // overlaps a pending one only if it is that block, so pool and base suffice.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned ACL_PTR_W = $clog2(ACL_DFL_DEPTH);
+
+  typedef struct packed {
+    logic [POOL_W-1:0]      pool;
+    logic [BLOCK_PTR_W-1:0] base;
+  } ilx_acl_pend_t;
+
+  ilx_acl_pend_t                     acl_pend_q        [ACL_DFL_DEPTH];
+  logic          [ACL_DFL_DEPTH-1:0] acl_pend_valid_q;
+  logic          [    ACL_PTR_W-1:0] acl_pend_wr_ptr_q;
+  logic          [    ACL_PTR_W-1:0] acl_pend_rd_ptr_q;
+  logic          [    ACL_PTR_W-1:0] acl_rel_slot_q    [NUM_ACL_POOLS];  // release in flight
+  logic          [ACL_DFL_DEPTH-1:0] acl_pend_clear;
+  logic          [ACL_DFL_DEPTH-1:0] acl_pend_hit;
+  logic                              acl_pend_room;
+  logic                              acl_pop;
+  logic                              chk_dup_q;
+
+  function automatic logic [ACL_PTR_W-1:0] acl_ptr_next(input logic [ACL_PTR_W-1:0] ptr);
+    return (ptr == ACL_PTR_W'(ACL_DFL_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign acl_pop = acl_pop_valid & acl_pop_ready;
+  assign acl_pend_room = ~acl_pend_valid_q[acl_pend_wr_ptr_q];
+
+  always_comb begin
+    acl_pend_clear = '0;
+    for (int q = 0; q < NUM_ACL_POOLS; q++) begin
+      if (rel_done[NUM_LPM_POOLS+q]) acl_pend_clear[acl_rel_slot_q[q]] = 1'b1;
+    end
+    for (int k = 0; k < ACL_DFL_DEPTH; k++) begin
+      acl_pend_hit[k] = acl_pend_valid_q[k] & (acl_pend_q[k].pool == chk_entry_q.pool) &
+          (acl_pend_q[k].base == chk_entry_q.base);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < ACL_DFL_DEPTH; k++) acl_pend_q[k] <= '0;
+    end else if (acl_push_valid) begin
+      acl_pend_q[acl_pend_wr_ptr_q] <= '{pool: chk_entry_q.pool, base: chk_entry_q.base};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acl_pend_valid_q  <= '0;
+      acl_pend_wr_ptr_q <= '0;
+      acl_pend_rd_ptr_q <= '0;
+      for (int q = 0; q < NUM_ACL_POOLS; q++) acl_rel_slot_q[q] <= '0;
+      chk_dup_q <= 1'b0;
+    end else begin
+      // a push takes a free slot (room at accept), never one cleared now
+      acl_pend_valid_q <= (acl_pend_valid_q & ~acl_pend_clear) |
+          (ACL_DFL_DEPTH'(acl_push_valid) << acl_pend_wr_ptr_q);
+      if (acl_push_valid) acl_pend_wr_ptr_q <= acl_ptr_next(acl_pend_wr_ptr_q);
+      if (acl_pop) acl_pend_rd_ptr_q <= acl_ptr_next(acl_pend_rd_ptr_q);
+      for (int q = 0; q < NUM_ACL_POOLS; q++) begin
+        if (acl_pop && acl_head.pool == POOL_W'(NUM_LPM_POOLS + q))
+          acl_rel_slot_q[q] <= acl_pend_rd_ptr_q;
+      end
+      if (chk_busy_q) chk_dup_q <= |acl_pend_hit;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // ACL deferred free: exact-block check in the pool now, then queue
   // ---------------------------------------------------------------------------
   logic              chk_done;
@@ -273,8 +345,10 @@ module ilx_alloc
   logic              dfl_rsp_valid_q;
   ilx_alloc_status_e dfl_rsp_q;
 
-  // one check in flight, and room in the ACL list for its entry
-  assign alloc_commit_dfl_ready_o = (&pool_init_done) & ~chk_busy_q & acl_push_ready;
+  // one check in flight, and room in the ACL list and the pending slots for
+  // its entry
+  assign alloc_commit_dfl_ready_o = (&pool_init_done) & ~chk_busy_q & acl_push_ready &
+      acl_pend_room;
 
   always_comb begin
     chk_done = chk_busy_q & ~chk_pool_ok_q;
@@ -288,7 +362,8 @@ module ilx_alloc
       end
     end
   end
-  assign acl_push_valid = chk_done & chk_ok;
+  // an exact allocated block that is not pending already
+  assign acl_push_valid = chk_done & chk_ok & ~chk_dup_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -318,7 +393,7 @@ module ilx_alloc
       dfl_rsp_q <= ALLOC_OK;
     end else begin
       dfl_rsp_valid_q <= chk_done;
-      if (chk_done) dfl_rsp_q <= chk_ok ? ALLOC_OK : chk_ecc ? ALLOC_ECC : ALLOC_BAD_BLOCK;
+      if (chk_done) dfl_rsp_q <= acl_push_valid ? ALLOC_OK : chk_ecc ? ALLOC_ECC : ALLOC_BAD_BLOCK;
     end
   end
 

@@ -1,41 +1,48 @@
-// Assertions for ilx_alloc: progress of a releasable list head, list room and
-// the ACL check flow (release rule and order: ilx_alloc_dfl_chk).
+// Assertions for ilx_alloc: progress of a releasable list head, list room, the
+// ACL check flow and pending ACL frees (release rule and order: ilx_alloc_dfl_chk).
 `ifndef SYNTHESIS
 module ilx_alloc_chk
   import ilx_pkg::*;
 #(
     parameter int unsigned SCAN_CYCLES = 64  // longest scan of any pool
 ) (
-    input logic                         clk,
-    input logic                         rst_ni,
-    input logic                         upd_alloc_dfl_valid_i,
-    input logic                         alloc_upd_dfl_ready_o,
-    input ilx_dfl_entry_t               upd_alloc_dfl_i,
-    input logic           [        5:0] alloc_upd_dfl_space_o,
-    input logic                         commit_alloc_dfl_valid_i,
-    input logic                         alloc_commit_dfl_ready_o,
-    input logic                         alloc_commit_dfl_rsp_valid_o,
-    input logic                         upd_alloc_rebuild_i,
-    input logic                         alloc_upd_rebuild_busy_o,
-    input logic                         alloc_upd_route_idle_o,
-    input logic           [EPOCH_W-1:0] commit_alloc_epoch_i,
-    input logic                         key_alloc_older_inflight_i,
-    input logic                         alloc_busy_o,
-    input ilx_ecc_evt_t                 alloc_regs_ecc_o            [NUM_POOLS],
-    input logic                         lpm_pop_valid,
-    input logic                         lpm_pop_ready,
-    input logic           [EPOCH_W-1:0] lpm_head_epoch,
-    input logic           [        5:0] lpm_count,
-    input logic                         acl_pop_valid,
-    input logic                         acl_pop_ready,
-    input logic           [EPOCH_W-1:0] acl_head_epoch,
-    input logic           [        4:0] acl_count,
-    input logic                         acl_push_valid,
-    input logic                         acl_push_ready,
-    input logic                         chk_busy_q,
-    input logic                         req_valid_i                 [NUM_POOLS],
-    input logic                         req_ready_o                 [NUM_POOLS],
-    input ilx_alloc_req_t               req_i                       [NUM_POOLS]
+    input logic                               clk,
+    input logic                               rst_ni,
+    input logic                               upd_alloc_dfl_valid_i,
+    input logic                               alloc_upd_dfl_ready_o,
+    input ilx_dfl_entry_t                     upd_alloc_dfl_i,
+    input logic           [              5:0] alloc_upd_dfl_space_o,
+    input logic                               commit_alloc_dfl_valid_i,
+    input logic                               alloc_commit_dfl_ready_o,
+    input logic                               alloc_commit_dfl_rsp_valid_o,
+    input logic                               upd_alloc_rebuild_i,
+    input logic                               alloc_upd_rebuild_busy_o,
+    input logic                               alloc_upd_route_idle_o,
+    input logic           [      EPOCH_W-1:0] commit_alloc_epoch_i,
+    input logic                               key_alloc_older_inflight_i,
+    input logic                               alloc_busy_o,
+    input ilx_ecc_evt_t                       alloc_regs_ecc_o            [NUM_POOLS],
+    input logic                               lpm_pop_valid,
+    input logic                               lpm_pop_ready,
+    input logic           [      EPOCH_W-1:0] lpm_head_epoch,
+    input logic           [              5:0] lpm_count,
+    input logic                               acl_pop_valid,
+    input logic                               acl_pop_ready,
+    input logic           [      EPOCH_W-1:0] acl_head_epoch,
+    input logic           [              4:0] acl_count,
+    input logic                               acl_push_valid,
+    input logic                               acl_push_ready,
+    input logic                               chk_busy_q,
+    input logic           [       POOL_W-1:0] chk_pool,
+    input logic           [  BLOCK_PTR_W-1:0] chk_base,
+    input logic           [      ORDER_W-1:0] chk_order,
+    input logic           [       POOL_W-1:0] acl_head_pool,
+    input logic                               rel_done                    [NUM_POOLS],
+    input logic                               pending                     [NUM_POOLS],
+    input logic           [ACL_DFL_DEPTH-1:0] acl_pend_valid_q,
+    input logic                               req_valid_i                 [NUM_POOLS],
+    input logic                               req_ready_o                 [NUM_POOLS],
+    input ilx_alloc_req_t                     req_i                       [NUM_POOLS]
 );
   localparam int unsigned OP_PERIOD = 10;
   // The head's pool finishes its operation, then serves at most its request
@@ -120,6 +127,83 @@ module ilx_alloc_chk
   a_busy :
   assert property (lpm_count != '0 || acl_count != '0 || chk_busy_q |-> alloc_busy_o);
 
+  // Pending ACL frees, from the accepted check to the release's map write: the
+  // entries of the ACL list in push order, and per pool the release in flight.
+  typedef struct packed {
+    logic [POOL_W-1:0]      pool;
+    logic [BLOCK_PTR_W-1:0] base;
+    logic [ORDER_W-1:0]     order;
+  } acl_block_t;
+
+  acl_block_t acl_queued      [        $];
+  acl_block_t acl_releasing   [NUM_POOLS];
+  logic       acl_releasing_on[NUM_POOLS];
+  acl_block_t chk_block;
+  assign chk_block = '{pool: chk_pool, base: chk_base, order: chk_order};
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acl_queued.delete();
+      for (int p = 0; p < NUM_POOLS; p++) acl_releasing_on[p] <= 1'b0;
+    end else begin
+      for (int p = NUM_LPM_POOLS; p < NUM_POOLS; p++) begin
+        if (rel_done[p]) acl_releasing_on[p] <= 1'b0;
+      end
+      if (acl_pop && acl_queued.size() != 0) begin
+        if (32'(acl_queued[0].pool) < NUM_POOLS) begin
+          acl_releasing[acl_queued[0].pool] <= acl_queued[0];
+          acl_releasing_on[acl_queued[0].pool] <= 1'b1;
+        end
+        void'(acl_queued.pop_front());
+      end
+      if (acl_push_valid && acl_push_ready) acl_queued.push_back(chk_block);
+    end
+  end
+
+  function automatic logic blocks_overlap(input acl_block_t a, input acl_block_t b);
+    return a.pool == b.pool && 32'(a.base) < 32'(b.base) + (32'd1 << b.order) &&
+        32'(b.base) < 32'(a.base) + (32'd1 << a.order);
+  endfunction
+
+  function automatic logic pending_overlap(input acl_block_t entry);
+    foreach (acl_queued[i]) if (blocks_overlap(acl_queued[i], entry)) return 1'b1;
+    for (int p = NUM_LPM_POOLS; p < NUM_POOLS; p++) begin
+      if (acl_releasing_on[p] && blocks_overlap(acl_releasing[p], entry)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned pool_pending(input int unsigned pool);
+    int unsigned count = 32'(acl_releasing_on[pool]);
+    foreach (acl_queued[i]) count += 32'(32'(acl_queued[i].pool) == pool);
+    return count;
+  endfunction
+
+  function automatic int unsigned all_pending();
+    int unsigned count = acl_queued.size();
+    for (int p = NUM_LPM_POOLS; p < NUM_POOLS; p++) count += 32'(acl_releasing_on[p]);
+    return count;
+  endfunction
+
+  // No block is pending twice: a free accepted onto the ACL list overlaps no
+  // block queued or being released.
+  a_acl_free_once :
+  assert property (acl_push_valid |-> !pending_overlap(chk_block));
+  // Every entry popped reaches its pool, and every ACL release is one popped.
+  a_acl_pop_pool :
+  assert property (acl_pop |-> 32'(acl_head_pool) >= NUM_LPM_POOLS &&
+      32'(acl_head_pool) < NUM_POOLS);
+  for (genvar p = NUM_LPM_POOLS; p < NUM_POOLS; p++) begin : g_acl_pool
+    a_acl_release_popped :
+    assert property (rel_done[p] |-> acl_releasing_on[p]);
+    // the pool's pending flag (alloc retry, repair open) sees the same frees
+    a_acl_pool_pending :
+    assert property (pending[p] == (pool_pending(p) != 0));
+  end
+  // one pending slot per pending free
+  a_acl_pend_slots :
+  assert property ($countones(acl_pend_valid_q) == all_pending());
+
   // Requesters: held until taken; the route engine queues route pools only.
   m_upd_push_held :
   assert property (upd_alloc_dfl_valid_i && !alloc_upd_dfl_ready_o |=> upd_alloc_dfl_valid_i &&
@@ -179,6 +263,13 @@ bind ilx_alloc ilx_alloc_chk #(
     .acl_push_valid              (acl_push_valid),
     .acl_push_ready              (acl_push_ready),
     .chk_busy_q                  (chk_busy_q),
+    .chk_pool                    (chk_entry_q.pool),
+    .chk_base                    (chk_entry_q.base),
+    .chk_order                   (chk_entry_q.order),
+    .acl_head_pool               (acl_head.pool),
+    .rel_done                    (rel_done),
+    .pending                     (pending),
+    .acl_pend_valid_q            (acl_pend_valid_q),
     .req_valid_i                 (req_valid_i),
     .req_ready_o                 (req_ready_o),
     .req_i                       (req_i)
