@@ -37,7 +37,13 @@ ROUTE_TESTS := route_smoke route_cases_v4 route_cases_v6 route_stall_delete rout
                route_grow64 route_exhaust route_exhaust_bank1 route_churn route_churn_r16 route_churn_r256 \
                route_reset route_flush_walk route_thrash route_reset@2 route_scratch_reuse \
                route_reclaim_root route_reclaim_deep route_reclaim_vrf route_reclaim_vrf_first \
-               route_map_ecc route_map_ecc_result
+               route_map_ecc route_map_ecc_result \
+               route_reclaim_same_nh route_reclaim_same_nh@2 route_reclaim_insert_flip \
+               route_reclaim_next_same_nh route_reclaim_next_new_nh route_reclaim_next_new_route \
+               route_reclaim_next_delete route_reclaim_next_absent route_reclaim_next_flush \
+               route_reclaim_next_same_nh_keys route_reclaim_next_new_nh_keys \
+               route_reclaim_next_new_route_keys route_reclaim_next_delete_keys \
+               route_reclaim_next_absent_keys route_reclaim_next_flush_keys
 TESTS ?= $(ROUTE_TESTS)
 ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
 PERF_TESTS ?= route_perf
