@@ -9,13 +9,16 @@ EXTRA_TESTS += regs_access cmd_hostile ecc_inject ecc_log ecc_acl_map fit_layout
                acl_replace acl_exhaust acl_commit_churn acl_replace_rpb4 acl_deep_cut \
                acl_deep_cut_rpb4 acl_node_range ecc_result_fifo ecc_cmd_fifo ecc_cpl_fifo \
                ecc_acl_rebuild ecc_acl_rebuild_free ecc_acl_rebuild_empty ecc_acl_claim_again \
-               ecc_acl_stage
+               ecc_acl_stage acl_double_free acl_double_free_stall acl_double_free_hold \
+               acl_double_free_after_cpl acl_double_free_released acl_double_free_between \
+               acl_double_free_pools acl_double_free_tree acl_double_free_rpb4
 PERF_TESTS += fit_full
 
 # The small build carries full-size ACL memories (8 rules per bucket); 4 rules per bucket
 # are in the vrf4k build (dv/tests/param_suite.mk).
 BUILD_acl_replace_rpb4 := vrf4k
 BUILD_acl_deep_cut_rpb4 := vrf4k
+BUILD_acl_double_free_rpb4 := vrf4k
 BUILD_fit_full := full
 # The full table load takes hours, as in route_perf.
 TIMEOUT_fit_full ?= 14400
