@@ -149,7 +149,7 @@ synth:
 	  $(OPENROAD) -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_DIR)/timing.log 2>&1 || \
 	  { tail -20 $(SYNTH_DIR)/timing.log; exit 1; }
 	@{ echo "design: $(SYNTH_TOP) $(SYNTH_PARAMS)"; \
-	   echo "clock: clk 2500 ps, port delays 500 ps"; \
+	   echo "clock: clk 2500 ps, port delays late 500 ps, early 35 ps (inputs) and -50 ps (outputs)"; \
 	   awk '/=== design hierarchy ===/ {h = 1} h && $$NF == "cells" {print "cells: " $$1; exit} \
 	     $$NF == "cells" && c == "" {c = $$1} END {if (!h && c != "") print "cells: " c}' \
 	     $(SYNTH_DIR)/stat.txt; \
