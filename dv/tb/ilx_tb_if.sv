@@ -35,6 +35,7 @@ interface ilx_tb_if (
   logic pready;
   logic pslverr;
   logic irq;
+  logic slot_phase;
 
   // Epoch counter of the top, observed for the write-invariant monitor only.
   logic [EPOCH_W-1:0] epoch;

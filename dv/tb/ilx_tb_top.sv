@@ -10,7 +10,6 @@ module ilx_tb;
   always #1250 clk = ~clk;  // 2.5 ns
 
   ilx_tb_if tb_if (.clk(clk));
-  logic slot_phase;  // unused here: ilx_em_top takes it in the joint testbench
 
   // A synthesized netlist (ILX_GLS) has its parameters fixed by synthesis.
   ilx_top #(
@@ -54,7 +53,22 @@ module ilx_tb;
       .pready_o      (tb_if.pready),
       .pslverr_o     (tb_if.pslverr),
       .irq_o         (tb_if.irq),
-      .slot_phase_o  (slot_phase)
+      .slot_phase_o  (tb_if.slot_phase)
+  );
+
+  ilx_tb_mon_slot_phase #(
+      .SLOT_RATIO_RESET(`ILX_SLOT_RATIO)
+  ) u_slot_phase_mon (
+      .clk       (clk),
+      .rst_ni    (tb_if.rst_ni),
+      .psel      (tb_if.psel),
+      .penable   (tb_if.penable),
+      .pwrite    (tb_if.pwrite),
+      .paddr     (tb_if.paddr),
+      .pwdata    (tb_if.pwdata),
+      .pready    (tb_if.pready),
+      .pslverr   (tb_if.pslverr),
+      .slot_phase(tb_if.slot_phase)
   );
 
 `ifdef ILX_GLS
@@ -167,6 +181,7 @@ module ilx_tb;
     join_any
     env.running = 0;
     env.report_summary();
+    u_slot_phase_mon.report();
     if (tb_errors == 0 && !tb_stop_request) $display("TEST %s PASSED", test_name);
     else $display("TEST %s FAILED (%0d errors)", test_name, tb_errors);
     $finish;
