@@ -137,10 +137,11 @@ class ilx_env;
     repeat (n) @(posedge vif.clk);
   endtask
 
-  // Asynchronous reset at a random point inside a cycle, held for `cycles` edges.
-  task reset(int unsigned cycles = 8);
+  // Asynchronous reset at a point inside a cycle (assert_ps after the call, random when 0),
+  // held for `cycles` edges.
+  task reset(int unsigned cycles = 8, int unsigned assert_ps = 0);
     n_resets++;
-    #(tb_rand(1, 2499) * 1ps);
+    #((assert_ps != 0 ? assert_ps : tb_rand(1, 2499)) * 1ps);
     vif.rst_ni <= 1'b0;
     in_reset = 1;
     #1ps;
