@@ -1,12 +1,12 @@
 # Joint test of ilx_top and ilx_em_top at reduced sizes (Verilator): `make run` runs both
-# phase sources and ends with "N passed, M failed". Sources are named relative to this
-# directory, so that a copy of the repository generates the same C++.
+# phase sources and a reset of ilx_top alone, and ends with "N passed, M failed". Sources are
+# named relative to this directory, so that a copy of the repository generates the same C++.
 REPO := ../../..
 BUILD_DIR ?= $(abspath $(REPO))/build/dv_em_joint
 VERILATOR ?= verilator
 JOBS ?= 2
 TEST_TIMEOUT ?= 7200
-TESTS ?= em_joint_ilx_top em_joint_own_phase
+TESTS ?= em_joint_ilx_top em_joint_own_phase em_joint_top_reset
 
 # Both blocks' file lists, each shared file once, in list order (packages lead each list).
 RTL_LISTS := $(REPO)/rtl/ilx.f $(REPO)/rtl/ilx_em.f

@@ -219,4 +219,158 @@ package em_joint_pkg;
       settle(300);
     endtask
   endclass
+
+  // ilx_top reset alone under keys, the exact-match block on its phase (PHASE_EXT 1) with an
+  // insert waiting for a slot: with ilx_top in reset the parser sends keys to ilx_em_top
+  // only, which must keep taking one in every cycle but the reserved ones (at most one in 64).
+  class em_joint_top_reset_test extends em_joint_test;
+    localparam int unsigned ROUNDS = 3;
+    localparam int unsigned ASSERT_PS[ROUNDS] = '{833, 1, 2083};
+    localparam int unsigned HOLD_CYCLES[ROUNDS] = '{40, 80, 20};
+    bit em_only_on;  // the test's keys for ilx_em_top are offered
+    logic [TAG_W-1:0] em_tag;
+    // ilx_em_top's intake while em_only_on: keys taken in a 64-cycle window with a key offered
+    // and the output ready in every cycle; refusals while ilx_top's rst_ni is low.
+    bit em_win_taken[64];
+    bit em_win_ok[64];
+    int unsigned em_win_pos;
+    int unsigned em_win_min = 64;
+    longint unsigned em_windows;
+    longint unsigned em_refused_top_reset;
+    longint unsigned em_taken_top_reset;
+
+    function new(string name);
+      super.new(name, 1);
+      max_cycles = 2_000_000;
+    endfunction
+
+    // A key for ilx_em_top alone: one of the hosts (a hit) or a random address (a miss).
+    function ilx_em_pkg::ilx_em_key_t em_only_key();
+      ilx_em_pkg::ilx_em_key_t k;
+      k = '0;
+      k.tag = em_tag++;
+      if (hosts.size() != 0 && tb_chance(70)) begin
+        host_t h = hosts[tb_rand(0, hosts.size()-1)];
+        k.kind = h.af ? EM_KIND_IPV6 : EM_KIND_IPV4;
+        k.table_id = 12'(h.vrf);
+        k.value = h.dst;
+      end else begin
+        k.kind = EM_KIND_IPV4;
+        k.table_id = 12'(vrfs[tb_rand(0, vrfs.size()-1)]);
+        k.value = {$urandom(), 96'h0};
+      end
+      return k;
+    endfunction
+
+    // Drives the parser's exact-match-only input, one new key after each push.
+    task drive_em_only();
+      forever begin
+        @(posedge env.vif.clk);
+        if (!em_only_on) joint_vif.em_key_valid <= 1'b0;
+        else if (joint_vif.em_key_valid !== 1'b1 || joint_vif.em_room === 1'b1) begin
+          joint_vif.em_key_valid <= 1'b1;
+          joint_vif.em_key <= em_only_key();
+        end
+      end
+    endtask
+
+    task watch_em_intake();
+      forever begin
+        @(posedge env.vif.clk);
+        if (!em_only_on) begin
+          foreach (em_win_ok[i]) em_win_ok[i] = 0;
+        end else begin
+          bit offered = em_env.vif.key_valid === 1'b1;
+          bit taken = offered && em_env.vif.key_ready === 1'b1;
+          int unsigned sum = 0;
+          bit full = 1;
+          if (env.vif.rst_ni !== 1'b1 && offered) begin
+            if (taken) em_taken_top_reset++;
+            else em_refused_top_reset++;
+          end
+          em_win_taken[em_win_pos] = taken;
+          em_win_ok[em_win_pos] = offered && em_env.vif.result_ready === 1'b1;
+          em_win_pos = (em_win_pos + 1) % 64;
+          for (int i = 0; i < 64; i++) begin
+            sum += em_win_taken[i];
+            full &= em_win_ok[i];
+          end
+          if (full) begin
+            em_windows++;
+            if (sum < em_win_min) em_win_min = sum;
+          end
+        end
+      end
+    endtask
+
+    virtual task run();
+      ilx_cmd c;
+      ilx_em_tb_pkg::em_cmd pending[$];
+      env.keys.gen.vrfs = vrfs;
+      env.keys.gap_pct  = 60;
+      load_table(60, 20, vrfs);
+      em_env.apb.wr(ilx_em_tb_pkg::REG_CONTROL, {15'h0, 1'b1, 7'h0, 9'd64});
+      em_env.check_phase = 1;
+      for (int unsigned i = 0; i < 200 && !tb_stop_request; i++) begin
+        pending.push_back(em_insert_host());
+        if (pending.size() >= 8) em_env.wait_done(pending.pop_front());
+      end
+      em_env.wait_idle();
+      // Saturating keys, both outputs ready.
+      env.keys.gap_pct = 0;
+      env.sink.stall_pct = 0;
+      em_env.sink.stall_pct = 0;
+      fork
+        drive_em_only();
+        watch_em_intake();
+      join_none
+      for (int unsigned round = 0; round < ROUNDS && !tb_stop_request; round++) begin
+        ilx_em_tb_pkg::em_cmd em_q[$];
+        longint unsigned refused_before = em_refused_top_reset;
+        settle(200);
+        for (int i = 0; i < 6; i++) void'(churn_cmd());  // route commands in flight at the reset
+        @(posedge env.vif.clk);
+        joint_vif.em_only <= 1'b1;
+        em_only_on = 1;
+        env.wait_cycles(140);
+        // Exact-match inserts queued just before the reset: under saturating keys only
+        // reserved cycles serve them, so the block has work through ilx_top's reset.
+        for (int i = 0; i < 6; i++) em_q.push_back(em_insert_host());
+        env.wait_cycles(10);
+        @(posedge env.vif.clk);
+        tb_info($sformatf(
+                "round %0d: ilx_top rst_ni falls %0d ps after a rising edge, held %0d cycles",
+                round,
+                ASSERT_PS[round],
+                HOLD_CYCLES[round]
+                ));
+        env.reset(HOLD_CYCLES[round], ASSERT_PS[round]);
+        if (em_env.host.idle())
+          tb_error($sformatf("round %0d: ilx_em_top had no command left at the release", round));
+        env.wait_init();
+        env.wait_cycles(150);  // phase pulses again, during and after the init
+        @(posedge env.vif.clk);
+        em_only_on = 0;
+        joint_vif.em_only <= 1'b0;
+        // One cycle after a phase pulse may be reserved when rst_ni falls.
+        if (em_refused_top_reset - refused_before > 1)
+          tb_error($sformatf(
+                   "round %0d: ilx_em_top refused %0d keys while ilx_top was in reset",
+                   round,
+                   em_refused_top_reset - refused_before
+                   ));
+        foreach (em_q[i]) em_env.wait_done(em_q[i]);
+        // Both blocks work again: route commands and lookups on the empty ilx_top table.
+        for (int i = 0; i < 8; i++) begin
+          c = churn_cmd();
+          env.host.wait_done(c);
+        end
+      end
+      tb_metric("joint_em_keys_per_64_min_top_reset", em_win_min, ">=63");
+      tb_metric("joint_em_keys_taken_in_top_reset", em_taken_top_reset, "info");
+      tb_metric("joint_em_keys_refused_in_top_reset", em_refused_top_reset, "info");
+      if (em_windows == 0) tb_error("no 64-cycle window of ilx_em_top's intake was measured");
+      settle(300);
+    endtask
+  endclass
 endpackage

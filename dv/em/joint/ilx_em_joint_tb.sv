@@ -21,6 +21,8 @@ module ilx_em_joint_tb;
   logic              top_key_valid;
   logic              top_key_ready;
   logic              top_key_taken;
+  logic              em_push;
+  ilx_em_key_t       em_push_key;
   logic              em_key_valid;
   logic              em_key_ready;
   logic              em_key_taken;
@@ -39,14 +41,17 @@ module ilx_em_joint_tb;
   end
 
   // Parser: ilx_top takes a key while the queue has room, and the queue holds the exact-match
-  // copy until ilx_em_top takes it. Room changes only with ilx_top's handshake and the queue
+  // copy until ilx_em_top takes it. Room changes only with the pushing handshake and the queue
   // head only with ilx_em_top's, so both streams keep valid and data until their transfer.
-  assign em_queue_room   = em_queue_count < EM_QUEUE_DEPTH;
-  assign top_key_valid   = tb_if.key_valid && em_queue_room;
-  assign tb_if.key_ready = top_key_ready && em_queue_room;
-  assign top_key_taken   = top_key_valid && top_key_ready;
-  assign em_key_valid    = em_queue_count != 0;
-  assign em_key_taken    = em_key_valid && em_key_ready;
+  // With joint_if.em_only (ilx_top in reset) the test's keys go to ilx_em_top alone.
+  assign em_queue_room = em_queue_count < EM_QUEUE_DEPTH;
+  assign top_key_valid = tb_if.key_valid && em_queue_room && !joint_if.em_only;
+  assign tb_if.key_ready = top_key_ready && em_queue_room && !joint_if.em_only;
+  assign top_key_taken = top_key_valid && top_key_ready;
+  assign em_push = joint_if.em_only ? joint_if.em_key_valid && em_queue_room : top_key_taken;
+  assign em_push_key = joint_if.em_only ? joint_if.em_key : em_key_in;
+  assign em_key_valid = em_queue_count != 0;
+  assign em_key_taken = em_key_valid && em_key_ready;
 
   always_ff @(posedge clk or negedge em_if.rst_ni) begin
     if (!em_if.rst_ni) begin
@@ -54,8 +59,8 @@ module ilx_em_joint_tb;
       em_queue       <= '{default: '0};
     end else begin
       if (em_key_taken) em_queue[0] <= em_queue[1];
-      if (top_key_taken) em_queue[em_queue_count-2'(em_key_taken)] <= em_key_in;
-      em_queue_count <= em_queue_count + 2'(top_key_taken) - 2'(em_key_taken);
+      if (em_push) em_queue[em_queue_count-2'(em_key_taken)] <= em_push_key;
+      em_queue_count <= em_queue_count + 2'(em_push) - 2'(em_key_taken);
     end
   end
 
@@ -148,6 +153,7 @@ module ilx_em_joint_tb;
     em_if.slot_phase       <= top_slot_phase;
     joint_if.top_key_valid <= top_key_valid;
     joint_if.top_key_ready <= top_key_ready;
+    joint_if.em_room       <= em_queue_room;
   end
 
   // Monitors of both testbenches, as in their own tops.
@@ -209,14 +215,23 @@ module ilx_em_joint_tb;
   ilx_tb_pkg::ilx_env top_env;
   ilx_em_tb_pkg::em_env em_tb_env;
   em_joint_pkg::em_joint_test test;
+  em_joint_pkg::em_joint_top_reset_test top_reset_test;
   string test_name;
 
   initial begin
+    joint_if.em_only = 1'b0;
+    joint_if.em_key_valid = 1'b0;
+    joint_if.em_key = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "em_joint_ilx_top";
     if (test_name == "em_joint_ilx_top") test = new(test_name, 1);
     else if (test_name == "em_joint_own_phase") test = new(test_name, 0);
-    else begin
-      $display("ERROR no test named '%s' (em_joint_ilx_top, em_joint_own_phase)", test_name);
+    else if (test_name == "em_joint_top_reset") begin
+      top_reset_test = new(test_name);
+      test = top_reset_test;
+    end else begin
+      $display(
+          "ERROR no test named '%s' (em_joint_ilx_top, em_joint_own_phase, em_joint_top_reset)",
+          test_name);
       $display("TEST %s FAILED", test_name);
       $finish;
     end
