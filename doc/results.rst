@@ -331,10 +331,19 @@ Layout
 
 ``make pnr``: the stock OpenROAD flow on ASAP7, ``syn/config.mk`` with the unit chosen by
 ``ILX_UNIT``, the reduced parameters of ``syn/reduced.mk`` where a unit has them, one SDC
-``syn/constraints.sdc``: 400 MHz, 500 ps delays on every port, WC and BC corners. The whole
-reduced block is far past 40,000 cells (648,657 after synthesis), so it goes unit by unit;
-``ilx_acl_pipe``, ``ilx_lpm_pipe``, ``ilx_lpm_upd`` and ``ilx_alloc`` go by their sub-units (the
-list is ``PNR_UNITS`` in the Makefile). ``ilx_commit`` goes whole at its reduced sizes
+``syn/constraints.sdc``, WC and BC corners. The SDC gives every port a late delay of 500 ps
+and an early one (inputs 35 ps, a DFFHQNx1's clock-to-Q at BC; outputs −50 ps, minus the
+macros' 50 ps hold time, the largest of any receiver in the block), a BUFx2 driving each input
+and a 3.9 fF load on each output. A unit's ports face flops of its neighbours on the block's
+one clock tree, so the port delays count from the clock's arrival at one of the unit's own flops
+(``-reference_pin``), at each corner: without that, a unit laid out alone has its whole
+insertion delay at WC charged to every port path (``ilx_key``'s hold repair stopped at the
+resizer's buffer limit, 496 buffers for 361 endpoints up to 83 ps short). Hold at a port is
+then checked against the skew between that flop and the endpoint, plus the early delay.
+
+The whole reduced block is far past 40,000 cells (648,657 after synthesis), so it goes unit by
+unit; ``ilx_acl_pipe``, ``ilx_lpm_pipe``, ``ilx_lpm_upd`` and ``ilx_alloc`` go by their sub-units
+(the list is ``PNR_UNITS`` in the Makefile). ``ilx_commit`` goes whole at its reduced sizes
 (RULES_PER_BUCKET 4, CUT_DEPTH 512, RULE_ROWS 256 from ``syn/reduced.mk``; ACL_STAGE_DEPTH 4 and
 ACL_TABLES 64 at their defaults): 23,818 cells and 8 ``fakeregfile_32x46`` macros (``make synth
 SYNTH_TOP=ilx_commit SYNTH_PARAMS="CUT_DEPTH=512 RULE_ROWS=256 RULES_PER_BUCKET=4"``), since its
@@ -349,110 +358,83 @@ flops drive directly. The route engine control runs at 18% core utilization so t
 pins fit the die edge, the result stage and the harness at 30% so that the 166.6 µm result-bank
 macros fit the core. The ACL bucket's hold is repaired right after CTS with a 60 ps margin
 (``syn/pnr_post_cts_hold.tcl``): its rule-bank macros take their clock from one leaf buffer
-over a long wire, which global routing makes slower still, so the flow's own repair after CTS
-left 989 write-data endpoints up to 67 ps short after global route, and its repair there had
-not finished after more than an hour; with the margin, global route finds 87, fixed by 103
-buffers.
+over a long wire, which global routing makes slower still.
 
-Passing runs: ``make pnr PNR_UNITS=<unit>`` on commit 02e45e7 (``ilx_key``, ``ilx_alloc_dfl``),
-b512e5a, or 636868d (the ``ilx_regs`` sub-units), whose RTL and layout settings for these units
-are the release's (the RTL is unchanged since 13fd9b5; since 02e45e7 ``syn/config.mk`` changed
-only ``ilx_regs``' utilization, the ACL bucket's hold margin and the ``ilx_regs`` sub-units'
-utilizations), two or three units at a time on a machine shared with other builds:
+Passing runs with this SDC: ``make pnr PNR_UNITS=<unit>`` on commit d28c3dd (before the
+deferred ACL free and the slot-phase reset were mended; neither mend touches these units' RTL),
+two at a time with three cores each, beside
+simulations and synthesis (load 9 to 15 on 8 cores). Hold WNS is the worst over every path of
+the unit, port paths included:
 
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
 | unit                        | cells  | setup WNS WC | hold WNS WC / | router | unrouted | run    |
 |                             |        | / BC         | BC            | DRC    | nets     | time   |
 +=============================+========+==============+===============+========+==========+========+
-| ``ilx_key``                 | 2,115  | +1,221.3 /   | +85.4 / +38.1 | 0      | 0        | 10 min |
-|                             |        | +1,372.9 ps  | ps            |        |          |        |
+| ``ilx_key``                 | 2,112  | +1,010.0 /   | +28.9 / +12.2 | 0      | 0        | 27 min |
+|                             |        | +1,277.8 ps  | ps            |        |          |        |
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_alloc_dfl``           | 11,578 | +479.7 /     | +111.3 /      | 0      | 0        | 109    |
-|                             |        | +1,241.0 ps  | +51.1 ps      |        |          | min    |
+| ``ilx_lpm_vrf_stage`` (64   | 2,173  | +1,162.7 /   | +27.7 / +7.7  | 0      | 0        | 38 min |
+| VRFs, 1 macro)              |        | +1,344.9 ps  | ps            |        |          |        |
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_lpm_upd_result_copy`` | 2,334  | +1,073.2 /   | +97.3 / +42.5 | 0      | 0        | 43 min |
-|                             |        | +1,553.6 ps  | ps            |        |          |        |
+| ``ilx_lpm_upd_node_copy``   | 2,391  | +1,464.9 /   | +36.3 / +10.7 | 0      | 0        | 32 min |
+|                             |        | +1,757.3 ps  | ps            |        |          |        |
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_lpm_upd_node_copy``   | 2,393  | +1,327.6 /   | +97.9 / +42.9 | 0      | 0        | 16 min |
-|                             |        | +1,688.8 ps  | ps            |        |          |        |
+| ``ilx_lpm_upd_result_copy`` | 2,333  | +1,168.0 /   | +49.0 / +13.1 | 0      | 0        | 13 min |
+|                             |        | +1,611.8 ps  | ps            |        |          |        |
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_lpm_vrf_stage`` (64   | 2,173  | +1,181.2 /   | +54.8 / +24.7 | 0      | 0        | 15 min |
-| VRFs, 1 macro)              |        | +1,353.6 ps  | ps            |        |          |        |
+| ``ilx_lpm_result_stage``    | 2,802  | +1,147.0 /   | +27.3 / +4.4  | 0      | 0        | 32 min |
+| (RESULT_DEPTH 2048, 3       |        | +1,353.3 ps  | ps            |        |          |        |
+| macros)                     |        |              |               |        |          |        |
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_result_stage_fifo``   | 4,911  | +1,024.3 /   | +57.5 / +22.9 | 0      | 0        | 47 min |
-| (harness: result stage,     |        | +1,379.8 ps  | ps            |        |          |        |
+| ``ilx_acl_cut_stage``       | 7,115  | +1,179.0 /   | +55.2 / +5.1  | 0      | 0        | 37 min |
+| (level 0, CUT_DEPTH 512, 4  |        | +1,370.0 ps  | ps            |        |          |        |
+| macros)                     |        |              |               |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_apb`` (25%)      | 3,025  | +1,021.3 /   | +57.0 / +12.6 | 0      | 0        | 28 min |
+|                             |        | +1,381.4 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_framer`` (25%)   | 2,725  | +1,016.6 /   | +43.2 / +12.0 | 0      | 0        | 32 min |
+|                             |        | +1,271.8 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_cpl_merge``      | 478    | +1,081.6 /   | +28.9 / +28.8 | 0      | 0        | 10 min |
+| (15%)                       |        | +1,298.2 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_counters`` (30%) | 2,700  | +1,429.1 /   | +35.9 / +13.5 | 0      | 0        | 27 min |
+|                             |        | +1,740.8 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_result_stage_fifo``   | 5,388  | +1,190.6 /   | +26.0 / +9.3  | 0      | 0        | 32 min |
+| (harness: result stage,     |        | +1,362.3 ps  | ps            |        |          |        |
 | RESULT_DEPTH 2048, into the |        |              |               |        |          |        |
 | result FIFO; 5 macros)      |        |              |               |        |          |        |
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_acl_cut_stage``       | 7,098  | +1,189.2 /   | +70.9 / +32.5 | 0      | 0        | 36 min |
-| (level 0, CUT_DEPTH 512, 4  |        | +1,379.2 ps  | ps            |        |          |        |
-| macros)                     |        |              |               |        |          |        |
-+-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_lpm_result_stage``    | 2,602  | +1,063.3 /   | +60.7 / +25.1 | 0      | 0        | 36 min |
-| (RESULT_DEPTH 2048, 3       |        | +1,366.2 ps  | ps            |        |          |        |
-| macros)                     |        |              |               |        |          |        |
-+-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_alloc_pool`` (pool 0: | 8,514  | +1,067.7 /   | +81.4 / +36.3 | 0      | 0        | 115    |
-| 1,024 words, scratch block) |        | +1,305.4 ps  | ps            |        |          | min    |
-+-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_lpm_node_stage``      | 10,903 | +597.3 /     | +49.1 / +16.2 | 0      | 0        | 94 min |
-| (level 0, BANK_DEPTH 1024,  |        | +1,308.0 ps  | ps            |        |          |        |
-| 4 macros)                   |        |              |               |        |          |        |
-+-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_regs_apb`` (25%)      | 2,855  | +1,251.4 /   | +84.5 / +37.7 | 0      | 0        | 18 min |
-|                             |        | +1,387.1 ps  | ps            |        |          |        |
-+-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_regs_framer`` (25%)   | 2,706  | +964.3 /     | +81.6 / +36.2 | 0      | 0        | 14 min |
-|                             |        | +1,234.0 ps  | ps            |        |          |        |
-+-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_regs_cpl_merge``      | 478    | +1,081.6 /   | +110.7 /      | 0      | 0        | 7 min  |
-| (15%)                       |        | +1,285.5 ps  | +50.3 ps      |        |          |        |
-+-----------------------------+--------+--------------+---------------+--------+----------+--------+
-| ``ilx_regs_counters`` (30%) | 2,739  | +1,619.7 /   | +92.9 / +41.7 | 0      | 0        | 16 min |
-|                             |        | +1,829.4 ps  | ps            |        |          |        |
-+-----------------------------+--------+--------------+---------------+--------+----------+--------+
 
-The harness ``ilx_result_stage_fifo`` holds the path with the least hold margin before placement
-(``make synth``: +0.5 ps at BC, the result stage's flop into the result FIFO's register-file
-write data, against the macro's 50 ps hold time). After layout, with the propagated clock and
-the flow's hold repair, every path of the harness meets hold at BC by at least +22.9 ps (its
-worst, ``res_c2`` to ``res_o`` inside the stage, ``6_ilx_worst_hold_BC.rpt``), so that path does
-too. ``ilx_alloc_dfl``'s flow lost its parent make during detailed routing (the router went on);
-the flow's remaining stages ran from the routed database by the flow's own Makefile (its
-``finish`` goal), and ``syn/pnr_check.sh`` checked them as ``make pnr`` does.
+In ``ilx_acl_cut_stage`` the cut bank's address, write enable and write data come from input
+ports through a mux and the SECDED encoder into the macros (in the block, flops of the previous
+stage and of ``ilx_commit`` drive them); those paths are among the unit's, whose worst hold at
+BC is +5.1 ps (an output, ``key_o[58]``). The harness ``ilx_result_stage_fifo`` holds the
+path with the least hold margin before placement (``make synth``: the result stage's flop into
+the result FIFO's register-file write data, against the macro's 50 ps hold time); after layout
+every path of the harness meets hold at BC by at least +9.3 ps (an ECC event output).
 
-Earlier passing runs, each alone on the commit named. ``ilx_pkg`` has changed since every one
-of them (RAM ids 49 to 51 of the rule staging and ECC log RAMs), so none of them stands for the
-release:
+Units not run with this SDC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-+-----------------------------+---------+--------+--------------+--------------+--------+----------+
-| unit                        | commit  | cells  | setup WNS WC | hold WNS WC  | router | unrouted |
-|                             |         |        | / BC         | / BC         | DRC    | nets     |
-+=============================+=========+========+==============+==============+========+==========+
-| ``ilx_key``                 | earlier | 2,115  | +1,221 /     | +85 / +38 ps | 0      | 0        |
-|                             | than    |        | +1,373 ps    |              |        |          |
-|                             | acebb04 |        |              |              |        |          |
-+-----------------------------+---------+--------+--------------+--------------+--------+----------+
-| ``ilx_acl_cut_stage``       | earlier | 7,098  | +1,189 /     | +71 / +33 ps | 0      | 0        |
-| (level 0, CUT_DEPTH 512, 4  | than    |        | +1,379 ps    |              |        |          |
-| macros)                     | acebb04 |        |              |              |        |          |
-+-----------------------------+---------+--------+--------------+--------------+--------+----------+
-| ``ilx_lpm_result_stage``    | acebb04 | 2,592  | +1,170 /     | +59 / +25 ps | 0      | 0        |
-| (RESULT_DEPTH 2048, 3       |         |        | +1,368 ps    |              |        |          |
-| macros)                     |         |        |              |              |        |          |
-+-----------------------------+---------+--------+--------------+--------------+--------+----------+
-| ``ilx_alloc_dfl``           | f7c346f | 11,578 | +480 /       | +111 / +51   | 0      | 0        |
-|                             |         |        | +1,241 ps    | ps           |        |          |
-+-----------------------------+---------+--------+--------------+--------------+--------+----------+
-| ``ilx_lpm_upd_node_copy``   | f7c346f | 2,393  | +1,328 /     | +98 / +43 ps | 0      | 0        |
-|                             |         |        | +1,689 ps    |              |        |          |
-+-----------------------------+---------+--------+--------------+--------------+--------+----------+
-| ``ilx_lpm_upd_result_copy`` | f7c346f | 2,334  | +1,073 /     | +97 / +43 ps | 0      | 0        |
-|                             |         |        | +1,554 ps    |              |        |          |
-+-----------------------------+---------+--------+--------------+--------------+--------+----------+
+``ilx_lpm_node_stage``, ``ilx_alloc_pool`` and ``ilx_alloc_dfl`` passed with the earlier SDC
+(500 ps late and early delays on every port, no driving cell or load), which left every port
+path 500 ps of hold margin whatever its logic, so those runs say nothing of hold at their ports:
+node stage (level 0, BANK_DEPTH 1024, 4 macros) 10,903 cells, setup +597.3 / +1,308.0 ps, hold
++49.1 / +16.2 ps, 94 minutes; pool 0 (1,024 words, scratch block) 8,514 cells, +1,067.7 /
++1,305.4 ps, +81.4 / +36.3 ps, 115 minutes; the deferred-free list 11,578 cells, +479.7 /
++1,241.0 ps, +111.3 / +51.1 ps, 109 minutes (commits 02e45e7 and b512e5a, before the shared
+files moved to ``rtl/common``). They were not rerun: at one to two hours each beside the other
+runs they did not fit in the time the runs above took.
 
 Units without a passing run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+None of the four was run with this SDC; their runs below are all with the earlier one, so even
+their hold figures leave out the ports. ``ilx_commit`` holds the slot generator, whose phase
+flop has changed since (no asynchronous reset; cleared in reset).
 
 ``ilx_regs_ecc_log`` (18,459 cells after layout, 2 macros, 25%), two runs (636868d; d5b1ea9 with
 a 25 ps hold margin after CTS), each routed with no DRC violation, no unrouted net and setup met
@@ -548,14 +530,15 @@ unit                           cells after  setup WNS    hold WNS WC  how the ru
 Gate level
 ~~~~~~~~~~
 
-``make gls``, commit 85519e1, whose ilx_top RTL is the release's; 97 minutes wall on one core of
-a machine shared with layout runs, about 6 GB while Icarus compiles the netlist: the reduced
-netlist (621,412 cells, 110 macros) in Icarus with zero-delay cell models and the SRAM macro
-models without bit flips; both checks pass. Its synthesis and OpenROAD timing (the first step
-of ``make gls``, 69 minutes) give, for the reduced netlist before placement: setup WC +683.2 ps
-and hold BC +0.5 ps after buffering and hold repair (``build/gls/synth/report.txt``; the same
-result-FIFO write-data path as at full size, shown after layout above). The smoke test took 16
-minutes to compile and run, the X check 11.
+``make gls`` (its ``gls_top`` half), commit 1431614 (the release's RTL with the deferred ACL
+free and the slot-phase reset mended), on a machine shared with layout runs and simulations:
+the reduced netlist (624,477 cells, 110 macros) in Icarus with zero-delay cell models and the
+SRAM macro models without bit flips; both checks pass. Its synthesis and OpenROAD timing (the
+first step of ``make gls``), for the reduced netlist before placement and with the SDC's early
+port delays: hold BC -6.4 ps as mapped; after buffering and hold repair setup WC +604.8 ps, BC
++1,459.8 ps, hold WC +30.5 ps, BC +0.5 ps (``build/gls/synth/report.txt``). Synthesis, timing
+and the smoke test's build and run took 5,519 s wall together, about 6 GB while Icarus compiles
+the netlist; the X check 457 s.
 
 * ``dv/gls/ilx_gls_smoke_tb.sv``, driving only the top's ports: reset and init; nine
   ROUTE_INSERTs (VRF 1: IPv4 /8, /24, /32 nested, IPv6 /32 and /64 nested; VRF 2: IPv4 /16 and
@@ -563,26 +546,16 @@ minutes to compile and run, the X check 11.
   to 9); 14 lookups with stated results (every prefix, the VRF default, a miss with and without
   a default, an empty VRF, bad_vrf); a ROUTE_DELETE (OK) and its repeat (NOT_FOUND), then 5
   lookups under result backpressure; EPOCH, STATUS and the key, result and completion counters
-  read back. Passes in 720 cycles. The RTL run (``make gls_rtl``, Verilator, random initial
+  read back. The RTL run (``make gls_rtl``, Verilator, random initial
   state) gives the same cycle counts: init done 131 cycles after reset release, first result 40
   cycles after its key.
 * ``dv/gls/ilx_gls_xcheck_tb.sv``: started from X with reset asserted and released, every
   control output stays known (key_ready, result_valid, cmd_tready, cpl_tvalid, pready, pslverr,
-  irq) over 341 cycles, and STATUS reads 0x9 with no unknown bit.
+  irq, slot_phase) over 341 cycles, and STATUS reads 0x9 with no unknown bit.
 
 The suite's class testbench (``route_smoke`` with its reference model and random traffic) did
 not fit on the netlist: its Verilator build with the ASAP7 cell models needed over 7 GB and had
 not finished Verilating after 21 minutes.
-
-``make gls`` was run again on commit 99c6d5f, where it takes both blocks one after the other (44
-minutes wall with ilx_top's netlist already built, 7.1 GB peak while Icarus compiled it): all
-four checks pass. ilx_top's netlist, synthesized afresh from the RTL of that commit (26 of its
-synthesized files differ from 85519e1's, 18 of them shared units in ``rtl/common``; 622,934
-cells, 110 macros; setup WC +800.0 ps, hold BC +0.5 ps after buffering and hold repair; 114
-minutes for synthesis and timing on the loaded machine, the Icarus build started once the
-netlist was written), passes both checks with the same cycle counts as before; its smoke test
-took 27 minutes to compile and run, its X check 12. ilx_em_top's are in its Gate level section
-below.
 
 ilx_em_top
 ----------
@@ -695,7 +668,7 @@ step, one command at a time. Uncorrectable reads come within the bounds on the p
 search, the drain scan and a move's first re-read. No task is k-induction; each bound is its
 depth.
 
-=========================  ==========================================  ===========  =
+=========================  ==========================================  ===========  ========
 task                       covers                                      result       CPU s
 =========================  ==========================================  ===========  ========
 ``em_upd.insert``          one EM_INSERT or EM_DELETE, cycles 0-38:    PASS         195
@@ -801,6 +774,13 @@ both runs               exact-match latency with the output ready,    9         
                         after output stalls: max
 ======================  ============================================  ===============  ===========
 
+``em_joint_top_reset`` resets ``ilx_top`` alone three times under keys (``rst_ni`` falling
+833, 1 and 2,083 ps after a clock edge, held 40, 80 and 20 cycles) while ``ilx_em_top`` runs
+with PHASE_EXT 1 and inserts queued; it requires at most one key refused by ``ilx_em_top`` per
+reset and at least 63 keys in every 64-cycle window. It passed on commit 3bf8173's testbench
+with the mended slot generator (commit 36ff609), and on the generator before the mend failed:
+36 of 40, 60 of 80 and 18 of 20 keys refused during the resets, 5 keys in the worst window.
+
 The parser feeds ``ilx_top`` directly and ``ilx_em_top`` through a two-key queue: ``ilx_top``
 takes a key only while the queue has room, so each block sees a stream that keeps valid and
 data until its transfer (Ilex-LPM interface, Ports), and both blocks' key-hold checks are on. The
@@ -813,16 +793,16 @@ of ``ilx_top`` in that run, which then gives 62, with no cycle refused by both.
 Gate level
 ~~~~~~~~~~
 
-``make gls`` (its ``gls_em`` half), commit b499dd7 (the block's RTL as on e82829c), on a machine
-shared with other builds and layout runs: the reduced netlist (EM_REDUCED_PARAMS of
+``make gls`` (its ``gls_em`` half), commit b26fada, on a machine shared with layout runs and
+simulations (load 9 to 15 on 8 cores): the reduced netlist (EM_REDUCED_PARAMS of
 ``syn/reduced.mk``: EM_ROWS 1K, EM_SEARCH 64) in Icarus with zero-delay ASAP7 cell models and
 the SRAM macro models without bit flips; both checks pass. Synthesis and OpenROAD timing, the
-first step, took 37 minutes wall (2,195 s): 171,367 cells and 34 macros (20 ``fakeram7_256x256``
-for the ways, 12 ``fakeregfile_32x46`` and 2 ``fakeregfile_64x64`` for the FIFOs and ECC logs).
-Before placement, as mapped, setup WC -6,384.6 ps from unbuffered high-fanout nets; after
-buffering and hold repair setup WC +837.5 ps, BC +1,473.8 ps, hold WC +54.7 ps, BC +0.8 ps
-(``build/gls_em/synth/report.txt``). Each check's Icarus build takes under two minutes; builds
-and runs together peak at 1.9 GB.
+first step: 171,313 cells and 34 macros (20 ``fakeram7_256x256`` for the ways, 12
+``fakeregfile_32x46`` and 2 ``fakeregfile_64x64`` for the FIFOs and ECC logs). Before
+placement, with the SDC's early port delays, as mapped, setup WC -6,382.9 ps from unbuffered
+high-fanout nets and hold BC -6.4 ps; after buffering and hold repair setup WC +844.4 ps, BC
++1,462.0 ps, hold WC +30.5 ps, BC +0.2 ps (``build/gls_em/synth/report.txt``). Synthesis,
+timing and the smoke test's build and run took 3,476 s wall together, the X check 201 s.
 
 * ``dv/gls/ilx_em_gls_smoke_tb.sv``, driving only the block's ports: reset and init; seven
   EM_INSERTs, each completion checked whole (status, tag, epoch, way and row, changed): keys A,
@@ -834,16 +814,12 @@ and runs together peak at 1.9 GB.
   EM_DELETE (OK) and its repeat (NOT_FOUND), an EM_READ_ROW of D's row; 5 lookups under result
   backpressure; EPOCH, STATUS, ENTRIES and the key, result, hit, lookup-error, command and
   completion counters read back. Passes: init done 1,027 cycles after reset release, the test
-  ends at cycle 1,168; 294 s wall for the run, its build kept from the first run (399 s
-with it). The RTL run (``make gls_rtl``, Verilator,
+  ends at cycle 1,168. The RTL run (``make gls_rtl``, Verilator,
   random initial state) gives the same cycle counts.
 * ``dv/gls/ilx_em_gls_xcheck_tb.sv``: started from X with reset asserted and released, every
   control output (key_ready, result_valid, cmd_tready, cpl_tvalid, pready, pslverr, irq) stays
   known over the 1,237 cycles checked through init and 200 idle cycles after it, and STATUS reads
-  0x9. 416 s wall with its build.
-
-In ``make gls`` on commit 99c6d5f (both blocks, above) the two checks pass again, with their
-builds kept: 141 s and 147 s wall.
+  0x9.
 
 Not run at gate level: the full-size netlist, the block's class testbench, timing after layout.
 Synthesis and timing
@@ -868,15 +844,15 @@ EM_SEARCH 64; the hash unit at 64 rows). No unit is past 40,000 cells at these s
 needed a smaller size. Cells after the flow's synthesis (its ``synth`` goal alone, commit
 e82829c, the hash unit after 6efdc9e; ``synth_stat.txt``):
 
-========================  ======  ======  =========  =========  ===========
-unit                      cells   macros  area µm²   port bits  utilization
-========================  ======  ======  =========  =========  ===========
-``ilx_em_upd_ctrl``       21,963  0       3,081      5,090      18%
-``ilx_em_regs``           22,269  14      4,686      1,870      40%
-``ilx_em_pipe``           27,237  20      59,020     2,583      40%
-``ilx_em_upd_search``     33,733  0       4,307      3,260      20%
-``ilx_em_hash`` (64 rows) 37,260  0       5,286      838        40%
-========================  ======  ======  =========  =========  ===========
+==========================  ======  ======  =========  =========  ===========
+unit                        cells   macros  area µm²   port bits  utilization
+==========================  ======  ======  =========  =========  ===========
+``ilx_em_upd_ctrl``         21,963  0       3,081      5,090      18%
+``ilx_em_regs``             22,269  14      4,686      1,870      40%
+``ilx_em_pipe``             27,237  20      59,020     2,583      40%
+``ilx_em_upd_search``       33,733  0       4,307      3,260      20%
+``ilx_em_hash`` (64 rows)   37,260  0       5,286      838        40%
+==========================  ======  ======  =========  =========  ===========
 
 Runs, one at a time, ``make pnr PNR_UNITS= EM_PNR_UNITS=<unit>``, on a machine shared with other
 builds (load 16 to 27 on its 6 free cores):

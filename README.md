@@ -159,8 +159,8 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (e561a34) |
 | proofs | 11 of 11 | all | `make formal` (e561a34) |
 | full-size setup WC / BC, hold WC / BC, before placement | +727.5 / +1,442.6 ps, +54.4 / +0.5 ps | ≥ 0 | `make synth` (13fd9b5) |
-| units routed clean with timing met, reduced sizes | 14 of 18 | 18 | `make pnr` |
-| reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (85519e1, 99c6d5f) |
+| units routed clean with setup and hold met at every port, reduced sizes | 11 of 18 run, 11 pass; 7 not run with this SDC | 18 | `make pnr` (d28c3dd) |
+| reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (1431614) |
 
 `ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; `make -C dv/em run`):
 
@@ -178,7 +178,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (6989147) |
 | full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,016, 214; +873.4 / +1,474.2 ps, +54.7 / +0.8 ps | ≥ 0 | `make synth` (a030c2a) |
-| reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b499dd7, 99c6d5f) |
+| reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b26fada) |
 
 `ilx_em_top` full size (build `rows16k`: EM_ROWS 16K, EM_SEARCH 128, SLOT_RATIO 64; saturating
 keys, output ready; `make -C dv/em perf` on commit e82829c, the block's RTL and testbench as
@@ -210,11 +210,21 @@ A line and a reason each.
 
 `ilx_top`
 
-- **make pnr misses four units** (`ilx_lpm_upd_ctrl`, `ilx_acl_bucket`, `ilx_commit`,
-  `ilx_regs_ecc_log`): after two or more runs each, the ECC log misses hold at BC by 4.9 ps on
-  its register file's write address (a third run with a 20 ps hold margin met hold after
-  global route and was killed for memory in detailed routing) and the others did not finish
-  detailed routing on the shared machine (Ilex-LPM results, Units without a passing run).
+- **make pnr: seven units not run with the current SDC** (Ilex-LPM results, Layout), which
+  checks hold at every port: `ilx_lpm_node_stage`, `ilx_alloc_pool` and `ilx_alloc_dfl`
+  passed only with the earlier SDC, whose 500 ps early port delays left every port path 500
+  ps of hold margin; `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`,
+  `ilx_commit` and `ilx_regs_ecc_log` have never passed (with the earlier SDC the ECC log
+  missed hold at BC by 4.9 ps on its register file's write address, the others did not finish
+  detailed routing on the shared machine).
+- **Port hold is checked against the unit's own clock**: the SDC counts port delays from the
+  clock at one of the unit's flops, taking the neighbouring units' flops as clocked by the
+  same balanced tree; the skew between units of the assembled block is not checked, since the
+  block is never laid out whole.
+- **`slot_phase_o` can go metastable at a reset**: its flop takes the synchronized reset as a
+  synchronous clear, and that reset asserts asynchronously; a reset that lands in the setup or
+  hold window of the clock edge before a pulse leaves the flop one clock period to resolve
+  before `ilx_em_top` samples it (no synchronizer on the assertion edge).
 - **Parts of the block are not laid out**: each parent's own glue, `ilx_regs`' FIFOs and
   command queues, and all but one instance of a repeated unit, since the block goes by
   sub-units and `ilx_regs` whole outgrew the router's memory.
@@ -307,7 +317,10 @@ A line and a reason each.
   are not run on the netlist.
 - **The joint test is not in CI**: `make -C dv/em/joint run` (about 900 CPU s to build)
   passes by hand (63 of 64 with the slot phase joined, 62 with the block's own counter; Ilex-LPM
-  results, Joint test); `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
+  results, Joint test); `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`. Its
+  third run, `em_joint_top_reset` (`ilx_top` reset alone under keys), passed with the mended
+  slot generator but before the ACL free mend, which it does not exercise; the joint runs have
+  not been repeated on the current commit.
 - **Some top-level cases rest on the testbench's timing of the ports**: `em_ecc_drain_path`
   and `em_ecc_midpath` flip a row once the macro model has seen a given number of engine
   reads of a row that the model's plan says no other search reads; `em_reset_rehash` places
