@@ -140,7 +140,9 @@ only what its change touches. Build settings and CI times are in Ilex-LPM result
 Every figure with its make target; the runs, commits and long tables (per-unit synthesis and
 layout, gate level, CI time) are in Ilex-LPM results. Targets are the requirements' and the
 exact-match architecture's; a test fails when a figure with a target misses it. Release 1.0 of
-`ilx_top` is commit ac27da8 (`VERSION` and the VERSION register read 1.0). `make pnr` takes
+`ilx_top` is commit ac27da8 (`VERSION` and the VERSION register read 1.0); main has the
+mends of the faults found at its ports since (Plan review, Faults found at the ports of release
+1.0). `make pnr` takes
 `ilx_top` unit by unit at the reduced sizes of `syn/reduced.mk`: 64 VRFs, NODE_DEPTH 1K,
 RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 
