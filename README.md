@@ -156,10 +156,10 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | full size: synthetic table loaded, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf`: `route_perf` |
 | full size: route command time on the loaded table, mean / worst | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf`: `route_perf` |
 | full size: fullest node bank / result bank after the load | 76.4% / 76.9% | ≤ 85% | `make -C dv perf`: `route_perf` |
-| unit and top-level runs passing | 100 | all | `make test` (e561a34); both blocks 142 (6989147) |
-| RTL lines / branches; test-plan cover points | 99.4% / 99.1%; 107 of 107 | ≥ 90%; all | `make coverage` (e561a34) |
-| one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (e561a34) |
-| proofs | 11 of 11 | all | `make formal` (e561a34) |
+| unit and top-level runs passing, both blocks | 167 | all | `make test` (e2da5f2) |
+| RTL lines / branches; test-plan cover points | 99.4% / 99.1%; 107 of 107 | ≥ 90%; all | `make coverage` (e2da5f2) |
+| one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (e2da5f2) |
+| proofs | 11 of 11 | all | `make formal` (e2da5f2) |
 | full-size setup WC / BC, hold WC / BC, before placement | +727.5 / +1,442.6 ps, +54.4 / +0.5 ps | ≥ 0 | `make synth` (13fd9b5) |
 | units routed clean with setup and hold met at every port, reduced sizes | 11 of 18 run, 11 pass; 7 not run with this SDC | 18 | `make pnr` (d28c3dd) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (1431614) |
@@ -338,8 +338,7 @@ A line and a reason each.
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
   whether a drain's count includes the entry it was moving when an ECC stop came.
-- **CI is over its time limits**: on eight cores 38 minutes for both blocks on 6989147, against
-  30 (CPU bound: 15,843 CPU s); held to two cores 132 minutes on e82829c, against 100 (CI's
-  own limit is 120); the cuts between the two (two of `ilx_top`'s parameter builds merged into
-  the other two, the 16K exact-match run moved to `make -C dv/em perf`) leave an estimated 119
-  minutes held to two, not measured (Ilex-LPM results, CI time).
+- **CI time held to two cores is not measured on the current tree**: on eight cores `.ci/run`
+  of e2da5f2 took about 30 minutes (the 30-minute limit; its test step 1,756 s and 10,675 CPU
+  s, beside a layout run and a synthesis); the last two-core run, 132 minutes on e82829c, was
+  over its limit of 100 (CI's own is 120) (Ilex-LPM results, CI time).
