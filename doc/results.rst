@@ -205,9 +205,10 @@ Limits: 30 minutes on eight cores, 100 minutes held to two (CI's own limit is 12
 Both blocks on eight cores, commit e2da5f2 (``CI=true bash .ci/run`` on a clean clone, beside
 one layout run on three cores and the OpenROAD step of ``make synth``, load 9 to 11): passed,
 167 runs, 16 proofs, 40 mutants (38 killed, m05 and m30 waived), both coverage gates; about 30
-minutes from the clone, of which the test step 1,756 s wall and 10,675 CPU s (three
-``ilx_top`` builds 1,882, twenty unit builds 1,204, 113 top-level runs 2,533, unit runs 478,
-proofs 1,425, mutants 1,857) and coverage 11 s; 6.7 GB in ``build/`` at the end; the largest
+minutes from the clone, of which the test step 1,756 s wall and 10,675 CPU s (of these:
+``ilx_top``'s three builds 1,882 and 113 top-level runs 2,533, twenty unit builds 1,204, unit
+runs 478, proofs 1,425, mutants 1,857; the exact-match block's builds and runs are not broken
+out) and coverage 11 s; 6.7 GB in ``build/`` at the end; the largest
 job 3.5 GB resident. Not measured held to two cores.
 
 Both blocks, held to two cores (``taskset -c 0,1`` on ``.ci/run`` with an empty environment,
