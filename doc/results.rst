@@ -268,31 +268,37 @@ Synthesis and timing
 
 ``make synth``: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept and each unit mapped
 by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC and BC corners with
-500 ps port delays, ideal clock, no wires. Run on commit 13fd9b5, whose ilx_top RTL is the
-release's: 87 minutes of Yosys (3.0 GB peak) on a shared machine; its OpenROAD timing step was
-stopped once for memory and run again alone on the same netlist (the command of the synth
-target's timing step).
+the port delays of ``syn/constraints.sdc`` (late 500 ps, early 35 ps in and −50 ps out, BUFx2
+drive, 3.9 fF load), ideal clock, no wires. Run on commit 1431614 (the release's RTL with the
+deferred ACL free and the slot-phase reset mended): 102 minutes of Yosys and 27 of OpenROAD
+timing beside layout runs and simulations (load 9 to 15 on 8 cores).
 
 +--------------------------------------------------------+----------------------+------------------+
 | figure (full-size default build)                       | measured             | target           |
 +========================================================+======================+==================+
-| cells / SRAM macros                                    | 1,049,692 / 1,045    | reported         |
+| cells / SRAM macros                                    | 1,053,307 / 1,045    | reported         |
 +--------------------------------------------------------+----------------------+------------------+
-| area, cells and macros (before buffering)              | 2,825,097 µm²        | reported         |
+| area, cells and macros (before buffering)              | 2,825,524 µm²        | reported         |
 +--------------------------------------------------------+----------------------+------------------+
-| worst setup slack WC / BC, after gain buffering        | +727.5 / +1,442.6 ps | ≥ 0              |
+| worst setup slack WC / BC, after gain buffering        | +835.8 / +1,459.8 ps | ≥ 0              |
 +--------------------------------------------------------+----------------------+------------------+
-| worst hold slack WC / BC, after gain buffering         | +54.4 / +0.5 ps      | ≥ 0              |
+| worst hold slack WC / BC, after gain buffering         | +2.6 / −6.4 ps       | ≥ 0 after repair |
 +--------------------------------------------------------+----------------------+------------------+
-| worst setup slack WC / BC, after hold repair           | +727.5 / +1,442.6 ps | ≥ 0              |
+| worst setup slack WC / BC, after hold repair           | +835.8 / +1,459.8 ps | ≥ 0              |
 +--------------------------------------------------------+----------------------+------------------+
-| worst hold slack WC / BC, after hold repair            | +54.4 / +0.5 ps      | ≥ 0              |
+| worst hold slack WC / BC, after hold repair            | +30.5 / +0.5 ps      | ≥ 0              |
 +--------------------------------------------------------+----------------------+------------------+
-| worst setup slack WC / BC, as mapped (high-fanout nets | −4,677.3 / −38.8 ps  | reported         |
-| unbuffered)                                            |                      |                  |
+| worst setup slack WC / BC, as mapped (high-fanout nets | −103,815.7 /         | reported         |
+| unbuffered, ports driven by a BUFx2)                   | −42,358.3 ps         |                  |
 +--------------------------------------------------------+----------------------+------------------+
-| worst hold slack WC / BC, as mapped                    | +49.1 / −1.2 ps      | ≥ 0 after repair |
+| worst hold slack WC / BC, as mapped                    | +2.6 / −6.4 ps       | ≥ 0 after repair |
 +--------------------------------------------------------+----------------------+------------------+
+
+Gain buffering put 227,463 buffers on 160,447 nets; hold repair put in 404 hold buffers, on
+paths from the block's input ports straight into macros (the worst at WC after repair:
+``cmd_tdata_i[35]`` into the command FIFO's register file, +30.5 ps). The worst hold path at BC
+is again the result stage's flop into the result FIFO's register-file write data (+0.5 ps).
+The cell counts by unit below are of the earlier run on commit 13fd9b5 (1,049,692 cells).
 
 Where the cells go (commit 13fd9b5, cells of each top-level unit with everything below it, from
 the hierarchy section of ``build/synth/stat.txt``; area with its SRAM macros):
@@ -316,9 +322,7 @@ result FIFO       48 entries, register file       1,819                         
 ``ilx_key``       intake, credits, epochs         1,410                                    222
 ================  ==============================  =======  ==============================  =========
 
-Gain buffering put 227,887 buffers on 161,039 nets; hold repair found nothing to fix (31 minutes
-of OpenROAD timing, beside other builds). The worst hold path is again the result stage's flop
-into the result FIFO's register-file write data. ``ilx_commit`` alone at the default sizes
+``ilx_commit`` alone at the default sizes
 (``make synth SYNTH_TOP=ilx_commit``) went from 71,674 cells with its rule staging queues in
 flops to 34,527 with them in one register file (8 macros); setup slack at WC after hold repair
 +876 ps.

@@ -160,7 +160,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | RTL lines / branches; test-plan cover points | 99.4% / 99.1%; 107 of 107 | ≥ 90%; all | `make coverage` (e2da5f2) |
 | one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (e2da5f2) |
 | proofs | 11 of 11 | all | `make formal` (e2da5f2) |
-| full-size setup WC / BC, hold WC / BC, before placement | +727.5 / +1,442.6 ps, +54.4 / +0.5 ps | ≥ 0 | `make synth` (13fd9b5) |
+| full-size setup WC / BC, hold WC / BC, before placement | +835.8 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (1431614) |
 | units routed clean with setup and hold met at every port, reduced sizes | 11 of 18 run, 11 pass; 7 not run with this SDC | 18 | `make pnr` (d28c3dd) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (1431614) |
 
