@@ -790,8 +790,8 @@ both runs               exact-match latency with the output ready,    9         
 ``em_joint_top_reset`` resets ``ilx_top`` alone three times under keys (``rst_ni`` falling
 833, 1 and 2,083 ps after a clock edge, held 40, 80 and 20 cycles) while ``ilx_em_top`` runs
 with PHASE_EXT 1 and inserts queued; it requires at most one key refused by ``ilx_em_top`` per
-reset and at least 63 keys in every 64-cycle window. It passed on commit 3bf8173's testbench
-with the mended slot generator (commit 36ff609), and on the generator before the mend failed:
+reset and at least 63 keys in every 64-cycle window. All three runs pass on commit d922704
+(``make -C dv/em/joint run``); on the generator before the mend this run failed:
 36 of 40, 60 of 80 and 18 of 20 keys refused during the resets, 5 keys in the worst window.
 
 The parser feeds ``ilx_top`` directly and ``ilx_em_top`` through a two-key queue: ``ilx_top``
