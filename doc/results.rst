@@ -369,9 +369,10 @@ FIFOs, the three command queues) is not laid out. ``ilx_result_stage_fifo`` (``s
 layout harness that joins the result stage to the result FIFO, whose write data the stage's
 flops drive directly. The route engine control runs at 18% core utilization so that its 5,084
 pins fit the die edge, the result stage and the harness at 30% so that the 166.6 µm result-bank
-macros fit the core. The ACL bucket's hold is repaired right after CTS with a 60 ps margin
-(``syn/pnr_post_cts_hold.tcl``): its rule-bank macros take their clock from one leaf buffer
-over a long wire, which global routing makes slower still.
+macros fit the core. The ACL bucket's rule-bank macros are clocked from leaf buffers shared
+with the flops beside their clock pins (CTS without its separate macro tree, sink clusters of
+at most 30 sinks and 20 µm), and its hold is repaired right after CTS with a 30 ps margin
+(``syn/pnr_post_cts_hold.tcl``).
 
 Passing runs with this SDC: ``make pnr PNR_UNITS=<unit>`` on commit d28c3dd (before the
 deferred ACL free and the slot-phase reset were mended; neither mend touches these units' RTL),
@@ -468,8 +469,9 @@ reached detailed routing with setup +636.9 ps WC and one endpoint 5.8 ps short o
 after global route (``5_global_route.rpt``), and was stopped at 30% of the router's first
 iteration (3,558 violations, 14.4 GB) for time and memory. A third (d5b1ea9) with a 75 ps
 margin stopped in CTS: its hold repair reached the resizer's buffer limit (7,439 hold buffers,
-``RSZ-0060``), so the margin is back at 60 ps. Next: clock the rule-bank macros from buffers
-beside them (CTS sink clustering), so that their clock is not late.
+``RSZ-0060``). In all three the macros took their clock from CTS's separate macro tree, one
+leaf buffer over a long wire; the configuration now clocks them from leaf buffers beside them,
+with a 30 ps margin, and has not been run.
 
 ``ilx_lpm_upd_ctrl`` (22,355 to 23,024 cells), three runs: the first stopped at pin placement at
 30% (5,084 pins for 4,084 places), the second was killed by the out-of-memory killer in

@@ -92,13 +92,26 @@ ILX_CORE_UTILIZATION_ilx_lpm_result_stage = 30
 ILX_CORE_UTILIZATION_ilx_result_stage_fifo = 30
 export CORE_UTILIZATION = $(or $(ILX_CORE_UTILIZATION_$(ILX_UNIT)),40)
 
-# The ACL bucket's rule-bank macros take their clock from one leaf buffer over about 170 ps of
-# wire at BC (placement estimate), so each direct write-data bit needs hold buffers past the
-# macros' 50 ps hold time; global routing adds up to 70 ps more on 989 of them, which the
-# flow's repair after global route takes hours to buffer. Hold is repaired after CTS with a
-# 60 ps margin instead (setup on those paths has over 600 ps). It left one endpoint 5.8 ps
-# short at BC after global route; 75 ps needs more hold buffers than the resizer's limit.
-ILX_CTS_HOLD_MARGIN_ilx_acl_bucket = 60
+# CTS gives macro clock pins a tree of their own and balances it against the register tree with
+# delay buffers. The ACL bucket's eight rule-bank macros are too few for that tree to cluster
+# (it takes more than ten), so each of its two leaf buffers drives four macro pins over a long
+# wire (about 170 ps at BC), whose RC delay does not shrink at the fast corner as buffers do.
+# Without the split (-no_insertion_delay; the fakeram libraries give no insertion delay) the
+# macros are sinks of the one tree. A set cluster size and diameter lift the load limit that
+# would leave a 25 fF macro pin alone on an H-tree branch, so each macro shares a leaf buffer
+# within 20 um with the flops around its clock pin. CTS_ARGS replaces the flow's arguments.
+ILX_CTS_ARGS_ilx_acl_bucket = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
+  -sink_clustering_size 30 -sink_clustering_max_diameter 20
+ifneq ($(ILX_CTS_ARGS_$(ILX_UNIT)),)
+export CTS_ARGS = $(ILX_CTS_ARGS_$(ILX_UNIT))
+endif
+
+# The bucket's write data goes from flops straight into macro pins whose 50 ps hold time is
+# more than a flop's clock-to-Q at BC, so even on a balanced clock some 1,400 bits need
+# hold buffers. They are repaired right after CTS with a margin, since the flow's repair after
+# global route takes hours on that many endpoints; 30 ps is for what routing adds once the
+# macros' clock wires are short, and each picosecond of it costs hold buffers on every bit.
+ILX_CTS_HOLD_MARGIN_ilx_acl_bucket = 30
 ifneq ($(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT)),)
 export ILX_CTS_HOLD_MARGIN = $(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT))
 export POST_CTS_TCL = $(ILX_SYN_DIR)pnr_post_cts_hold.tcl
