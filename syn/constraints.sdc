@@ -2,10 +2,11 @@
 # port, a driving cell on the inputs and a load on the outputs.
 set clk_period 2500
 set io_delay_max [expr {$clk_period * 0.2}]
-# Early input: a driving flop's clock-to-Q at the fast corner (DFFHQNx1, light load).
+# Early input: a driving flop's clock-to-Q at the fast corner (DFFHQNx1, light load: 33.7 to
+# 41 ps at 10 to 20 ps of clock slew; the table's least, at its least slew, is 32.2 ps).
 set input_delay_min 35
 # Early output: minus the largest hold time of a receiver in the block (the fakeram and
-# fakeregfile macros' 50 ps; a flop's is under 20 ps).
+# fakeregfile macros' 50 ps at both corners; a flop's is under 40 ps at 80 ps of clock slew).
 set output_delay_min -50
 # Inputs driven by the flow's minimum buffer; outputs loaded as the flow's ABC load.
 set drive_cell BUFx2_ASAP7_75t_R
