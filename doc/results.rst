@@ -711,6 +711,7 @@ about 300 CPU s, so ``make formal`` keeps depth 39.
 A one-line fault run by hand on a copy (``ilx_em_upd_move.sv:223``, the new key written into
 ``path[1]`` instead of ``path[0]``) fails ``em_upd.insert`` at cycle 38 on ``a_order_legal`` and
 ``a_order_on_source``; it is not in the mutant table.
+
 Full size
 ~~~~~~~~~
 
@@ -805,6 +806,7 @@ the other was ready, so a block saw valid drop without a transfer; it passed wit
 the same figures as the joined phase: both blocks leave the first reset together, so their own
 counters ran in step. The exact-match block is now reset again 24 cycles after a phase pulse
 of ``ilx_top`` in that run, which then gives 62, with no cycle refused by both.
+
 Gate level
 ~~~~~~~~~~
 
@@ -837,6 +839,7 @@ timing and the smoke test's build and run took 3,476 s wall together, the X chec
   0x9.
 
 Not run at gate level: the full-size netlist, the block's class testbench, timing after layout.
+
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
 
