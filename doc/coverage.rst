@@ -438,15 +438,15 @@ Figures
 ilx_top
 ~~~~~~~
 
-Not rerun since the per-block split of the script, which now counts ``rtl/ilx.f`` over
-``ilx_top``'s runs (before: ``rtl/``, ``rtl/common/`` and ``rtl/em/`` over every run).
-``make coverage`` as run by ``.ci/run`` on a clean clone of commit 4f601fe, over the data of
-that run's ``make test`` (the top-level suite, 85 runs, and the fifteen unit-test runs, all
-passing; 16 s): lines 99.4%, branches 99.1% (merged per source point), cover points 107 of 107;
-branches per instance, printed for information, 84.7%. Files without a point (type-only
-packages) are not listed. The annotated source tree (``build/coverage/annotate``) stops at a
-unit testbench include that ``verilator_coverage`` cannot find (``alloc_model.svh``), so it is
-incomplete; the figures come from the lcov file, not from it.
+``make coverage`` as run by ``.ci/run`` on a clean clone of commit e2da5f2, over that run's
+``make test`` (129 data files: the 113 top-level runs and the 16 unit runs of ``ilx_top``'s
+list, all passing; 11 s for both blocks): lines 99.4% (2,839 of 2,856), branches 99.1% (1,188
+of 1,199; merged per source point), cover points 107 of 107; branches per instance, printed for
+information, 84.4%. Files without a point (packages of types only, and ``ilx_acl_rule_match``
+and ``ilx_cmd_intake``, which hold only continuous assignments and instances) are not listed.
+The figures come from the lcov files, not from the annotated source tree
+(``build/coverage/annotate``), which can lack a unit testbench's includes, named from its own
+folder (on e2da5f2 the annotation step reported no error).
 
 ==========================  =============  =======  ===============  =======
 file                        lines          %        branches         %
@@ -455,11 +455,13 @@ ilx_acl_bucket.sv           99/99          100.0%   52/52            100.0%
 ilx_acl_cut_stage.sv        79/79          100.0%   24/24            100.0%
 ilx_acl_pipe.sv             59/59          100.0%   24/24            100.0%
 ilx_acl_prio_sel.sv         8/8            100.0%   6/6              100.0%
-ilx_alloc.sv                45/50          90.0%    23/29            79.3%
+ilx_alloc.sv                73/78          93.6%    42/48            87.5%
 ilx_alloc_dfl.sv            17/17          100.0%   13/13            100.0%
+ilx_alloc_pkg.sv            53/53          100.0%   4/4              100.0%
 ilx_alloc_pool.sv           231/232        99.6%    86/86            100.0%
 ilx_alloc_pool_sb.sv        172/172        100.0%   70/70            100.0%
-ilx_commit.sv               173/181        95.6%    65/65            100.0%
+ilx_cmd_framer.sv           72/73          98.6%    27/28            96.4%
+ilx_commit.sv               160/168        95.2%    58/58            100.0%
 ilx_commit_rule_stage.sv    84/84          100.0%   40/40            100.0%
 ilx_commit_stage.sv         19/19          100.0%   18/18            100.0%
 ilx_ecc_evt_reg.sv          12/12          100.0%   4/4              100.0%
@@ -469,9 +471,11 @@ ilx_lpm_node_stage.sv       107/107        100.0%   32/32            100.0%
 ilx_lpm_pipe.sv             7/7            100.0%   2/2              100.0%
 ilx_lpm_result_stage.sv     72/72          100.0%   21/21            100.0%
 ilx_lpm_upd.sv              73/73          100.0%   26/26            100.0%
-ilx_lpm_upd_ctrl.sv         298/299        99.7%    181/182          99.5%
+ilx_lpm_upd_ctrl.sv         219/220        99.5%    142/143          99.3%
 ilx_lpm_upd_node_copy.sv    56/56          100.0%   38/38            100.0%
 ilx_lpm_upd_plan.sv         228/229        99.6%    72/72            100.0%
+ilx_lpm_upd_pools.sv        35/35          100.0%   21/21            100.0%
+ilx_lpm_upd_probe.sv        33/33          100.0%   12/12            100.0%
 ilx_lpm_upd_result_copy.sv  74/74          100.0%   41/41            100.0%
 ilx_lpm_upd_scratch.sv      13/13          100.0%   7/7              100.0%
 ilx_lpm_upd_walk.sv         131/131        100.0%   89/89            100.0%
@@ -480,33 +484,31 @@ ilx_pkg.sv                  10/10          100.0%   0/0              100.0%
 ilx_ram_1r1w.sv             6/6            100.0%   6/6              100.0%
 ilx_ram_sp_ecc.sv           6/6            100.0%   6/6              100.0%
 ilx_regs.sv                 9/9            100.0%   0/0              100.0%
-ilx_regs_apb.sv             110/110        100.0%   20/20            100.0%
-ilx_regs_counters.sv        31/31          100.0%   14/14            100.0%
+ilx_regs_apb.sv             38/38          100.0%   4/4              100.0%
+ilx_regs_apb_core.sv        83/83          100.0%   19/19            100.0%
+ilx_regs_counters.sv        17/17          100.0%   10/10            100.0%
 ilx_regs_cpl_merge.sv       8/8            100.0%   2/2              100.0%
-ilx_regs_ecc_log.sv         126/126        100.0%   50/50            100.0%
-ilx_regs_framer.sv          149/151        98.7%    36/37            97.3%
+ilx_regs_ecc_log.sv         132/132        100.0%   52/53            98.1%
+ilx_regs_framer.sv          80/80          100.0%   15/15            100.0%
 ilx_regs_queue.sv           11/11          100.0%   14/16            87.5%
 ilx_regs_rr_arb.sv          22/22          100.0%   4/4              100.0%
 ilx_rst_sync.sv             3/3            100.0%   2/2              100.0%
 ilx_secded_cor.sv           3/3            100.0%   0/0              100.0%
 ilx_secded_enc.sv           3/3            100.0%   0/0              100.0%
 ilx_secded_syn.sv           3/3            100.0%   0/0              100.0%
+ilx_slot_gen.sv             22/22          100.0%   13/13            100.0%
 ilx_top.sv                  25/25          100.0%   2/2              100.0%
-total                       2754/2772      99.4%    1158/1168        99.1%
+total                       2839/2856      99.4%    1188/1199        99.1%
 ==========================  =============  =======  ===============  =======
 
 ilx_em_top
 ~~~~~~~~~~
 
-``make test TEST_DIRS="dv/unit/em_hash dv/unit/em_upd dv/unit/slot_gen dv/em"`` (the
-block's part of ``make test``: its three 1K builds and 31 runs, and the five unit runs, all
-passing) at commit cee3425, then ``make coverage`` (EM part 3 s; the target itself fails
-there, as ``ilx_top`` has no runs in that list): lines 99.1%, branches 97.2% over
-``rtl/ilx_em.f`` (33 files, 29 with points), cover points 106 of 111 with the five known
-misses; branches per instance, printed for information, 97.9%. With the block's runs of
-``make test`` on commit 4610171 (and ``em_bad_command`` on f15558d): lines 99.2%, branches
-97.2%, cover points 108 of 111 (``drain_midpath_uncorr`` hit by ``em_ecc_drain_path``, and
-``rows_16k`` by a 16K run since moved to ``make -C dv/em perf``).
+``make coverage`` in the same ``.ci/run`` of commit e2da5f2, over the block's runs of its
+``make test`` (39 data files: the 34 runs of its three 1K builds and the five unit runs of
+``em_hash``, ``em_upd`` and ``slot_gen``, all passing): lines 99.2% (1,630 of 1,643), branches
+97.2% (627 of 645) over ``rtl/ilx_em.f`` (34 files, 29 with points), cover points 107 of 111
+with the four known misses; branches per instance, printed for information, 98.3%.
 
 =========================  =============  =======  ===============  =======
 file                       lines          %        branches         %
@@ -532,18 +534,21 @@ file                       lines          %        branches         %
 ``ilx_ram_sp_ecc.sv``      2/2            100.0%   2/2              100.0%
 ``ilx_regs_apb_core.sv``   81/83          97.6%    19/19            100.0%
 ``ilx_regs_counters.sv``   17/17          100.0%   10/10            100.0%
-``ilx_regs_ecc_log.sv``    117/120        97.5%    40/44            90.9%
+``ilx_regs_ecc_log.sv``    119/120        99.2%    40/44            90.9%
 ``ilx_regs_queue.sv``      11/11          100.0%   14/16            87.5%
 ``ilx_regs_rr_arb.sv``     22/22          100.0%   4/4              100.0%
 ``ilx_rst_sync.sv``        3/3            100.0%   2/2              100.0%
 ``ilx_secded_cor.sv``      3/3            100.0%   0/0              100.0%
 ``ilx_secded_enc.sv``      3/3            100.0%   0/0              100.0%
 ``ilx_secded_syn.sv``      3/3            100.0%   0/0              100.0%
-``ilx_slot_gen.sv``        19/19          100.0%   11/11            100.0%
-total                      1625/1640      99.1%    625/643          97.2%
+``ilx_slot_gen.sv``        22/22          100.0%   13/13            100.0%
+total                      1630/1643      99.2%    627/645          97.2%
 =========================  =============  =======  ===============  =======
 
-Not reached by the block's runs (each is reachable in a shipped build unless said):
+Not reached by the block's runs, from the annotated tree of an earlier run (commit cee3425,
+lines 1,625 of 1,640); the files below have not changed since. On e2da5f2 two more lines of
+``ilx_regs_ecc_log.sv`` are hit (119 of 120), which of those listed here its summary does not
+say. Each is reachable in a shipped build unless said:
 
 - ``ilx_cmd_framer.sv``: the two-beat paths (lines 61, 89-92, 102-111, 142-144), not
   reachable in ``ilx_em_top``, which ties ``code_two_beats_i`` to 0 (no two-beat command);

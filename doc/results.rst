@@ -157,26 +157,28 @@ during its load, which prints nothing until it ends.
 Coverage, proofs, mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-From ``.ci/run`` on a clean clone of commit e561a34, held to two cores (``taskset -c 0,1 bash
-.ci/run``). Per-file figures and the method are in Ilex-LPM code coverage (Figures).
+From ``.ci/run`` on a clean clone of commit e2da5f2, on eight cores (CI time). Per-file figures
+and the method are in Ilex-LPM code coverage (Figures).
 
 =================  ================================  ===========================  ==================
 target             figure                            measured                     target
 =================  ================================  ===========================  ==================
-``make coverage``  RTL line / branch coverage        99.4% / 99.1%                ≥ 90%
-                   (branches merged over instances)
-``make coverage``  branch coverage per instance      84.7%                        reported
-                   (printed, not gated)
-``make coverage``  test-plan cover points hit        107 of 107                   all
-``make coverage``  ilx_em_top: line / branch         99.1% / 97.2% (cee3425,      ≥ 90%
-                   coverage of ``rtl/ilx_em.f``      the block's part of make
-                                                     test)
-``make coverage``  ilx_em_top: test-plan cover       106 of 111, 5 known misses   all
+``make coverage``  ilx_top: line / branch coverage   99.4% / 99.1%                ≥ 90%
+                   of ``rtl/ilx.f`` (branches
+                   merged over instances)
+``make coverage``  ilx_top: branch coverage per      84.4%                        reported
+                   instance (printed, not gated)
+``make coverage``  ilx_top: test-plan cover points   107 of 107                   all
+                   hit
+``make coverage``  ilx_em_top: line / branch         99.2% / 97.2%                ≥ 90%
+                   coverage of ``rtl/ilx_em.f``
+``make coverage``  ilx_em_top: test-plan cover       107 of 111, 4 known misses   all
                    points hit
-``make mutants``   deliberate one-line RTL faults    28 of 30 (m05, m30 waived)   30, at most 2
-                   killed                                                         waived
+``make mutants``   deliberate one-line RTL faults    28 of 30 (m05, m30 waived);  30, at most 2
+                   killed                            ilx_em_top m31–m40 10 of 10  waived
 ``make formal``    allocator, reclamation and        11 of 11 pass (5 unbounded,  all
-                   scratch proofs                    4 bounded, 2 cover)
+                   scratch proofs; exact-match       4 bounded, 2 cover); em_upd
+                   update engine                     3 of 3, 2 witnesses reached
 =================  ================================  ===========================  ==================
 
 Mutants (``make mutants``, ``dv/mutants/``; deliberate test bugs, each applied to a copy): 30

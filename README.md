@@ -176,7 +176,7 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
 | block runs passing (33 at 1K rows, and `em_params_rows16k` at 16K, since moved to `make -C dv/em perf`) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
-| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 108 of 111 (`rows_16k` from the 16K run since moved to `make -C dv/em perf`) | ≥ 90%; all | `make coverage` over the block's runs of `make test` (4610171; `em_bad_command` on f15558d) |
+| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 107 of 111 (4 known misses, known issues) | ≥ 90%; all | `make coverage` (e2da5f2) |
 | units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (6989147) |
 | full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,016, 214; +873.4 / +1,474.2 ps, +54.7 / +0.8 ps | ≥ 0 | `make synth` (a030c2a) |
@@ -270,8 +270,9 @@ A line and a reason each.
   completion as a visible change; a point can read unhit when it was hit, never the reverse.
 - **Mutants m05 and m30 are waived by argument**, not proved with eqy or mcy: m05 is equivalent
   only in the whole block (in-flight counts zero out of reset); m30 writes a field nothing reads.
-- **Branch coverage per instance is 84.7%** (printed, not gated): ACL pools see CLAIM and repairs
-  only in the allocator unit test, and one-test builds add mostly unexercised instances.
+- **Branch coverage per instance is 84.4%** (e2da5f2; printed, not gated): ACL pools see CLAIM
+  and repairs only in the allocator unit test, and one-test builds add mostly unexercised
+  instances.
 - **`dv/unit/lpm_upd` and `dv/unit/secded` run without random initial state** (`secded` with
   Verilator's X defaults): both are kept as they were.
 
@@ -288,11 +289,9 @@ A line and a reason each.
   cycles of an empty way's scan end; none is seen to land inside the seed load.
 - **Block lines and branches not reached** by its runs (Ilex-LPM code coverage, Figures): the
   shared framer's two-beat paths (the block has no two-beat command), the ECC log's overflow
-  and saturated counters, HEAD2 reads, the flush's skipped-count saturation, and a move or
-  error step that meets its previous copy still pending.
-- **make coverage's `ilx_top` half was not rerun after the per-block split**: it now counts
-  `rtl/ilx.f` over `ilx_top`'s runs only (before: `rtl/`, `rtl/common/` and `rtl/em/` over
-  every run); the figures above are from e561a34.
+  and saturated counters (one line and four branches of the log missed on e2da5f2), HEAD2
+  reads, the flush's skipped-count saturation, and a move or error step that meets its
+  previous copy still pending.
 - **Exact-match engine proofs are bounded** (`em_upd.insert` 39 cycles, `em_upd.drain` 29,
   `em_upd.stalls` 20; 3 ways x 4 rows, EM_SEARCH 8, 4-bit keys, any start table with each entry
   at a candidate row, the engine's unreset flops free): one command each (two under stalls).
