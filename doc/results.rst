@@ -37,15 +37,17 @@ later runs of this document name their commits.
 | gate level, reduced netlist: | ``make gls`` | 85519e1  | both pass                               |
 | smoke test and X check       |              |          |                                         |
 +------------------------------+--------------+----------+-----------------------------------------+
-| full-size table load and     | ``make -C dv | 2135b10  | ``route_perf`` passes; ``fit_full``     |
-| churn                        | perf``       |          | (not in ``PERF_TESTS``) has no result   |
+| full-size table load and     | ``make -C dv | 2135b10  | ``route_perf`` passes; ``fit_full`` has |
+| churn                        | perf``       |          | no result; ``param_regs_full`` has no   |
+|                              |              |          | recorded run (all three are             |
+|                              |              |          | ``PERF_TESTS``)                         |
 +------------------------------+--------------+----------+-----------------------------------------+
 
 The commits after e561a34 change the README, the layout unit list, utilizations and the ACL
 bucket's hold margin (``Makefile``, ``syn/config.mk``), and add ``VERSION``. Not run: gate level
 of the full-size netlist; layout of the whole block, of each parent's own glue logic (with
 ``ilx_regs``' FIFOs and command queues) and of more than one instance of a repeated unit;
-timing across units with layout parasitics; ``fit_full`` to its end.
+timing across units with layout parasitics; ``fit_full`` to its end; ``param_regs_full``.
 
 Tests and targets
 ~~~~~~~~~~~~~~~~~
@@ -150,9 +152,12 @@ layout model's figures above. Its -O2 build took 33 minutes and the run 175 minu
 CPU s; 14.6 M cycles) on a machine loaded by layout and other builds; commit 2135b10's RTL and
 testbench are the release's but for the allocator pool checker's and SRAM models'
 out-of-line helpers. ``fit_full``, a second full-size load (FREE_WORDS checked after every
-10,000 routes; not in ``PERF_TESTS``), run twice from that build's binary, has no result: the
+10,000 routes; in ``PERF_TESTS``), run twice from that build's binary, has no result: the
 first run was stopped before its end, the second by a 4-hour time-out (3 hours of CPU)
-during its load, which prints nothing until it ends.
+during its load, which prints nothing until it ends. ``param_regs_full``, the third run of
+``PERF_TESTS`` (PARAM_* and FREE_WORDS after init, then a route at VRF 4,095 reaching the
+deepest level of each family, on the full-size build), has no recorded run. The RTL of
+``ilx_top`` has changed since 2135b10 (Release 1.0); ``make -C dv perf`` was not rerun.
 
 Coverage, proofs, mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -767,6 +772,10 @@ each result checked by the scoreboard), ``em_load_targets`` 7.7 M (624 CPU s, 42
 7 in each. A drain at 16K rows moves some 15,000 entries at about 4.6 update slots each, one
 slot in 64 cycles under saturating keys; with 40% key gaps (free cycles are update slots) the
 same drain takes a tenth of the time.
+
+``em_params_rows16k`` joined ``make -C dv/em perf`` after this run and has not run there. The
+block's RTL has changed since e82829c (the command FIFO in the shared ``ilx_cmd_intake``, the
+slot generator's phase flop); ``make -C dv/em perf`` was not rerun.
 
 Joint test
 ~~~~~~~~~~

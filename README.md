@@ -118,9 +118,9 @@ make synth                       # full-size synthesis and OpenROAD timing at WC
 make pnr                         # stock OpenROAD flow, unit by unit, reduced sizes (not in CI)
 make gls                         # both blocks' reduced netlists in Icarus: smoke test, X check (not in CI)
 make gls_rtl                     # the same smoke tests on the RTL
-make -C dv perf                  # ilx_top full-size table load and churn (long; not in CI)
+make -C dv perf                  # ilx_top at full size: route_perf, fit_full, param_regs_full (long; not in CI)
 make -C dv/em run                # ilx_em_top block tests, "N passed, M failed"
-make -C dv/em perf               # ilx_em_top at 16K rows (em_perf, em_load_targets, em_params_16k; long)
+make -C dv/em perf               # ilx_em_top at 16K rows: em_perf, em_load_targets, em_params_16k, em_params_rows16k (long)
 make -C dv/em/joint run          # both blocks on one key stream
 make -C dv/unit/em_upd run       # ilx_em_upd unit test
 ```
@@ -153,9 +153,9 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | keys accepted per 64 cycles, SLOT_RATIO 64: route churn, ACL commits, ROUTE_RECLAIM | 63 | ≥ 63 | `make test`: `route_churn`, `acl_replace`, `acl_commit_churn`, `route_reclaim_root` |
 | latency accept → result, IPv4 / IPv6, output ready | 40 / 40 | ≤ 48 | `make test`: `route_latency` |
 | route command time, churn mix: mean / worst | 126 / 331 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
-| full size: synthetic table loaded, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf`: `route_perf` |
-| full size: route command time on the loaded table, mean / worst | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf`: `route_perf` |
-| full size: fullest node bank / result bank after the load | 76.4% / 76.9% | ≤ 85% | `make -C dv perf`: `route_perf` |
+| full size: synthetic table loaded, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf` (2135b10): `route_perf` |
+| full size: route command time on the loaded table, mean / worst | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf` (2135b10): `route_perf` |
+| full size: fullest node bank / result bank after the load | 76.4% / 76.9% | ≤ 85% | `make -C dv perf` (2135b10): `route_perf` |
 | unit and top-level runs passing, both blocks | 167 | all | `make test` (e2da5f2) |
 | RTL lines / branches; test-plan cover points | 99.4% / 99.1%; 107 of 107 | ≥ 90%; all | `make coverage` (e2da5f2) |
 | one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (e2da5f2) |
@@ -183,8 +183,8 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b26fada) |
 
 `ilx_em_top` full size (build `rows16k`: EM_ROWS 16K, EM_SEARCH 128, SLOT_RATIO 64; saturating
-keys, output ready; `make -C dv/em perf` on commit e82829c, the block's RTL and testbench as
-they stand):
+keys, output ready; `make -C dv/em perf` on commit e82829c; the block's RTL has changed since
+(command FIFO in the shared `ilx_cmd_intake`, the slot generator's phase flop), not rerun):
 
 | figure | measured | target | make target: run |
 |---|---|---|---|
@@ -196,7 +196,7 @@ they stand):
 | fill at the first TABLE_FULL, random keys | 92.79% (after the synthetic table and the rehashes); 91.31% (after the random-key load) | reported (aim ≥ 95%) | `make -C dv/em perf`: `em_perf`; `em_load_targets`, `em_params_16k` |
 | keys accepted per 64 cycles during the load, inserts, deletes and rehashes | 63 | ≥ 63 | `make -C dv/em perf`: `em_perf` |
 | latency with the output ready, every kind | 7 | ≤ 12 | `make -C dv/em perf`: every run |
-| runs passing | 3 of 3 | all | `make -C dv/em perf` |
+| runs passing | 3 of 3 (`em_params_rows16k`, added to perf since, not run) | all | `make -C dv/em perf` (e82829c) |
 
 Both blocks (`make -C dv/em/joint run` on commit efc877d: `ilx_top` at the reduced `make test`
 build, `ilx_em_top` at 1K rows; one key stream, both updating, saturating keys, outputs ready):
@@ -244,8 +244,10 @@ A line and a reason each.
   models needed over 7 GB and had not finished Verilating after 21 minutes.
 - **Full-size timing is before placement only** (`make synth`): hierarchical mapping, ideal
   clock, no wires; as mapped, unbuffered high-fanout nets miss setup by 4.7 ns.
-- **`fit_full` has no result**: the second full-size load prints nothing until it ends, and
-  both runs stopped first (one stopped early, one at a 4-hour time-out).
+- **`make -C dv perf` has not passed whole**: `route_perf` passes (2135b10, on the release's
+  RTL, not rerun since); `fit_full` has no result, as the second full-size load prints nothing
+  until it ends and both runs stopped first (one early, one at a 4-hour time-out);
+  `param_regs_full` has no recorded run.
 - **The parameter corners run on reduced builds**: a node bank is filled to OUT_OF_MEMORY only
   at 1K words (at 16K past half), and the full-size build runs only in `make -C dv perf`.
 - **ACL cut levels take three cycles**, not the architecture's two: the ACL result still meets
@@ -280,6 +282,11 @@ A line and a reason each.
 
 - **Release 1.1 not made**: the block's units have no passing layout run, and CI is over its
   time limits (both below).
+- **`make -C dv/em perf` has not run on the current RTL**: its three runs passed on e82829c,
+  before the command FIFO moved into the shared `ilx_cmd_intake` and the slot generator's
+  phase flop changed, so the full-size figures above predate both; `em_params_rows16k`, in
+  it since, has not run there (it passed in `make -C dv/em run` on c9af16f). The runs take
+  about two hours and were not repeated.
 - **Four cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
   `joint_accept_63_64` and `both_reserved_same_cycle` (the joint test is not in make test),
   `rows_16k` (the 16K build runs only in `make -C dv/em perf`), `search_list_exhausted` (a
