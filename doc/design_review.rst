@@ -124,9 +124,9 @@ C1    major     Insert A, one beat, then ACL_FLIP B queue in  tlast is no longer
                 word flips its stored tlast to 0. The framer  and popped with it, gives the framer each     tdata bit in a 1-beat packet and in each
                 drops through tlast as read, so it drops B    beat's tlast; a bad word cannot move a        rule-write beat, a good packet behind each;
                 as A's tail: one ECC_ERROR for A, none for    packet boundary (29 flops, RAM word 267 ->    reset in mid-packet); top ecc_cmd_fifo (the
-                B, and the host loses B. With beat 0 of a     266 bits; microarchitecture: Uncorrectable    same bits per round, FIFO full at the
-                rule write read as tlast 1, its beat 1 is     FIFO words); checker: the store's count       flips, a packet right behind each bad one,
-                taken as a stray continuation: a second       equals the FIFO's.                            each completes once)
+                B, and the host loses B. With beat 0 of a     266 bits; Ilex-LPM microarchitecture,         same bits per round, FIFO full at the
+                rule write read as tlast 1, its beat 1 is     Uncorrectable FIFO words); checker: the       flips, a packet right behind each bad one,
+                taken as a stray continuation: a second       store's count equals the FIFO's.              each completes once)
                 completion with a tag from rule bits.
 ====  ========  ============================================  ============================================  ============================================
 
@@ -134,8 +134,8 @@ Node bank depths per level
 --------------------------
 
 Node banks changed from eleven of NODE_DEPTH words to a fixed share per level
-(quarters 4 3 3 8 6 4 3 6 2 2 2, microarchitecture: Node bank depths). The
-change was worked through the cases below; each holds as stated.
+(quarters 4 3 3 8 6 4 3 6 2 2 2, Ilex-LPM microarchitecture, Node bank
+depths). The change was worked through the cases below; each holds as stated.
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  case                                          what holds                                    covered by

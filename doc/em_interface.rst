@@ -115,10 +115,10 @@ Timing
   any command.
 
 ``slot_phase_i`` leads the slot cycle by one cycle so that the block can drop
-``key_ready_o`` from a flop; the exact-match architecture §2 had it high *in*
-the slot cycle, which leaves either a combinational path from ``slot_phase_i``
-to ``key_ready_o`` or, registered, a reservation one cycle late (62 of 64
-keys for both blocks together).
+``key_ready_o`` from a flop; the Exact-match table architecture (Ports and
+formats) had it high *in* the slot cycle, which leaves either a combinational
+path from ``slot_phase_i`` to ``key_ready_o`` or, registered, a reservation
+one cycle late (62 of 64 keys for both blocks together).
 
 Table and consistency
 ---------------------
@@ -276,8 +276,8 @@ EM_REHASH (way d, seed)
   matrix and its remaining entries, the moved ones stay in their new rows, and
   no key is lost. The epoch never changes. A drain needs the other four ways
   to hold every entry, so it cannot succeed above 80% fill; the model figures
-  for EM_SEARCH 128 are in the microarchitecture (Search budget). A seed equal
-  to another way's is allowed (the two ways then hash alike).
+  for EM_SEARCH 128 are in the Exact-match block microarchitecture (Search). A
+  seed equal to another way's is allowed (the two ways then hash alike).
 
 EM_FLUSH (kind, table)
   In its first update slot a filter on (kind, table) starts and the epoch
@@ -423,8 +423,8 @@ key only through one fixed 64-bit linear digest of it: keys equal in it (the
 key has 142 bits) collide in every way under every seed, and no rehash
 separates them. The script checks the property: over 200 seeds the 142 bits
 of each matrix row are linearly independent (a plain xorshift expansion gives
-rank 64). Seed 0 is refused (BAD_COMMAND) as the exact-match architecture §3
-fixes; this generator gives it no special matrix.
+rank 64). Seed 0 is refused (BAD_COMMAND) as the Exact-match table
+architecture (Table and hash) fixes; this generator gives it no special matrix.
 
 Reset seeds, way 0..4: ``0x243F6A8885A308D3``, ``0x13198A2E03707344``,
 ``0xA4093822299F31D0``, ``0x082EFA98EC4E6C89``, ``0x452821E638D01377``.

@@ -501,8 +501,8 @@ in Ilex-LPM code coverage (Test plan, ilx_em_top). ``em_load_targets`` runs in `
 at 1K rows as ``em_load_targets_1k``; the 4-move chain of ``em_collide`` runs in the
 EM_SEARCH 256 build as ``em_collide_chain4``.
 
-Targets (exact-match architecture §9; SLOT_RATIO 64, saturating keys, output
-ready):
+Targets (Exact-match table architecture, Default build, targets; SLOT_RATIO 64,
+saturating keys, output ready):
 
 ============================================================ ====================
 target                                                       measured by
@@ -523,4 +523,5 @@ fill at the first TABLE_FULL, random keys: reported          em_load_targets,
 Unit tests: ``ilx_em_hash`` (vectors, seed load, engine port), ``ilx_em_upd``
 (search order against the model, mid-path cases, drain, flush, each status),
 ``ilx_slot_gen`` (both modes, every ratio change). Targets measured as the
-exact-match architecture §9 states, at SLOT_RATIO 64 with the output ready.
+Exact-match table architecture states (Default build, targets), at SLOT_RATIO
+64 with the output ready.

@@ -304,7 +304,7 @@ timing beside layout runs and simulations (load 9 to 15 on 8 cores).
 Gain buffering put 227,463 buffers on 160,447 nets; hold repair put in 404 hold buffers, on
 paths from the block's input ports straight into macros (the worst at WC after repair:
 ``cmd_tdata_i[35]`` into the command FIFO's register file, +30.5 ps). The worst hold path at BC
-is again the result stage's flop into the result FIFO's register-file write data (+0.5 ps).
+is the result stage's flop into the result FIFO's register-file write data (+0.5 ps).
 The cell counts by unit below are of the earlier run on commit 13fd9b5 (1,049,692 cells).
 
 Where the cells go (commit 13fd9b5, cells of each top-level unit with everything below it, from
@@ -333,18 +333,6 @@ result FIFO       48 entries, register file       1,819                         
 (``make synth SYNTH_TOP=ilx_commit``) went from 71,674 cells with its rule staging queues in
 flops to 34,527 with them in one register file (8 macros); setup slack at WC after hold repair
 +876 ps.
-
-Earlier runs and their worst paths: on commit 7acc492 the worst setup path at WC ran from the
-ACL command queue in ilx_regs through ilx_commit's command decode and an ACL pool's request
-arbitration back into ilx_commit's next state. Commit f2b72e7 missed setup by 239 ps
-(flush/reclaim walk state through the allocator port into the walk's claim-word sum, which now
-starts from registered claim responses); 4d72b8e met it at +717 ps; 4e1df5b missed it by 545 ps
-(walk request through the allocator port into a pool's ready and back; the allocator ports now
-take requests into a register). Units alone (``make synth SYNTH_TOP=<unit>``, commit 7acc492,
-default sizes) all meet setup at WC, from +933 ps (a level-3 node stage, 32K words) to +1,357 ps
-(``ilx_lpm_vrf_stage``). On commit 3a17fe1 the node stage alone at its defaults (level 0, 16K
-words, 35,745 cells, 64 macros) meets setup at WC by +937 ps and hold at BC by +31 ps (``make
-synth SYNTH_TOP=ilx_lpm_node_stage``).
 
 Layout
 ~~~~~~
@@ -588,56 +576,57 @@ Block tests
 ``make -C dv/em run`` on commit 3940c18 (the block's RTL as merged): reduced build ``small``,
 EM_ROWS 1K (5 ways of 1,024 rows), EM_SEARCH 128, SLOT_RATIO 64, assertions on, random
 initial state, fixed seeds; saturating keys unless a gap is named. 27 runs: 26 pass,
-``em_ecc_fifos`` fails (known issues). Each figure is a METRIC line of the run named; targets
-are those of the exact-match architecture (§9), a run fails when a figure with a target misses
-it. The builds ``rows16k``, ``search16``, ``search256``, ``ratio16`` and ``ratio256``
+``em_ecc_fifos`` failed then (it passes since, e.g. on e2da5f2). Each figure is a METRIC line of
+the run named (the 1K load, then ``em_load_targets``, is now ``em_load_targets_1k``); targets
+are those of the Exact-match table architecture (Default build, targets), a run fails when a
+figure with a target misses it. The builds ``rows16k``, ``search16``, ``search256``, ``ratio16`` and ``ratio256``
 (``em_params_*``) had no result then; ``make -C dv/em perf`` is under Full size below.
 
-======================  ============================================  =================  ===========
-run                     figure                                        measured           target
-======================  ============================================  =================  ===========
-``em_intake``           keys accepted per 64 cycles (min over         63 / 63 / 63 / 63  ≥ 63
-                        windows) during 200 inserts / 200 deletes /
-                        a flush / a rehash, table at 60% of the rows
-``em_intake``           windows of 64 cycles checked: inserts /       27,568 / 25,535 /  reported
-                        deletes / flush / rehash                      68,164 / 216,877
-``em_intake``           EM_REHASH of way 1 at 60%                     216,940 cycles     reported
-``em_intake``           insert time of the 200 inserts sent back to   2,492.37 / 3,200   reported
-                        back (each waits behind those in the command  cycles
-                        FIFO): mean / worst
-``em_flush_lookups``    keys accepted per 64 cycles during the flush  63                 ≥ 63
-                        of 800 IPv4 keys of one table (4,400 keys
-                        loaded in three tables)
-``em_flush_lookups``    windows checked; flush time                   100,362; 100,425   reported
-                                                                      cycles
-``em_latency``          latency with the output ready, every kind:    7 / 7              7
-                        min / max
-every run               latency with the output ready, after output   9                  ≤ 12
-                        stalls: max over the 27 runs
-``em_load_targets``     synthetic table (IPv4 : IPv6 : labels = 32 :  0                  0
-                        12 : 10) to 67.5% of the rows: TABLE_FULL
-``em_load_targets``     insert time at that fill, output ready: mean  127.13 / 448       ≤ 500 /
-                        / worst                                       cycles             ≤ 4,000
-``em_load_targets``     fill at the first TABLE_FULL, random keys     93.93%             reported
-                                                                                         (aim ≥ 95%)
-``em_table_full``       fill at the first TABLE_FULL, random keys     94.32%             reported
-``em_rehash_each_way``  EM_REHASH of ways 0 / 1 / 2 / 3 / 4 in turn   83,099 / 77,609 /  reported,
-                        at 67.5%, random output stalls                78,400 / 79,637 /  all OK
-                                                                      74,327 cycles
-``em_rehash_each_way``  entries moved out of ways 0 / 1 / 2 / 3 / 4   987 / 986 / 968 /  reported
-                                                                      948 / 894
-``em_rehash_fail``      entries moved before TABLE_FULL, rehash at    469                reported
-                        86%
-``em_insert_moves``     inserts at 90% whose path moved 1 / 2 / 3 /   3 / 3 / 3 / 0      reported
-                        4 to 7 keys, each of seeds 1 and 2
-======================  ============================================  =================  ===========
+========================  ============================================  =================  ===========
+run                       figure                                        measured           target
+========================  ============================================  =================  ===========
+``em_intake``             keys accepted per 64 cycles (min over         63 / 63 / 63 / 63  ≥ 63
+                          windows) during 200 inserts / 200 deletes /
+                          a flush / a rehash, table at 60% of the rows
+``em_intake``             windows of 64 cycles checked: inserts /       27,568 / 25,535 /  reported
+                          deletes / flush / rehash                      68,164 / 216,877
+``em_intake``             EM_REHASH of way 1 at 60%                     216,940 cycles     reported
+``em_intake``             insert time of the 200 inserts sent back to   2,492.37 / 3,200   reported
+                          back (each waits behind those in the command  cycles
+                          FIFO): mean / worst
+``em_flush_lookups``      keys accepted per 64 cycles during the flush  63                 ≥ 63
+                          of 800 IPv4 keys of one table (4,400 keys
+                          loaded in three tables)
+``em_flush_lookups``      windows checked; flush time                   100,362; 100,425   reported
+                                                                        cycles
+``em_latency``            latency with the output ready, every kind:    7 / 7              7
+                          min / max
+every run                 latency with the output ready, after output   9                  ≤ 12
+                          stalls: max over the 27 runs
+``em_load_targets_1k``    synthetic table (IPv4 : IPv6 : labels = 32 :  0                  0
+                          12 : 10) to 67.5% of the rows: TABLE_FULL
+``em_load_targets_1k``    insert time at that fill, output ready: mean  127.13 / 448       ≤ 500 /
+                          / worst                                       cycles             ≤ 4,000
+``em_load_targets_1k``    fill at the first TABLE_FULL, random keys     93.93%             reported
+                                                                                           (aim ≥ 95%)
+``em_table_full``         fill at the first TABLE_FULL, random keys     94.32%             reported
+``em_rehash_each_way``    EM_REHASH of ways 0 / 1 / 2 / 3 / 4 in turn   83,099 / 77,609 /  reported,
+                          at 67.5%, random output stalls                78,400 / 79,637 /  all OK
+                                                                        74,327 cycles
+``em_rehash_each_way``    entries moved out of ways 0 / 1 / 2 / 3 / 4   987 / 986 / 968 /  reported
+                                                                        948 / 894
+``em_rehash_fail``        entries moved before TABLE_FULL, rehash at    469                reported
+                          86%
+``em_insert_moves``       inserts at 90% whose path moved 1 / 2 / 3 /   3 / 3 / 3 / 0      reported
+                          4 to 7 keys, each of seeds 1 and 2
+========================  ============================================  =================  ===========
 
 ``make -C dv/em run`` on commit c9af16f: 34 runs, 33 on the 1K builds and
 ``em_params_rows16k`` on ``rows16k_cov`` (16K rows, line coverage); all 34 pass (1,725 CPU s
 with the four builds, at load 20). ``em_params_rows16k`` has since moved to ``make -C dv/em
 perf`` (build ``rows16k``, no coverage), for CI time, and has not run there yet. The figures
-above are unchanged on it; the runs and checks added since the test plan was reviewed against
-the interface:
+above are unchanged on it; the runs and checks added since for items of the Exact-match block
+microarchitecture's test plan:
 
 =======================  ===========================================  =================  ===========
 run                      figure or check                              measured           target
@@ -711,13 +700,13 @@ load, quiet window and completion (40), which only the witnesses show; paths of 
 moves, a mid-path stop and command sequences. The last cycles cost the most: ``em_upd.insert``
 reached cycle 35 after 174 s and cycle 38 after 318 s of abc wall time on the shared machine.
 
-``em_upd.insert`` at depth 42 (cycles 0-41, through that insert's completion), run by hand
-with the depth raised in a copy of the .sby: PASS in 350 CPU s, over the per-task budget of
+``em_upd.insert`` at depth 42 (cycles 0-41, through that insert's completion), run alone from a
+copy of the .sby with the depth raised: PASS in 350 CPU s, over the per-task budget of
 about 300 CPU s, so ``make formal`` keeps depth 39.
 
-A one-line fault run by hand on a copy (``ilx_em_upd_move.sv:223``, the new key written into
-``path[1]`` instead of ``path[0]``) fails ``em_upd.insert`` at cycle 38 on ``a_order_legal`` and
-``a_order_on_source``; it is not in the mutant table.
+A one-line fault applied to a copy (outside ``make mutants``; ``ilx_em_upd_move.sv:223``, the
+new key written into ``path[1]`` instead of ``path[0]``) fails ``em_upd.insert`` at cycle 38 on
+``a_order_legal`` and ``a_order_on_source``; it is not in the mutant table.
 
 Full size
 ~~~~~~~~~
@@ -805,18 +794,14 @@ both runs               exact-match latency with the output ready,    9         
 833, 1 and 2,083 ps after a clock edge, held 40, 80 and 20 cycles) while ``ilx_em_top`` runs
 with PHASE_EXT 1 and inserts queued; it requires at most one key refused by ``ilx_em_top`` per
 reset and at least 63 keys in every 64-cycle window. All three runs pass on commit d922704
-(``make -C dv/em/joint run``); on the generator before the mend this run failed:
-36 of 40, 60 of 80 and 18 of 20 keys refused during the resets, 5 keys in the worst window.
+(``make -C dv/em/joint run``).
 
 The parser feeds ``ilx_top`` directly and ``ilx_em_top`` through a two-key queue: ``ilx_top``
 takes a key only while the queue has room, so each block sees a stream that keeps valid and
-data until its transfer (Ilex-LPM interface, Ports), and both blocks' key-hold checks are on. The
-parser before (commit e82829c, those two checks off) offered a key to each block only while
-the other was ready, so a block saw valid drop without a transfer; it passed with the same
-63 (273 cycles both refused, 791 the exact-match block alone). Its ``em_joint_own_phase`` run gave
-the same figures as the joined phase: both blocks leave the first reset together, so their own
-counters ran in step. The exact-match block is now reset again 24 cycles after a phase pulse
-of ``ilx_top`` in that run, which then gives 62, with no cycle refused by both.
+data until its transfer (Ilex-LPM interface, Ports), and both blocks' key-hold checks are on.
+Both blocks leave the first reset together, so in ``em_joint_own_phase`` the exact-match block
+is reset again 24 cycles after a phase pulse of ``ilx_top`` to put its own counter out of step;
+that run gives 62, with no cycle refused by both.
 
 Gate level
 ~~~~~~~~~~

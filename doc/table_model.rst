@@ -81,8 +81,8 @@ prefix equal to one already drawn is drawn again. Next hops are uniform in
 Layout model
 ------------
 
-The trie layout is fixed by the route set (architecture, Table fit): words
-per bank, not places.
+The trie layout is fixed by the route set (Ilex-LPM architecture, Budgets to
+confirm first): words per bank, not places.
 
 ============== =================================================================
 bank           words

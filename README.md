@@ -139,7 +139,8 @@ only what its change touches. Build settings and CI times are in Ilex-LPM result
 
 Every figure with its make target; the runs, commits and long tables (per-unit synthesis and
 layout, gate level, CI time) are in Ilex-LPM results. Targets are the requirements' and the
-exact-match architecture's; a test fails when a figure with a target misses it. Release 1.0 of
+Exact-match table architecture's, but for the bank fill (≤ 85%), which is the plan's (Plan
+review, R13); a test fails when a figure with a target misses it. Release 1.0 of
 `ilx_top` is commit ac27da8 (`VERSION` and the VERSION register read 1.0); main has the
 mends of the faults found at its ports since (Plan review, Faults found at the ports of release
 1.0). `make pnr` takes
@@ -305,8 +306,8 @@ A line and a reason each.
   The bounds take in the shortest insert that moves an entry (copy in cycle 36, its source
   overwritten in 38) and the shortest drain's move (copy in 26, source cleared in 28), with
   uncorrectable reads on the probe, the search, the drain scan and a move's first re-read;
-  not an insert's completion after a move (41; depth 42 passes by hand in 350 CPU s, over the
-  per-task budget), a drain to its end (40; both shown as witnesses, `em_upd.witness_move`,
+  not an insert's completion after a move (41; depth 42, run alone from a copy of the .sby,
+  passes in 350 CPU s, over the per-task budget), a drain to its end (40; both shown as witnesses, `em_upd.witness_move`,
   `em_upd.witness_drain`), a path of two or more moves, a mid-path stop or command sequences.
   Those rest on the block tests (`dv/em`), where the same checker (`ilx_em_set_chk`) runs. No
   k-induction: the checker has no inductive invariant of the search state, and the solver
@@ -324,7 +325,7 @@ A line and a reason each.
   during a command, and no insert searches or moves; flush, rehash, row clear and ECC cases
   are not run on the netlist.
 - **The joint test is not in CI**: `make -C dv/em/joint run` (about 900 CPU s to build)
-  passes by hand (63 of 64 with the slot phase joined, 62 with the block's own counter; Ilex-LPM
+  passes (run outside CI; 63 of 64 with the slot phase joined, 62 with the block's own counter; Ilex-LPM
   results, Joint test; all three runs, `em_joint_top_reset` among them, on d922704);
   `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
 - **Some top-level cases rest on the testbench's timing of the ports**: `em_ecc_drain_path`
@@ -334,7 +335,7 @@ A line and a reason each.
   that reads rows in another order makes the run fail, not pass.
 - **First TABLE_FULL comes below the 95% aim** (92.79% and 91.31% at 16K rows, `em_perf` and
   `em_load_targets`; 93.93% and 94.32% at 1K rows): with EM_SEARCH 128 the reference search
-  itself reaches 92.8% at 16K rows (Exact-match block microarchitecture, Search budget).
+  itself reaches 92.8% at 16K rows (Exact-match block microarchitecture, Search).
 - **A path's writes never share an update slot**: the microarchitecture lets a write and the
   next re-read, or two writes to different banks, go in one slot (about 2 slots per move); the
   sequencer takes one slot each, about one slot more per move. Insert times meet their
