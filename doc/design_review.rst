@@ -5,8 +5,12 @@ The plan was reviewed before design work by reviewers who had no part in it
 and got only the requirements and the plan. Each worked concrete cases through
 it: ordinary operation; limits, errors and mode changes; budgets. Each fault
 below was shown with its failing case and the plan was fixed before RTL.
-Tests named below are top-level tests (``make -C dv run TESTS=<name>``) or
-unit tests (``dv/unit/<unit>``); all run in ``make test``.
+Tests named below are top-level tests (``make -C dv run.<name>``, ``make -C
+dv/em run.<name>``) or unit tests (``make -C dv/unit/<unit> run``); all run in
+``make test`` except the joint tests (``make -C dv/em/joint run``) and the
+16K-row runs (``make -C dv/em perf``); proofs run in ``make formal``, lint and
+elaboration in ``make lint`` and ``make elab``, timing and layout in ``make
+synth`` and ``make pnr``.
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  failing case                                  fix                                           covered by
@@ -65,9 +69,11 @@ R13   major     The bank 3 fit threshold leaves no headroom;  Result bank of 96K
 Second review
 -------------
 
-A later review of the plan worked five more cases through it, reading only the
-requirements and the plan. Each held for the plan as it stood; the table gives
-what the design does now and what shows it.
+A later review of the plan worked five more cases through it (S1 to S5),
+reading only the requirements and the plan. Each held for the plan as it stood;
+the table gives what the design does now and what shows it. S6 was recorded
+with the ACL pool repair that fixes it; no record shows that it had such a
+review (README, Known issues).
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  failing case                                  fix                                           covered by
@@ -111,10 +117,11 @@ S6    major     An uncorrectable map word in a rule-row       ACL_REBUILD start 
 Command packet boundaries
 -------------------------
 
-A later review worked double-bit errors in the command FIFO through the
-framer: a 1-beat packet, either beat of ACL_WRITE_RULE, a packet right
-behind a bad one, a bad beat while the FIFO is full, and a reset in
-mid-packet.
+Double-bit errors in the command FIFO were worked through the framer: a
+1-beat packet, either beat of ACL_WRITE_RULE, a packet right behind a bad
+one, a bad beat while the FIFO is full, and a reset in mid-packet. No record
+shows that the fix (the tlast store) had a review by reviewers with no part in
+it (README, Known issues).
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  failing case                                  fix                                           covered by
@@ -136,6 +143,8 @@ Node bank depths per level
 Node banks changed from eleven of NODE_DEPTH words to a fixed share per level
 (quarters 4 3 3 8 6 4 3 6 2 2 2, Ilex-LPM microarchitecture, Node bank
 depths). The change was worked through the cases below; each holds as stated.
+No record shows that it had a review by reviewers with no part in it (README,
+Known issues).
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  case                                          what holds                                    covered by
@@ -143,11 +152,11 @@ id    severity  case                                          what holds        
 D1    major     Bank 0 with 4,096 VRFs x 2 families: 8,192    Bank 0 keeps a full NODE_DEPTH: 8,192         regs_access (FREE_WORDS after init per
                 one-word roots plus the 64-word scratch       order-0 roots take 128 of its 256             bank, 1K build); route_smoke,
                 block.                                        superblocks, the scratch block is             route_cases_v4/v6 (roots in bank 0); alloc
-                                                              superblock 255: 8,256 of 16,384 words.        unit test (fill of pool 0). Not run with
-                                                              root_ptr keeps 14 bits. A build with          4,096 VRFs at the top level (``make -C dv
-                                                              NODE_DEPTH < 2 x VRF_COUNT + 64 cannot give   perf`` not run).
-                                                              every table a root: those inserts get
-                                                              OUT_OF_MEMORY, as before.
+                                                              superblock 255: 8,256 of 16,384 words.        unit test (fill of pool 0). 8,192 roots are
+                                                              root_ptr keeps 14 bits. A build with          not loaded at the top level: the full-size
+                                                              NODE_DEPTH < 2 x VRF_COUNT + 64 cannot give   route_perf loads VRFs 0 to 511, and the
+                                                              every table a root: those inserts get         vrf4k build (NODE_DEPTH 1K) cannot hold
+                                                              OUT_OF_MEMORY, as before.                     8,192 roots.
 D2    major     NODE_DEPTH = 1K: banks 8, 9, 10 of 512        512 words = 8 superblocks, scratch in         alloc unit test at NODE_DEPTH 1K
                 words; scratch 64; allocator superblocks.     superblock 7 (words 448..511), 448 free       (fill_and_drain of pool 10: 7 order-6
                                                               words after init; the pool picks in one       blocks, scratch never handed out); ram unit
@@ -182,7 +191,8 @@ Faults found at the ports of release 1.0
 ----------------------------------------
 
 Each was found at the ports or in the constraints of the released block and mended; the table
-gives the fix and what shows it.
+gives the fix and what shows it. No record shows that the fixes had a review by reviewers with
+no part in them (README, Known issues).
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  failing case                                  fix                                           covered by
@@ -214,11 +224,13 @@ P4    major     make pnr port delays of 500 ps late and       Early delays of th
 Exact-match block
 -----------------
 
-The exact-match plan (exact-match architecture) was reviewed the same way
-before design work; each fault was shown with its failing case and the plan
-fixed. X6 to X8 were found while writing the exact-match block interface and
-are fixed there. Test names are those of the exact-match microarchitecture's
-test plan; their results are in Ilex-LPM results (ilx_em_top).
+Faults of the exact-match plan (Exact-match table architecture), each with
+its failing case and its fix, recorded with the block's interface and
+microarchitecture before its RTL. X6 to X8 were found while writing the
+Exact-match block interface and are fixed there. No record shows that the plan
+had a review by reviewers with no part in it (README, Known issues). Test names
+are those of the Exact-match block microarchitecture (Test plan); their results
+are in Ilex-LPM results (ilx_em_top).
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  failing case                                  fix                                           covered by
@@ -257,10 +269,10 @@ X6    major     ``slot_phase_i`` high in the slot cycle       The phase leads by
                 the parser; registering it reserves one
                 cycle late and both blocks lose 2 of 64
                 again.
-X7    minor     Fill at the first TABLE_FULL: the plan        None in the design: the figure is an aim and  em_load_targets (fill at the first
-                expects about 95% with EM_SEARCH 128; a       is reported; the microarchitecture states     TABLE_FULL reported)
-                Python model of the exact search gives 91 to  the model figures (96% at EM_SEARCH 256).
-                95% (92.8% at 16K rows).
+X7    minor     Fill at the first TABLE_FULL: the plan        None in the design: the figure is an aim and  em_load_targets_1k; em_load_targets at 16K
+                expects about 95% with EM_SEARCH 128; a       is reported; the Exact-match block            rows (fill at the first TABLE_FULL
+                Python model of the exact search gives 91 to  microarchitecture states the model figures    reported)
+                95% (92.8% at 16K rows).                      (96% at EM_SEARCH 256).
 X8    minor     The flush cleared "one row per way per        Stated: a flush takes about EM_ROWS + the     em_flush_lookups (flush time reported)
                 update slot"; a scan read and a clear are     clears of the busiest way in update slots.
                 two accesses of one bank, so a slot cannot

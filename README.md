@@ -239,6 +239,11 @@ A line and a reason each.
   without that rule.
 - **The ECC log's damaged-record status and `HEAD0` damaged bit** are interface additions that
   no plan review has worked through.
+- **Later architecture changes have no recorded review of the kind the requirements ask for**
+  (reviewers with no part in the change, given only the requirements and the plan): the
+  command FIFO's tlast store, the per-level node bank depths, the ACL pool repair, the pending
+  ACL frees and the slot-phase flop (Plan review, C1, D1–D4, S6, P1, P3). The Plan review
+  records their cases, fixes and tests only.
 - **`syn/ilx_result_stage_fifo.sv` repeats `ilx_top`'s 12-line result merge**: the layout
   harness stands in for `ilx_top`'s result path, so a change to the merge is made in both.
 - **The gate-level test is a directed smoke test**: the class testbench on the ASAP7 cell
@@ -262,13 +267,15 @@ A line and a reason each.
   OUT_OF_MEMORY.
 - **FREE_WORDS lags a map error** by the recount scan (superblock count + 7 cycles, 1,543 in the
   full result bank); the answer of the operation that found the error waits for it.
-- **`route_scratch_reuse` also passes on the RTL from before the scratch review**: the design
-  already held scratch busy; the route engine unit test and the `upd_scratch` proof show the rule.
+- **`route_scratch_reuse` is not shown to fail on a design that reuses scratch early** (Plan
+  review, Second review, S1: the design already held it busy): the route engine unit test and
+  the `upd_scratch` proof show the rule.
 - **Four proofs are bounded** (conservation to 24 and 18 cycles, ACL pool repair to 20,
   release progress to 28): `a_acl_claim_ecc` lies past its bound, reached by the cover task at
   step 34 and shown by the allocator unit test and `ecc_acl_claim_again`.
-- **Rule rows past RULE_ROWS complete BAD_COMMAND only in the commit unit test**: every
-  top-level build has 1,024 rows, which the 10-bit row field cannot pass.
+- **Rule rows past RULE_ROWS complete BAD_COMMAND only in the commit unit test**: the builds
+  that run ACL tests (`small`, `vrf4k`) have 1,024 rows, which the 10-bit row field cannot pass;
+  `node16k` (256 rows) runs no ACL write.
 - **Scratch move-out cover points can under-count**: the collector takes every REPLACED
   completion as a visible change; a point can read unhit when it was hit, never the reverse.
 - **Mutants m05 and m30 are waived by argument**, not proved with eqy or mcy: m05 is equivalent
@@ -283,6 +290,9 @@ A line and a reason each.
 
 - **Release 1.1 not made**: the block's units have no passing layout run, and CI is over its
   time limits (both below).
+- **The exact-match plan has no recorded review of the kind the requirements ask for**: the Plan
+  review (Exact-match block) records its faults X1–X8 with their cases, fixes and tests, not
+  that reviewers with no part in the plan worked them from the requirements and the plan alone.
 - **`make -C dv/em perf` has not run on the current RTL**: its three runs passed on e82829c,
   before the command FIFO moved into the shared `ilx_cmd_intake` and the slot generator's
   phase flop changed, so the full-size figures above predate both; `em_params_rows16k`, in
