@@ -1,8 +1,8 @@
 Ilex-LPM results
 ================
 
-What was run on each block, with the make target and commit of every figure. The README
-gives the summary and the known issues.
+What was run on each block: the make target of every figure, and the commit of its run where
+the run is on record. The README gives the summary and the known issues.
 
 ilx_top
 -------
@@ -13,9 +13,10 @@ Release 1.0
 Release 1.0 of ``ilx_top`` is commit ac27da8: ``VERSION`` reads 1.0, and so does the VERSION
 register (0x00010000). Its synthesized RTL (``rtl/ilx.f``) is unchanged since commit 13fd9b5,
 so each step below ran on the release's RTL, on the commit named. After the release,
-``ilx_top``'s RTL changed for the exact-match block: the slot generator, command framing and
-command intake moved into shared units in ``rtl/common`` and ``slot_phase_o`` was added; the
-later runs of this document name their commits.
+``ilx_top``'s RTL changed for the exact-match block (the slot generator, command framing and
+command intake moved into shared units in ``rtl/common`` and ``slot_phase_o`` was added) and
+for the mends of the faults found at its ports (Plan review, Faults found at the ports of
+release 1.0); the later runs of this document name their commits.
 
 +------------------------------+--------------+----------+-----------------------------------------+
 | step                         | target       | commit   | result                                  |
@@ -54,10 +55,15 @@ Tests and targets
 
 Figures from ``make test`` (top-level suite, reduced build: 64 VRFs, NODE_DEPTH 1K, so node
 banks of 512 to 2K words, 2K-word result bank; saturating lookups, random backpressure) unless
-another target is named. Targets are the requirements'; a test fails when a figure with a
-target misses it (``tb_metric``). The churn mix is that of ``dv/tests/route_churn.sv``
-(inserts, deletes, next-hop changes and flushes on a loaded reduced table). The route command
-time is from the command's first beat accepted to its completion accepted.
+another target is named. Targets are the requirements', but for the bank fill's (Plan review,
+R13); a test fails when a figure with a target misses it (``tb_metric``). The churn mix is that
+of ``dv/tests/route_churn.sv`` (inserts, deletes, next-hop changes and flushes on a loaded
+reduced table). The route command time is from the command's first beat accepted to its
+completion accepted. The command times, the ACL replacement and ROUTE_RECLAIM times and the
+mixed run's latency are from ``.ci/run`` on a clean clone of commit 0535f59, the mixed run's
+acceptance and the 8,192-entry ROUTE_RECLAIM from one of commit 3f0622a; the other figures are
+from earlier runs of ``make test`` whose commit is not on record. Every figure with a target is
+checked in each run, and every run passed on e2da5f2 (Coverage, proofs, mutants).
 
 +-------------------------+---------------------------------------------+---------------+----------+
 | run                     | figure                                      | measured      | target   |
@@ -91,8 +97,9 @@ time is from the command's first beat accepted to its completion accepted.
 |                         |                                             | cycles        | /        |
 |                         |                                             |               | ≤ 40,000 |
 +-------------------------+---------------------------------------------+---------------+----------+
-| ``acl_commit_churn``    | same during an ACL commit: mean / worst     | 162 / 291     | reported |
-|                         |                                             | cycles        |          |
+| ``acl_commit_churn``    | same during an ACL commit: mean / worst     | 162 / 291     | ≤ 4,000  |
+|                         |                                             | cycles        | /        |
+|                         |                                             |               | ≤ 40,000 |
 +-------------------------+---------------------------------------------+---------------+----------+
 | ``dv/unit/lpm_upd``     | largest copy (63 → 64 children), one slot   | 8,231 cycles  | ≤ 40,000 |
 |                         | in 64                                       |               |          |
@@ -123,8 +130,8 @@ time is from the command's first beat accepted to its completion accepted.
 |                         | lookups                                     |               |          |
 +-------------------------+---------------------------------------------+---------------+----------+
 
-Per-bank fit of the synthetic table (layout model of the Synthetic route table, default sizes,
-scratch included): node banks 0–10 at 6.4, 12.5, 53.5, 67.3, 65.1, 76.4, 59.9, 61.2, 16.1,
+Per-bank fit of the synthetic table (``fit_layout``: layout model of the Synthetic route table,
+default sizes, scratch included): node banks 0–10 at 6.4, 12.5, 53.5, 67.3, 65.1, 76.4, 59.9, 61.2, 16.1,
 35.1, 29.3%; result bank 76.9%.
 
 Full-size default build (4,096 VRFs), ``make -C dv perf``, ``route_perf``, commit 2135b10:
@@ -655,7 +662,7 @@ with no command outstanding: ``make -C dv/em run.em_random@1 run.em_random@2
 run.em_random@3``, 3 of 3 pass; the other runs were not repeated on it. Not run:
 ``make -C dv/em perf``, ``dv/em/joint`` and the unit tests.
 
-The reference model alone (``em_model``, 1K rows): first TABLE_FULL at 93.83% fill; inserts
+The reference model alone (``em_model``, 1K rows, in the run on 3940c18): first TABLE_FULL at 93.83% fill; inserts
 that moved 0 / 1 / 2 / 3 / 4 to 7 entries: 4,372 / 365 / 65 / 2 / 0; entries moved by the
 rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
 
@@ -769,7 +776,7 @@ slot generator's phase flop); ``make -C dv/em perf`` was not rerun.
 Joint test
 ~~~~~~~~~~
 
-``make -C dv/em/joint run`` on commit efc877d: ``ilx_top`` at the reduced ``make test`` build
+``make -C dv/em/joint run`` on commit d922704: ``ilx_top`` at the reduced ``make test`` build
 (64 VRFs, NODE_DEPTH 1K) and ``ilx_em_top`` at 1K rows, one key stream, route churn on
 ``ilx_top`` and exact-match inserts, deletes and one EM_REHASH together; figures over windows
 in which a key was offered in every cycle and both outputs were ready.
@@ -899,7 +906,8 @@ Each runs the cheapest test that kills it: one build and one test of a unit test
 ``dv/mutants/run_mutant.sh`` on commit 569b0b5 (m38–m40 on 311cabc, before ilx_em_upd's
 control moved into ilx_em_upd_ctrl), at most three at once on the shared machine, without
 ccache; CPU seconds (user + system) are nearly all the build. m35 was drawn as
-``ilx_em_upd.sv:228``; its mux has since moved into the way-port unit.
+``ilx_em_upd.sv:228``; its mux has since moved into the way-port unit. m38's line was 259 in
+those runs and is 232 since the command intake moved out of ilx_em_regs.
 
 ===  ============================  ========  =================================  ======  =====
 id   line                          class     test                               result  CPU s
@@ -911,12 +919,13 @@ m34  ``ilx_em_upd_search.sv:240``  control   ``unit:em_upd:rows1k:drain_fail``  
 m35  ``ilx_em_upd_ports.sv:102``   datapath  ``unit:em_upd:rows1k:drain``       killed  184
 m36  ``ilx_em_upd_search.sv:279``  datapath  ``unit:em_upd:rows1k:table_full``  killed  184
 m37  ``ilx_em_upd_flush.sv:141``   datapath  ``unit:em_upd:rows1k:flush``       killed  181
-m38  ``ilx_em_regs.sv:259``        datapath  ``top_em:em_smoke``                killed  287
+m38  ``ilx_em_regs.sv:232``        datapath  ``top_em:em_smoke``                killed  287
 m39  ``ilx_em_pipe.sv:302``        control   ``top_em:em_smoke``                killed  272
 m40  ``ilx_em_hash.sv:263``        datapath  ``unit:em_hash:rows1k``            killed  60
 ===  ============================  ========  =================================  ======  =====
 
 m31 survived the ``em_upd`` midpath test, whose damage flipped key bits so that the re-hash
 missed as well; its last two cases now damage the payload. m38 survived ``em_smoke`` until it
-read each entry back with EM_READ_ROW. ``make mutants`` in CI's run of commit 6989147 on eight cores kills all ten, with ccache: 30
-to 210 s each (m31-m33, the first ``em_upd`` builds, 203 to 210 s; m39 127 s).
+read each entry back with EM_READ_ROW. ``make mutants`` in CI's run of commit e2da5f2 on eight
+cores kills all ten, with ccache: 17 to 133 s each (m31-m33, the first ``em_upd`` builds, 119 to
+133 s; m39 53 s).

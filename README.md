@@ -107,7 +107,8 @@ Synthetic route table, Ilex-LPM code coverage, Ilex-LPM results (all in `doc/`).
 
 Needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with the yices and bitwuzla
 solvers, OpenROAD and the ASAP7 platform of OpenROAD-flow-scripts
-(`/opt/orfs/flow/platforms/asap7`).
+(`/opt/orfs/flow/platforms/asap7`), Icarus Verilog for `make gls`, and GNU time and ccache for
+`.ci/run`.
 
 ```
 make -j$(nproc) lint elab test   # CI: .ci/run adds formal and mutants to it, then coverage
@@ -130,8 +131,8 @@ assertions on, random initial state (two exceptions, known issues) and fixed see
 list for `make -jN` (`dv/test.mk`): builds first, then runs, longest first by
 `dv/run_times.txt`; with `formal` or `mutants` among the goals the proofs and mutants join the
 same list. Each run writes its coverage data beside its log for `make coverage` (line points for
-`rtl/` only: `dv/unit/coverage_off.vlt`, `dv/tb/coverage_off.vlt`). A failing
-top-level test is listed in `dv/known_failures.txt`, so it reports without failing `make
+`rtl/` only: `dv/unit/coverage_off.vlt`, `dv/tb/coverage_off.vlt`, `dv/em/coverage_off.vlt`). A
+failing top-level test is listed in `dv/known_failures.txt`, so it reports without failing `make
 test`. Verilator's C++ goes through ccache where it is installed, so a mutant's copy recompiles
 only what its change touches. Build settings and CI times are in Ilex-LPM results (CI time).
 
@@ -143,17 +144,18 @@ Exact-match table architecture's, but for the bank fill (≤ 85%), which is the 
 review, R13); a test fails when a figure with a target misses it. Release 1.0 of
 `ilx_top` is commit ac27da8 (`VERSION` and the VERSION register read 1.0); main has the
 mends of the faults found at its ports since (Plan review, Faults found at the ports of release
-1.0). `make pnr` takes
-`ilx_top` unit by unit at the reduced sizes of `syn/reduced.mk`: 64 VRFs, NODE_DEPTH 1K,
-RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
+1.0). `make pnr` takes both blocks unit by unit at the reduced sizes of `syn/reduced.mk`:
+`ilx_top` at 64 VRFs, NODE_DEPTH 1K, RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per
+bucket; `ilx_em_top` at EM_ROWS 1K, EM_SEARCH 64, with `ilx_em_hash` at 64 rows.
 
-`ilx_top`, release 1.0 (reduced `make test` build: 64 VRFs, NODE_DEPTH 1K; saturating lookups):
+`ilx_top` (reduced `make test` build: 64 VRFs, NODE_DEPTH 1K; saturating lookups; commit in the
+last column where the run is on record; release 1.0 is ac27da8):
 
 | figure | measured | target | make target: run |
 |---|---|---|---|
 | keys accepted per 64 cycles, SLOT_RATIO 64: route churn, ACL commits, ROUTE_RECLAIM | 63 | ≥ 63 | `make test`: `route_churn`, `acl_replace`, `acl_commit_churn`, `route_reclaim_root` |
 | latency accept → result, IPv4 / IPv6, output ready | 40 / 40 | ≤ 48 | `make test`: `route_latency` |
-| route command time, churn mix: mean / worst | 126 / 331 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
+| route command time, churn mix: mean / worst | 126 / 331 cycles | ≤ 4,000 / ≤ 40,000 | `make test` (0535f59): `route_churn` |
 | full size: synthetic table loaded, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf` (2135b10): `route_perf` |
 | full size: route command time on the loaded table, mean / worst | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf` (2135b10): `route_perf` |
 | full size: fullest node bank / result bank after the load | 76.4% / 76.9% | ≤ 85% | `make -C dv perf` (2135b10): `route_perf` |
@@ -165,21 +167,22 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | units routed clean with setup and hold met at every port, reduced sizes | 11 of 18 run, 11 pass; 7 not run with this SDC | 18 | `make pnr` (d28c3dd) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (1431614) |
 
-`ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; `make -C dv/em run`):
+`ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; commit in the last column where the run
+is on record):
 
 | figure | measured | target | make target: run |
 |---|---|---|---|
-| keys accepted per 64 cycles during inserts, deletes, flushes, rehash | 63 | ≥ 63 | `make -C dv/em run`: `em_intake`, `em_flush_lookups` |
-| latency, output ready, every kind; after output stalls | 7; at most 9 | ≤ 12 | `make -C dv/em run`: `em_latency`, every run |
-| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run`: `em_load_targets_1k` |
-| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets_1k` |
-| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets_1k`, `em_table_full` |
-| EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
-| block runs passing (33 at 1K rows, and `em_params_rows16k` at 16K, since moved to `make -C dv/em perf`) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
-| update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
+| keys accepted per 64 cycles during inserts, deletes, flushes, rehash | 63 | ≥ 63 | `make -C dv/em run` (3940c18): `em_intake`, `em_flush_lookups` |
+| latency, output ready, every kind; after output stalls | 7; at most 9 | ≤ 12 | `make -C dv/em run` (3940c18): `em_latency`, every run |
+| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run` (3940c18): `em_load_targets_1k` |
+| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run` (3940c18): `em_load_targets_1k` |
+| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run` (3940c18): `em_load_targets_1k`, `em_table_full` |
+| EM_REHASH of each way in turn at 67.5%: status, time | all OK; 74,327–83,099 cycles | all OK; time reported | `make -C dv/em run` (3940c18): `em_rehash_each_way` |
+| block runs passing at 1K rows | 34 of 34 | all | `make test` (e2da5f2) |
+| update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make formal` (e2da5f2) |
 | line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 107 of 111 (4 known misses, known issues) | ≥ 90%; all | `make coverage` (e2da5f2) |
 | units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
-| one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (6989147) |
+| one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (e2da5f2) |
 | full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,016, 214; +873.4 / +1,474.2 ps, +54.7 / +0.8 ps | ≥ 0 | `make synth` (a030c2a) |
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b26fada) |
 
@@ -199,7 +202,7 @@ keys, output ready; `make -C dv/em perf` on commit e82829c; the block's RTL has 
 | latency with the output ready, every kind | 7 | ≤ 12 | `make -C dv/em perf`: every run |
 | runs passing | 3 of 3 (`em_params_rows16k`, added to perf since, not run) | all | `make -C dv/em perf` (e82829c) |
 
-Both blocks (`make -C dv/em/joint run` on commit efc877d: `ilx_top` at the reduced `make test`
+Both blocks (`make -C dv/em/joint run` on commit d922704: `ilx_top` at the reduced `make test`
 build, `ilx_em_top` at 1K rows; one key stream, both updating, saturating keys, outputs ready):
 
 | figure | measured | target | make target: run |
@@ -249,7 +252,8 @@ A line and a reason each.
 - **The gate-level test is a directed smoke test**: the class testbench on the ASAP7 cell
   models needed over 7 GB and had not finished Verilating after 21 minutes.
 - **Full-size timing is before placement only** (`make synth`): hierarchical mapping, ideal
-  clock, no wires; as mapped, unbuffered high-fanout nets miss setup by 4.7 ns.
+  clock, no wires; as mapped, unbuffered high-fanout nets miss setup by 103.8 ns at WC
+  (1431614).
 - **`make -C dv perf` has not passed whole**: `route_perf` passes (2135b10, on the release's
   RTL, not rerun since); `fit_full` has no result, as the second full-size load prints nothing
   until it ends and both runs stopped first (one early, one at a 4-hour time-out);
