@@ -305,7 +305,8 @@ $(PNR_DIR)/%.rc: FORCE
 	syn/pnr_check.sh $(PNR_DIR) $* $$flow $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*.txt; \
 	echo $$? > $@
 
-# --- formal: SymbiYosys proofs of the allocator and the deferred-free lists (make -jN
+# --- formal: SymbiYosys proofs of the allocator, the deferred-free lists, the route engine's
+# scratch tracking and the exact-match update engine, with its witnesses (make -jN
 # runs N at a time; beside `test`, the proofs share its job list: dv/test.mk) --
 .PHONY: formal
 formal: $(FORMAL_SCHEDULE:%=$(JOB_DIR)/%.rc)

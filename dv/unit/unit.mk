@@ -29,7 +29,8 @@ XFLAGS ?= --x-initial unique --x-assign unique
 RUN_ARGS ?= +verilator+seed+$(SEED) +verilator+rand+reset+2
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
 # Unit runs take seconds, so their C++ is not optimised; the runtime library (OPT_GLOBAL)
-# is at -O0 in every build, the top level's too, so that ccache compiles it once.
+# is at -O0 in every unit build, so that ccache compiles it once for them (the top-level
+# builds keep it at -O2).
 CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 # A name is looked up in rtl/, rtl/common/ (shared by both blocks) and rtl/em/.
