@@ -131,8 +131,8 @@ checked in each run, and every run passed on e2da5f2 (Coverage, proofs, mutants)
 +-------------------------+---------------------------------------------+---------------+----------+
 
 Per-bank fit of the synthetic table (``fit_layout``: layout model of the Synthetic route table,
-default sizes, scratch included): node banks 0–10 at 6.4, 12.5, 53.5, 67.3, 65.1, 76.4, 59.9, 61.2, 16.1,
-35.1, 29.3%; result bank 76.9%.
+default sizes, scratch included): node banks 0–10 at 6.4, 12.5, 53.5, 67.3, 65.1, 76.4, 59.9,
+61.2, 16.1, 35.1, 29.3%; result bank 76.9%.
 
 Full-size default build (4,096 VRFs), ``make -C dv perf``, ``route_perf``, commit 2135b10:
 
@@ -581,12 +581,12 @@ Block tests
 ~~~~~~~~~~~
 
 ``make -C dv/em run`` on commit 3940c18 (the block's RTL as merged): reduced build ``small``,
-EM_ROWS 1K (5 ways of 1,024 rows), EM_SEARCH 128, SLOT_RATIO 64, assertions on, random
-initial state, fixed seeds; saturating keys unless a gap is named. 27 runs: 26 pass,
-``em_ecc_fifos`` failed then (it passes since, e.g. on e2da5f2). Each figure is a METRIC line of
-the run named (the 1K load, then ``em_load_targets``, is now ``em_load_targets_1k``); targets
-are those of the Exact-match table architecture (Default build, targets), a run fails when a
-figure with a target misses it. The builds ``rows16k``, ``search16``, ``search256``, ``ratio16`` and ``ratio256``
+EM_ROWS 1K (5 ways of 1,024 rows), EM_SEARCH 128, SLOT_RATIO 64, assertions on, random initial
+state, fixed seeds; saturating keys unless a gap is named. 27 runs: 26 pass, ``em_ecc_fifos``
+failed then (it passes since, e.g. on e2da5f2). Each figure is a METRIC line of the run named
+(the 1K load, then ``em_load_targets``, is now ``em_load_targets_1k``); targets are those of the
+Exact-match table architecture (Default build, targets), a run fails when a figure with a target
+misses it. The builds ``rows16k``, ``search16``, ``search256``, ``ratio16`` and ``ratio256``
 (``em_params_*``) had no result then; ``make -C dv/em perf`` is under Full size below.
 
 ========================  ============================================  =================  ===========
@@ -662,9 +662,9 @@ with no command outstanding: ``make -C dv/em run.em_random@1 run.em_random@2
 run.em_random@3``, 3 of 3 pass; the other runs were not repeated on it. Not run:
 ``make -C dv/em perf``, ``dv/em/joint`` and the unit tests.
 
-The reference model alone (``em_model``, 1K rows, in the run on 3940c18): first TABLE_FULL at 93.83% fill; inserts
-that moved 0 / 1 / 2 / 3 / 4 to 7 entries: 4,372 / 365 / 65 / 2 / 0; entries moved by the
-rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
+The reference model alone (``em_model``, 1K rows, in the run on 3940c18): first TABLE_FULL at
+93.83% fill; inserts that moved 0 / 1 / 2 / 3 / 4 to 7 entries: 4,372 / 365 / 65 / 2 / 0;
+entries moved by the rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
 
 The hash unit alone, synthesized at 16K rows, is in the Exact-match block microarchitecture
 (Hash unit).
