@@ -321,8 +321,9 @@ A line and a reason each.
   overwritten in 38) and the shortest drain's move (copy in 26, source cleared in 28), with
   uncorrectable reads on the probe, the search, the drain scan and a move's first re-read;
   not an insert's completion after a move (41; depth 42, run alone from a copy of the .sby,
-  passes in 350 CPU s, over the per-task budget), a drain to its end (40; both shown as witnesses, `em_upd.witness_move`,
-  `em_upd.witness_drain`), a path of two or more moves, a mid-path stop or command sequences.
+  passes in 350 CPU s, over the per-task budget), a drain to its end (40; both shown as
+  witnesses, `em_upd.witness_move`, `em_upd.witness_drain`), a path of two or more moves, a
+  mid-path stop or command sequences.
   Those rest on the block tests (`dv/em`), where the same checker (`ilx_em_set_chk`) runs. No
   k-induction: the checker has no inductive invariant of the search state, and the solver
   time grows steeply with each further cycle.
@@ -339,9 +340,9 @@ A line and a reason each.
   during a command, and no insert searches or moves; flush, rehash, row clear and ECC cases
   are not run on the netlist.
 - **The joint test is not in CI**: `make -C dv/em/joint run` (about 900 CPU s to build)
-  passes (run outside CI; 63 of 64 with the slot phase joined, 62 with the block's own counter; Ilex-LPM
-  results, Joint test; all three runs, `em_joint_top_reset` among them, on d922704);
-  `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
+  passes (run outside CI; 63 of 64 with the slot phase joined, 62 with the block's own
+  counter; Ilex-LPM results, Joint test; all three runs, `em_joint_top_reset` among them, on
+  d922704); `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
 - **Some top-level cases rest on the testbench's timing of the ports**: `em_ecc_drain_path`
   and `em_ecc_midpath` flip a row once the macro model has seen a given number of engine
   reads of a row that the model's plan says no other search reads; `em_reset_rehash` places
