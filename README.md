@@ -260,8 +260,8 @@ A line and a reason each.
   `param_regs_full` has no recorded run.
 - **The parameter corners run on reduced builds**: a node bank is filled to OUT_OF_MEMORY only
   at 1K words (at 16K past half), and the full-size build runs only in `make -C dv perf`.
-- **ACL cut levels take three cycles**, not the architecture's two: the ACL result still meets
-  the route result at the merge with cycles to spare.
+- **ACL cut levels take three cycles**, not the Ilex-LPM architecture's two: the ACL result
+  still meets the route result at the merge with cycles to spare.
 - **Flush and reclaim walks are sequential**, one VRF entry or node read per update slot: a
   large table takes millions of cycles at one slot in 64, and commands wait behind them.
 - **ROUTE_RECLAIM data counts the arrays it marked**: an array left in a retired scratch block
