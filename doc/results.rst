@@ -1,8 +1,8 @@
 Ilex-LPM results
 ================
 
-What was run on each block, with the make target and commit of every figure. The README
-gives the summary and the known issues.
+What was run on each block: the make target of every figure, and the commit of its run where
+the run is on record. The README gives the summary and the known issues.
 
 ilx_top
 -------
@@ -13,9 +13,10 @@ Release 1.0
 Release 1.0 of ``ilx_top`` is commit ac27da8: ``VERSION`` reads 1.0, and so does the VERSION
 register (0x00010000). Its synthesized RTL (``rtl/ilx.f``) is unchanged since commit 13fd9b5,
 so each step below ran on the release's RTL, on the commit named. After the release,
-``ilx_top``'s RTL changed for the exact-match block: the slot generator, command framing and
-command intake moved into shared units in ``rtl/common`` and ``slot_phase_o`` was added; the
-later runs of this document name their commits.
+``ilx_top``'s RTL changed for the exact-match block (the slot generator, command framing and
+command intake moved into shared units in ``rtl/common`` and ``slot_phase_o`` was added) and
+for the mends of the faults found at its ports (Plan review, Faults found at the ports of
+release 1.0); the later runs of this document name their commits.
 
 +------------------------------+--------------+----------+-----------------------------------------+
 | step                         | target       | commit   | result                                  |
@@ -37,25 +38,32 @@ later runs of this document name their commits.
 | gate level, reduced netlist: | ``make gls`` | 85519e1  | both pass                               |
 | smoke test and X check       |              |          |                                         |
 +------------------------------+--------------+----------+-----------------------------------------+
-| full-size table load and     | ``make -C dv | 2135b10  | ``route_perf`` passes; ``fit_full``     |
-| churn                        | perf``       |          | (not in ``PERF_TESTS``) has no result   |
+| full-size table load and     | ``make -C dv | 2135b10  | ``route_perf`` passes; ``fit_full`` has |
+| churn                        | perf``       |          | no result; ``param_regs_full`` has no   |
+|                              |              |          | recorded run (all three are             |
+|                              |              |          | ``PERF_TESTS``)                         |
 +------------------------------+--------------+----------+-----------------------------------------+
 
 The commits after e561a34 change the README, the layout unit list, utilizations and the ACL
 bucket's hold margin (``Makefile``, ``syn/config.mk``), and add ``VERSION``. Not run: gate level
 of the full-size netlist; layout of the whole block, of each parent's own glue logic (with
 ``ilx_regs``' FIFOs and command queues) and of more than one instance of a repeated unit;
-timing across units with layout parasitics; ``fit_full`` to its end.
+timing across units with layout parasitics; ``fit_full`` to its end; ``param_regs_full``.
 
 Tests and targets
 ~~~~~~~~~~~~~~~~~
 
 Figures from ``make test`` (top-level suite, reduced build: 64 VRFs, NODE_DEPTH 1K, so node
 banks of 512 to 2K words, 2K-word result bank; saturating lookups, random backpressure) unless
-another target is named. Targets are the requirements'; a test fails when a figure with a
-target misses it (``tb_metric``). The churn mix is that of ``dv/tests/route_churn.sv``
-(inserts, deletes, next-hop changes and flushes on a loaded reduced table). The route command
-time is from the command's first beat accepted to its completion accepted.
+another target is named. Targets are the requirements', but for the bank fill's (Plan review,
+R13); a test fails when a figure with a target misses it (``tb_metric``). The churn mix is that
+of ``dv/tests/route_churn.sv`` (inserts, deletes, next-hop changes and flushes on a loaded
+reduced table). The route command time is from the command's first beat accepted to its
+completion accepted. The command times, the ACL replacement and ROUTE_RECLAIM times and the
+mixed run's latency are from ``.ci/run`` on a clean clone of commit 0535f59, the mixed run's
+acceptance and the 8,192-entry ROUTE_RECLAIM from one of commit 3f0622a; the other figures are
+from earlier runs of ``make test`` whose commit is not on record. Every figure with a target is
+checked in each run, and every run passed on e2da5f2 (Coverage, proofs, mutants).
 
 +-------------------------+---------------------------------------------+---------------+----------+
 | run                     | figure                                      | measured      | target   |
@@ -89,8 +97,9 @@ time is from the command's first beat accepted to its completion accepted.
 |                         |                                             | cycles        | /        |
 |                         |                                             |               | ≤ 40,000 |
 +-------------------------+---------------------------------------------+---------------+----------+
-| ``acl_commit_churn``    | same during an ACL commit: mean / worst     | 162 / 291     | reported |
-|                         |                                             | cycles        |          |
+| ``acl_commit_churn``    | same during an ACL commit: mean / worst     | 162 / 291     | ≤ 4,000  |
+|                         |                                             | cycles        | /        |
+|                         |                                             |               | ≤ 40,000 |
 +-------------------------+---------------------------------------------+---------------+----------+
 | ``dv/unit/lpm_upd``     | largest copy (63 → 64 children), one slot   | 8,231 cycles  | ≤ 40,000 |
 |                         | in 64                                       |               |          |
@@ -121,9 +130,9 @@ time is from the command's first beat accepted to its completion accepted.
 |                         | lookups                                     |               |          |
 +-------------------------+---------------------------------------------+---------------+----------+
 
-Per-bank fit of the synthetic table (layout model of the Synthetic route table, default sizes,
-scratch included): node banks 0–10 at 6.4, 12.5, 53.5, 67.3, 65.1, 76.4, 59.9, 61.2, 16.1,
-35.1, 29.3%; result bank 76.9%.
+Per-bank fit of the synthetic table (``fit_layout``: layout model of the Synthetic route table,
+default sizes, scratch included): node banks 0–10 at 6.4, 12.5, 53.5, 67.3, 65.1, 76.4, 59.9,
+61.2, 16.1, 35.1, 29.3%; result bank 76.9%.
 
 Full-size default build (4,096 VRFs), ``make -C dv perf``, ``route_perf``, commit 2135b10:
 
@@ -150,33 +159,38 @@ layout model's figures above. Its -O2 build took 33 minutes and the run 175 minu
 CPU s; 14.6 M cycles) on a machine loaded by layout and other builds; commit 2135b10's RTL and
 testbench are the release's but for the allocator pool checker's and SRAM models'
 out-of-line helpers. ``fit_full``, a second full-size load (FREE_WORDS checked after every
-10,000 routes; not in ``PERF_TESTS``), run twice from that build's binary, has no result: the
+10,000 routes; in ``PERF_TESTS``), run twice from that build's binary, has no result: the
 first run was stopped before its end, the second by a 4-hour time-out (3 hours of CPU)
-during its load, which prints nothing until it ends.
+during its load, which prints nothing until it ends. ``param_regs_full``, the third run of
+``PERF_TESTS`` (PARAM_* and FREE_WORDS after init, then a route at VRF 4,095 reaching the
+deepest level of each family, on the full-size build), has no recorded run. The RTL of
+``ilx_top`` has changed since 2135b10 (Release 1.0); ``make -C dv perf`` was not rerun.
 
 Coverage, proofs, mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-From ``.ci/run`` on a clean clone of commit e561a34, held to two cores (``taskset -c 0,1 bash
-.ci/run``). Per-file figures and the method are in Ilex-LPM code coverage (Figures).
+From ``.ci/run`` on a clean clone of commit e2da5f2, on eight cores (CI time). Per-file figures
+and the method are in Ilex-LPM code coverage (Figures).
 
 =================  ================================  ===========================  ==================
 target             figure                            measured                     target
 =================  ================================  ===========================  ==================
-``make coverage``  RTL line / branch coverage        99.4% / 99.1%                ≥ 90%
-                   (branches merged over instances)
-``make coverage``  branch coverage per instance      84.7%                        reported
-                   (printed, not gated)
-``make coverage``  test-plan cover points hit        107 of 107                   all
-``make coverage``  ilx_em_top: line / branch         99.1% / 97.2% (cee3425,      ≥ 90%
-                   coverage of ``rtl/ilx_em.f``      the block's part of make
-                                                     test)
-``make coverage``  ilx_em_top: test-plan cover       106 of 111, 5 known misses   all
+``make coverage``  ilx_top: line / branch coverage   99.4% / 99.1%                ≥ 90%
+                   of ``rtl/ilx.f`` (branches
+                   merged over instances)
+``make coverage``  ilx_top: branch coverage per      84.4%                        reported
+                   instance (printed, not gated)
+``make coverage``  ilx_top: test-plan cover points   107 of 107                   all
+                   hit
+``make coverage``  ilx_em_top: line / branch         99.2% / 97.2%                ≥ 90%
+                   coverage of ``rtl/ilx_em.f``
+``make coverage``  ilx_em_top: test-plan cover       107 of 111, 4 known misses   all
                    points hit
-``make mutants``   deliberate one-line RTL faults    28 of 30 (m05, m30 waived)   30, at most 2
-                   killed                                                         waived
+``make mutants``   deliberate one-line RTL faults    28 of 30 (m05, m30 waived);  30, at most 2
+                   killed                            ilx_em_top m31–m40 10 of 10  waived
 ``make formal``    allocator, reclamation and        11 of 11 pass (5 unbounded,  all
-                   scratch proofs                    4 bounded, 2 cover)
+                   scratch proofs; exact-match       4 bounded, 2 cover); em_upd
+                   update engine                     3 of 3, 2 witnesses reached
 =================  ================================  ===========================  ==================
 
 Mutants (``make mutants``, ``dv/mutants/``; deliberate test bugs, each applied to a copy): 30
@@ -297,7 +311,7 @@ timing beside layout runs and simulations (load 9 to 15 on 8 cores).
 Gain buffering put 227,463 buffers on 160,447 nets; hold repair put in 404 hold buffers, on
 paths from the block's input ports straight into macros (the worst at WC after repair:
 ``cmd_tdata_i[35]`` into the command FIFO's register file, +30.5 ps). The worst hold path at BC
-is again the result stage's flop into the result FIFO's register-file write data (+0.5 ps).
+is the result stage's flop into the result FIFO's register-file write data (+0.5 ps).
 The cell counts by unit below are of the earlier run on commit 13fd9b5 (1,049,692 cells).
 
 Where the cells go (commit 13fd9b5, cells of each top-level unit with everything below it, from
@@ -326,18 +340,6 @@ result FIFO       48 entries, register file       1,819                         
 (``make synth SYNTH_TOP=ilx_commit``) went from 71,674 cells with its rule staging queues in
 flops to 34,527 with them in one register file (8 macros); setup slack at WC after hold repair
 +876 ps.
-
-Earlier runs and their worst paths: on commit 7acc492 the worst setup path at WC ran from the
-ACL command queue in ilx_regs through ilx_commit's command decode and an ACL pool's request
-arbitration back into ilx_commit's next state. Commit f2b72e7 missed setup by 239 ps
-(flush/reclaim walk state through the allocator port into the walk's claim-word sum, which now
-starts from registered claim responses); 4d72b8e met it at +717 ps; 4e1df5b missed it by 545 ps
-(walk request through the allocator port into a pool's ready and back; the allocator ports now
-take requests into a register). Units alone (``make synth SYNTH_TOP=<unit>``, commit 7acc492,
-default sizes) all meet setup at WC, from +933 ps (a level-3 node stage, 32K words) to +1,357 ps
-(``ilx_lpm_vrf_stage``). On commit 3a17fe1 the node stage alone at its defaults (level 0, 16K
-words, 35,745 cells, 64 macros) meets setup at WC by +937 ps and hold at BC by +31 ps (``make
-synth SYNTH_TOP=ilx_lpm_node_stage``).
 
 Layout
 ~~~~~~
@@ -579,58 +581,59 @@ Block tests
 ~~~~~~~~~~~
 
 ``make -C dv/em run`` on commit 3940c18 (the block's RTL as merged): reduced build ``small``,
-EM_ROWS 1K (5 ways of 1,024 rows), EM_SEARCH 128, SLOT_RATIO 64, assertions on, random
-initial state, fixed seeds; saturating keys unless a gap is named. 27 runs: 26 pass,
-``em_ecc_fifos`` fails (known issues). Each figure is a METRIC line of the run named; targets
-are those of the exact-match architecture (§9), a run fails when a figure with a target misses
-it. The builds ``rows16k``, ``search16``, ``search256``, ``ratio16`` and ``ratio256``
+EM_ROWS 1K (5 ways of 1,024 rows), EM_SEARCH 128, SLOT_RATIO 64, assertions on, random initial
+state, fixed seeds; saturating keys unless a gap is named. 27 runs: 26 pass, ``em_ecc_fifos``
+failed then (it passes since, e.g. on e2da5f2). Each figure is a METRIC line of the run named
+(the 1K load, then ``em_load_targets``, is now ``em_load_targets_1k``); targets are those of the
+Exact-match table architecture (Default build, targets), a run fails when a figure with a target
+misses it. The builds ``rows16k``, ``search16``, ``search256``, ``ratio16`` and ``ratio256``
 (``em_params_*``) had no result then; ``make -C dv/em perf`` is under Full size below.
 
-======================  ============================================  =================  ===========
-run                     figure                                        measured           target
-======================  ============================================  =================  ===========
-``em_intake``           keys accepted per 64 cycles (min over         63 / 63 / 63 / 63  ≥ 63
-                        windows) during 200 inserts / 200 deletes /
-                        a flush / a rehash, table at 60% of the rows
-``em_intake``           windows of 64 cycles checked: inserts /       27,568 / 25,535 /  reported
-                        deletes / flush / rehash                      68,164 / 216,877
-``em_intake``           EM_REHASH of way 1 at 60%                     216,940 cycles     reported
-``em_intake``           insert time of the 200 inserts sent back to   2,492.37 / 3,200   reported
-                        back (each waits behind those in the command  cycles
-                        FIFO): mean / worst
-``em_flush_lookups``    keys accepted per 64 cycles during the flush  63                 ≥ 63
-                        of 800 IPv4 keys of one table (4,400 keys
-                        loaded in three tables)
-``em_flush_lookups``    windows checked; flush time                   100,362; 100,425   reported
-                                                                      cycles
-``em_latency``          latency with the output ready, every kind:    7 / 7              7
-                        min / max
-every run               latency with the output ready, after output   9                  ≤ 12
-                        stalls: max over the 27 runs
-``em_load_targets``     synthetic table (IPv4 : IPv6 : labels = 32 :  0                  0
-                        12 : 10) to 67.5% of the rows: TABLE_FULL
-``em_load_targets``     insert time at that fill, output ready: mean  127.13 / 448       ≤ 500 /
-                        / worst                                       cycles             ≤ 4,000
-``em_load_targets``     fill at the first TABLE_FULL, random keys     93.93%             reported
-                                                                                         (aim ≥ 95%)
-``em_table_full``       fill at the first TABLE_FULL, random keys     94.32%             reported
-``em_rehash_each_way``  EM_REHASH of ways 0 / 1 / 2 / 3 / 4 in turn   83,099 / 77,609 /  reported,
-                        at 67.5%, random output stalls                78,400 / 79,637 /  all OK
-                                                                      74,327 cycles
-``em_rehash_each_way``  entries moved out of ways 0 / 1 / 2 / 3 / 4   987 / 986 / 968 /  reported
-                                                                      948 / 894
-``em_rehash_fail``      entries moved before TABLE_FULL, rehash at    469                reported
-                        86%
-``em_insert_moves``     inserts at 90% whose path moved 1 / 2 / 3 /   3 / 3 / 3 / 0      reported
-                        4 to 7 keys, each of seeds 1 and 2
-======================  ============================================  =================  ===========
+========================  ============================================  =================  ===========
+run                       figure                                        measured           target
+========================  ============================================  =================  ===========
+``em_intake``             keys accepted per 64 cycles (min over         63 / 63 / 63 / 63  ≥ 63
+                          windows) during 200 inserts / 200 deletes /
+                          a flush / a rehash, table at 60% of the rows
+``em_intake``             windows of 64 cycles checked: inserts /       27,568 / 25,535 /  reported
+                          deletes / flush / rehash                      68,164 / 216,877
+``em_intake``             EM_REHASH of way 1 at 60%                     216,940 cycles     reported
+``em_intake``             insert time of the 200 inserts sent back to   2,492.37 / 3,200   reported
+                          back (each waits behind those in the command  cycles
+                          FIFO): mean / worst
+``em_flush_lookups``      keys accepted per 64 cycles during the flush  63                 ≥ 63
+                          of 800 IPv4 keys of one table (4,400 keys
+                          loaded in three tables)
+``em_flush_lookups``      windows checked; flush time                   100,362; 100,425   reported
+                                                                        cycles
+``em_latency``            latency with the output ready, every kind:    7 / 7              7
+                          min / max
+every run                 latency with the output ready, after output   9                  ≤ 12
+                          stalls: max over the 27 runs
+``em_load_targets_1k``    synthetic table (IPv4 : IPv6 : labels = 32 :  0                  0
+                          12 : 10) to 67.5% of the rows: TABLE_FULL
+``em_load_targets_1k``    insert time at that fill, output ready: mean  127.13 / 448       ≤ 500 /
+                          / worst                                       cycles             ≤ 4,000
+``em_load_targets_1k``    fill at the first TABLE_FULL, random keys     93.93%             reported
+                                                                                           (aim ≥ 95%)
+``em_table_full``         fill at the first TABLE_FULL, random keys     94.32%             reported
+``em_rehash_each_way``    EM_REHASH of ways 0 / 1 / 2 / 3 / 4 in turn   83,099 / 77,609 /  reported,
+                          at 67.5%, random output stalls                78,400 / 79,637 /  all OK
+                                                                        74,327 cycles
+``em_rehash_each_way``    entries moved out of ways 0 / 1 / 2 / 3 / 4   987 / 986 / 968 /  reported
+                                                                        948 / 894
+``em_rehash_fail``        entries moved before TABLE_FULL, rehash at    469                reported
+                          86%
+``em_insert_moves``       inserts at 90% whose path moved 1 / 2 / 3 /   3 / 3 / 3 / 0      reported
+                          4 to 7 keys, each of seeds 1 and 2
+========================  ============================================  =================  ===========
 
 ``make -C dv/em run`` on commit c9af16f: 34 runs, 33 on the 1K builds and
 ``em_params_rows16k`` on ``rows16k_cov`` (16K rows, line coverage); all 34 pass (1,725 CPU s
 with the four builds, at load 20). ``em_params_rows16k`` has since moved to ``make -C dv/em
 perf`` (build ``rows16k``, no coverage), for CI time, and has not run there yet. The figures
-above are unchanged on it; the runs and checks added since the test plan was reviewed against
-the interface:
+above are unchanged on it; the runs and checks added since for items of the Exact-match block
+microarchitecture's test plan:
 
 =======================  ===========================================  =================  ===========
 run                      figure or check                              measured           target
@@ -659,9 +662,9 @@ with no command outstanding: ``make -C dv/em run.em_random@1 run.em_random@2
 run.em_random@3``, 3 of 3 pass; the other runs were not repeated on it. Not run:
 ``make -C dv/em perf``, ``dv/em/joint`` and the unit tests.
 
-The reference model alone (``em_model``, 1K rows): first TABLE_FULL at 93.83% fill; inserts
-that moved 0 / 1 / 2 / 3 / 4 to 7 entries: 4,372 / 365 / 65 / 2 / 0; entries moved by the
-rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
+The reference model alone (``em_model``, 1K rows, in the run on 3940c18): first TABLE_FULL at
+93.83% fill; inserts that moved 0 / 1 / 2 / 3 / 4 to 7 entries: 4,372 / 365 / 65 / 2 / 0;
+entries moved by the rehash of ways 0 to 4: 714, 905, 942, 942, 935; flush cleared 159.
 
 The hash unit alone, synthesized at 16K rows, is in the Exact-match block microarchitecture
 (Hash unit).
@@ -704,13 +707,14 @@ load, quiet window and completion (40), which only the witnesses show; paths of 
 moves, a mid-path stop and command sequences. The last cycles cost the most: ``em_upd.insert``
 reached cycle 35 after 174 s and cycle 38 after 318 s of abc wall time on the shared machine.
 
-``em_upd.insert`` at depth 42 (cycles 0-41, through that insert's completion), run by hand
-with the depth raised in a copy of the .sby: PASS in 350 CPU s, over the per-task budget of
+``em_upd.insert`` at depth 42 (cycles 0-41, through that insert's completion), run alone from a
+copy of the .sby with the depth raised: PASS in 350 CPU s, over the per-task budget of
 about 300 CPU s, so ``make formal`` keeps depth 39.
 
-A one-line fault run by hand on a copy (``ilx_em_upd_move.sv:223``, the new key written into
-``path[1]`` instead of ``path[0]``) fails ``em_upd.insert`` at cycle 38 on ``a_order_legal`` and
-``a_order_on_source``; it is not in the mutant table.
+A one-line fault applied to a copy (outside ``make mutants``; ``ilx_em_upd_move.sv:223``, the
+new key written into ``path[1]`` instead of ``path[0]``) fails ``em_upd.insert`` at cycle 38 on
+``a_order_legal`` and ``a_order_on_source``; it is not in the mutant table.
+
 Full size
 ~~~~~~~~~
 
@@ -765,10 +769,14 @@ each result checked by the scoreboard), ``em_load_targets`` 7.7 M (624 CPU s, 42
 slot in 64 cycles under saturating keys; with 40% key gaps (free cycles are update slots) the
 same drain takes a tenth of the time.
 
+``em_params_rows16k`` joined ``make -C dv/em perf`` after this run and has not run there. The
+block's RTL has changed since e82829c (the command FIFO in the shared ``ilx_cmd_intake``, the
+slot generator's phase flop); ``make -C dv/em perf`` was not rerun.
+
 Joint test
 ~~~~~~~~~~
 
-``make -C dv/em/joint run`` on commit efc877d: ``ilx_top`` at the reduced ``make test`` build
+``make -C dv/em/joint run`` on commit d922704: ``ilx_top`` at the reduced ``make test`` build
 (64 VRFs, NODE_DEPTH 1K) and ``ilx_em_top`` at 1K rows, one key stream, route churn on
 ``ilx_top`` and exact-match inserts, deletes and one EM_REHASH together; figures over windows
 in which a key was offered in every cycle and both outputs were ready.
@@ -793,18 +801,15 @@ both runs               exact-match latency with the output ready,    9         
 833, 1 and 2,083 ps after a clock edge, held 40, 80 and 20 cycles) while ``ilx_em_top`` runs
 with PHASE_EXT 1 and inserts queued; it requires at most one key refused by ``ilx_em_top`` per
 reset and at least 63 keys in every 64-cycle window. All three runs pass on commit d922704
-(``make -C dv/em/joint run``); on the generator before the mend this run failed:
-36 of 40, 60 of 80 and 18 of 20 keys refused during the resets, 5 keys in the worst window.
+(``make -C dv/em/joint run``).
 
 The parser feeds ``ilx_top`` directly and ``ilx_em_top`` through a two-key queue: ``ilx_top``
 takes a key only while the queue has room, so each block sees a stream that keeps valid and
-data until its transfer (Ilex-LPM interface, Ports), and both blocks' key-hold checks are on. The
-parser before (commit e82829c, those two checks off) offered a key to each block only while
-the other was ready, so a block saw valid drop without a transfer; it passed with the same
-63 (273 cycles both refused, 791 the exact-match block alone). Its ``em_joint_own_phase`` run gave
-the same figures as the joined phase: both blocks leave the first reset together, so their own
-counters ran in step. The exact-match block is now reset again 24 cycles after a phase pulse
-of ``ilx_top`` in that run, which then gives 62, with no cycle refused by both.
+data until its transfer (Ilex-LPM interface, Ports), and both blocks' key-hold checks are on.
+Both blocks leave the first reset together, so in ``em_joint_own_phase`` the exact-match block
+is reset again 24 cycles after a phase pulse of ``ilx_top`` to put its own counter out of step;
+that run gives 62, with no cycle refused by both.
+
 Gate level
 ~~~~~~~~~~
 
@@ -837,6 +842,7 @@ timing and the smoke test's build and run took 3,476 s wall together, the X chec
   0x9.
 
 Not run at gate level: the full-size netlist, the block's class testbench, timing after layout.
+
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -900,7 +906,8 @@ Each runs the cheapest test that kills it: one build and one test of a unit test
 ``dv/mutants/run_mutant.sh`` on commit 569b0b5 (m38–m40 on 311cabc, before ilx_em_upd's
 control moved into ilx_em_upd_ctrl), at most three at once on the shared machine, without
 ccache; CPU seconds (user + system) are nearly all the build. m35 was drawn as
-``ilx_em_upd.sv:228``; its mux has since moved into the way-port unit.
+``ilx_em_upd.sv:228``; its mux has since moved into the way-port unit. m38's line was 259 in
+those runs and is 232 since the command intake moved out of ilx_em_regs.
 
 ===  ============================  ========  =================================  ======  =====
 id   line                          class     test                               result  CPU s
@@ -912,12 +919,13 @@ m34  ``ilx_em_upd_search.sv:240``  control   ``unit:em_upd:rows1k:drain_fail``  
 m35  ``ilx_em_upd_ports.sv:102``   datapath  ``unit:em_upd:rows1k:drain``       killed  184
 m36  ``ilx_em_upd_search.sv:279``  datapath  ``unit:em_upd:rows1k:table_full``  killed  184
 m37  ``ilx_em_upd_flush.sv:141``   datapath  ``unit:em_upd:rows1k:flush``       killed  181
-m38  ``ilx_em_regs.sv:259``        datapath  ``top_em:em_smoke``                killed  287
+m38  ``ilx_em_regs.sv:232``        datapath  ``top_em:em_smoke``                killed  287
 m39  ``ilx_em_pipe.sv:302``        control   ``top_em:em_smoke``                killed  272
 m40  ``ilx_em_hash.sv:263``        datapath  ``unit:em_hash:rows1k``            killed  60
 ===  ============================  ========  =================================  ======  =====
 
 m31 survived the ``em_upd`` midpath test, whose damage flipped key bits so that the re-hash
 missed as well; its last two cases now damage the payload. m38 survived ``em_smoke`` until it
-read each entry back with EM_READ_ROW. ``make mutants`` in CI's run of commit 6989147 on eight cores kills all ten, with ccache: 30
-to 210 s each (m31-m33, the first ``em_upd`` builds, 203 to 210 s; m39 127 s).
+read each entry back with EM_READ_ROW. ``make mutants`` in CI's run of commit e2da5f2 on eight
+cores kills all ten, with ccache: 17 to 133 s each (m31-m33, the first ``em_upd`` builds, 119 to
+133 s; m39 53 s).

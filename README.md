@@ -107,7 +107,8 @@ Synthetic route table, Ilex-LPM code coverage, Ilex-LPM results (all in `doc/`).
 
 Needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with the yices and bitwuzla
 solvers, OpenROAD and the ASAP7 platform of OpenROAD-flow-scripts
-(`/opt/orfs/flow/platforms/asap7`).
+(`/opt/orfs/flow/platforms/asap7`), Icarus Verilog for `make gls`, and GNU time and ccache for
+`.ci/run`.
 
 ```
 make -j$(nproc) lint elab test   # CI: .ci/run adds formal and mutants to it, then coverage
@@ -118,9 +119,9 @@ make synth                       # full-size synthesis and OpenROAD timing at WC
 make pnr                         # stock OpenROAD flow, unit by unit, reduced sizes (not in CI)
 make gls                         # both blocks' reduced netlists in Icarus: smoke test, X check (not in CI)
 make gls_rtl                     # the same smoke tests on the RTL
-make -C dv perf                  # ilx_top full-size table load and churn (long; not in CI)
+make -C dv perf                  # ilx_top at full size: route_perf, fit_full, param_regs_full (long; not in CI)
 make -C dv/em run                # ilx_em_top block tests, "N passed, M failed"
-make -C dv/em perf               # ilx_em_top at 16K rows (em_perf, em_load_targets, em_params_16k; long)
+make -C dv/em perf               # ilx_em_top at 16K rows: em_perf, em_load_targets, em_params_16k, em_params_rows16k (long)
 make -C dv/em/joint run          # both blocks on one key stream
 make -C dv/unit/em_upd run       # ilx_em_upd unit test
 ```
@@ -130,8 +131,8 @@ assertions on, random initial state (two exceptions, known issues) and fixed see
 list for `make -jN` (`dv/test.mk`): builds first, then runs, longest first by
 `dv/run_times.txt`; with `formal` or `mutants` among the goals the proofs and mutants join the
 same list. Each run writes its coverage data beside its log for `make coverage` (line points for
-`rtl/` only: `dv/unit/coverage_off.vlt`, `dv/tb/coverage_off.vlt`). A failing
-top-level test is listed in `dv/known_failures.txt`, so it reports without failing `make
+`rtl/` only: `dv/unit/coverage_off.vlt`, `dv/tb/coverage_off.vlt`, `dv/em/coverage_off.vlt`). A
+failing top-level test is listed in `dv/known_failures.txt`, so it reports without failing `make
 test`. Verilator's C++ goes through ccache where it is installed, so a mutant's copy recompiles
 only what its change touches. Build settings and CI times are in Ilex-LPM results (CI time).
 
@@ -139,23 +140,25 @@ only what its change touches. Build settings and CI times are in Ilex-LPM result
 
 Every figure with its make target; the runs, commits and long tables (per-unit synthesis and
 layout, gate level, CI time) are in Ilex-LPM results. Targets are the requirements' and the
-exact-match architecture's; a test fails when a figure with a target misses it. Release 1.0 of
+Exact-match table architecture's, but for the bank fill (≤ 85%), which is the plan's (Plan
+review, R13); a test fails when a figure with a target misses it. Release 1.0 of
 `ilx_top` is commit ac27da8 (`VERSION` and the VERSION register read 1.0); main has the
 mends of the faults found at its ports since (Plan review, Faults found at the ports of release
-1.0). `make pnr` takes
-`ilx_top` unit by unit at the reduced sizes of `syn/reduced.mk`: 64 VRFs, NODE_DEPTH 1K,
-RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
+1.0). `make pnr` takes both blocks unit by unit at the reduced sizes of `syn/reduced.mk`:
+`ilx_top` at 64 VRFs, NODE_DEPTH 1K, RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per
+bucket; `ilx_em_top` at EM_ROWS 1K, EM_SEARCH 64, with `ilx_em_hash` at 64 rows.
 
-`ilx_top`, release 1.0 (reduced `make test` build: 64 VRFs, NODE_DEPTH 1K; saturating lookups):
+`ilx_top` (reduced `make test` build: 64 VRFs, NODE_DEPTH 1K; saturating lookups; commit in the
+last column where the run is on record; release 1.0 is ac27da8):
 
 | figure | measured | target | make target: run |
 |---|---|---|---|
 | keys accepted per 64 cycles, SLOT_RATIO 64: route churn, ACL commits, ROUTE_RECLAIM | 63 | ≥ 63 | `make test`: `route_churn`, `acl_replace`, `acl_commit_churn`, `route_reclaim_root` |
 | latency accept → result, IPv4 / IPv6, output ready | 40 / 40 | ≤ 48 | `make test`: `route_latency` |
-| route command time, churn mix: mean / worst | 126 / 331 cycles | ≤ 4,000 / ≤ 40,000 | `make test`: `route_churn` |
-| full size: synthetic table loaded, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf`: `route_perf` |
-| full size: route command time on the loaded table, mean / worst | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf`: `route_perf` |
-| full size: fullest node bank / result bank after the load | 76.4% / 76.9% | ≤ 85% | `make -C dv perf`: `route_perf` |
+| route command time, churn mix: mean / worst | 126 / 331 cycles | ≤ 4,000 / ≤ 40,000 | `make test` (0535f59): `route_churn` |
+| full size: synthetic table loaded, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf` (2135b10): `route_perf` |
+| full size: route command time on the loaded table, mean / worst | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf` (2135b10): `route_perf` |
+| full size: fullest node bank / result bank after the load | 76.4% / 76.9% | ≤ 85% | `make -C dv perf` (2135b10): `route_perf` |
 | unit and top-level runs passing, both blocks | 167 | all | `make test` (e2da5f2) |
 | RTL lines / branches; test-plan cover points | 99.4% / 99.1%; 107 of 107 | ≥ 90%; all | `make coverage` (e2da5f2) |
 | one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (e2da5f2) |
@@ -164,27 +167,28 @@ RESULT_DEPTH 2K, CUT_DEPTH 512, RULE_ROWS 256, 4 rules per bucket.
 | units routed clean with setup and hold met at every port, reduced sizes | 11 of 18 run, 11 pass; 7 not run with this SDC | 18 | `make pnr` (d28c3dd) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (1431614) |
 
-`ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; `make -C dv/em run`):
+`ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; commit in the last column where the run
+is on record):
 
 | figure | measured | target | make target: run |
 |---|---|---|---|
-| keys accepted per 64 cycles during inserts, deletes, flushes, rehash | 63 | ≥ 63 | `make -C dv/em run`: `em_intake`, `em_flush_lookups` |
-| latency, output ready, every kind; after output stalls | 7; at most 9 | ≤ 12 | `make -C dv/em run`: `em_latency`, every run |
-| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run`: `em_load_targets_1k` |
-| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run`: `em_load_targets_1k` |
-| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run`: `em_load_targets_1k`, `em_table_full` |
-| EM_REHASH of each way in turn at 67.5%: all OK | 74,327–83,099 cycles | reported | `make -C dv/em run`: `em_rehash_each_way` |
-| block runs passing (33 at 1K rows, and `em_params_rows16k` at 16K, since moved to `make -C dv/em perf`) | 34 of 34 | all | `make -C dv/em run` (c9af16f) |
-| update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make -C formal em_upd.insert em_upd.drain em_upd.stalls em_upd.witness_move em_upd.witness_drain` (d56a876) |
-| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 108 of 111 (`rows_16k` from the 16K run since moved to `make -C dv/em perf`) | ≥ 90%; all | `make coverage` over the block's runs of `make test` (4610171; `em_bad_command` on f15558d) |
+| keys accepted per 64 cycles during inserts, deletes, flushes, rehash | 63 | ≥ 63 | `make -C dv/em run` (3940c18): `em_intake`, `em_flush_lookups` |
+| latency, output ready, every kind; after output stalls | 7; at most 9 | ≤ 12 | `make -C dv/em run` (3940c18): `em_latency`, every run |
+| synthetic table to 67.5% of the rows: TABLE_FULL | 0 | 0 | `make -C dv/em run` (3940c18): `em_load_targets_1k` |
+| insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run` (3940c18): `em_load_targets_1k` |
+| fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run` (3940c18): `em_load_targets_1k`, `em_table_full` |
+| EM_REHASH of each way in turn at 67.5%: status, time | all OK; 74,327–83,099 cycles | all OK; time reported | `make -C dv/em run` (3940c18): `em_rehash_each_way` |
+| block runs passing at 1K rows | 34 of 34 | all | `make test` (e2da5f2) |
+| update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make formal` (e2da5f2) |
+| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 107 of 111 (4 known misses, known issues) | ≥ 90%; all | `make coverage` (e2da5f2) |
 | units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
-| one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (6989147) |
+| one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (e2da5f2) |
 | full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,016, 214; +873.4 / +1,474.2 ps, +54.7 / +0.8 ps | ≥ 0 | `make synth` (a030c2a) |
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b26fada) |
 
 `ilx_em_top` full size (build `rows16k`: EM_ROWS 16K, EM_SEARCH 128, SLOT_RATIO 64; saturating
-keys, output ready; `make -C dv/em perf` on commit e82829c, the block's RTL and testbench as
-they stand):
+keys, output ready; `make -C dv/em perf` on commit e82829c; the block's RTL has changed since
+(command FIFO in the shared `ilx_cmd_intake`, the slot generator's phase flop), not rerun):
 
 | figure | measured | target | make target: run |
 |---|---|---|---|
@@ -196,9 +200,9 @@ they stand):
 | fill at the first TABLE_FULL, random keys | 92.79% (after the synthetic table and the rehashes); 91.31% (after the random-key load) | reported (aim ≥ 95%) | `make -C dv/em perf`: `em_perf`; `em_load_targets`, `em_params_16k` |
 | keys accepted per 64 cycles during the load, inserts, deletes and rehashes | 63 | ≥ 63 | `make -C dv/em perf`: `em_perf` |
 | latency with the output ready, every kind | 7 | ≤ 12 | `make -C dv/em perf`: every run |
-| runs passing | 3 of 3 | all | `make -C dv/em perf` |
+| runs passing | 3 of 3 (`em_params_rows16k`, added to perf since, not run) | all | `make -C dv/em perf` (e82829c) |
 
-Both blocks (`make -C dv/em/joint run` on commit efc877d: `ilx_top` at the reduced `make test`
+Both blocks (`make -C dv/em/joint run` on commit d922704: `ilx_top` at the reduced `make test`
 build, `ilx_em_top` at 1K rows; one key stream, both updating, saturating keys, outputs ready):
 
 | figure | measured | target | make target: run |
@@ -238,18 +242,26 @@ A line and a reason each.
   without that rule.
 - **The ECC log's damaged-record status and `HEAD0` damaged bit** are interface additions that
   no plan review has worked through.
+- **Later architecture changes have no recorded review of the kind the requirements ask for**
+  (reviewers with no part in the change, given only the requirements and the plan): the
+  command FIFO's tlast store, the per-level node bank depths, the ACL pool repair, the pending
+  ACL frees and the slot-phase flop (Plan review, C1, D1–D4, S6, P1, P3). The Plan review
+  records their cases, fixes and tests only.
 - **`syn/ilx_result_stage_fifo.sv` repeats `ilx_top`'s 12-line result merge**: the layout
   harness stands in for `ilx_top`'s result path, so a change to the merge is made in both.
 - **The gate-level test is a directed smoke test**: the class testbench on the ASAP7 cell
   models needed over 7 GB and had not finished Verilating after 21 minutes.
 - **Full-size timing is before placement only** (`make synth`): hierarchical mapping, ideal
-  clock, no wires; as mapped, unbuffered high-fanout nets miss setup by 4.7 ns.
-- **`fit_full` has no result**: the second full-size load prints nothing until it ends, and
-  both runs stopped first (one stopped early, one at a 4-hour time-out).
+  clock, no wires; as mapped, unbuffered high-fanout nets miss setup by 103.8 ns at WC
+  (1431614).
+- **`make -C dv perf` has not passed whole**: `route_perf` passes (2135b10, on the release's
+  RTL, not rerun since); `fit_full` has no result, as the second full-size load prints nothing
+  until it ends and both runs stopped first (one early, one at a 4-hour time-out);
+  `param_regs_full` has no recorded run.
 - **The parameter corners run on reduced builds**: a node bank is filled to OUT_OF_MEMORY only
   at 1K words (at 16K past half), and the full-size build runs only in `make -C dv perf`.
-- **ACL cut levels take three cycles**, not the architecture's two: the ACL result still meets
-  the route result at the merge with cycles to spare.
+- **ACL cut levels take three cycles**, not the Ilex-LPM architecture's two: the ACL result
+  still meets the route result at the merge with cycles to spare.
 - **Flush and reclaim walks are sequential**, one VRF entry or node read per update slot: a
   large table takes millions of cycles at one slot in 64, and commands wait behind them.
 - **ROUTE_RECLAIM data counts the arrays it marked**: an array left in a retired scratch block
@@ -259,19 +271,22 @@ A line and a reason each.
   OUT_OF_MEMORY.
 - **FREE_WORDS lags a map error** by the recount scan (superblock count + 7 cycles, 1,543 in the
   full result bank); the answer of the operation that found the error waits for it.
-- **`route_scratch_reuse` also passes on the RTL from before the scratch review**: the design
-  already held scratch busy; the route engine unit test and the `upd_scratch` proof show the rule.
+- **`route_scratch_reuse` is not shown to fail on a design that reuses scratch early** (Plan
+  review, Second review, S1: the design already held it busy): the route engine unit test and
+  the `upd_scratch` proof show the rule.
 - **Four proofs are bounded** (conservation to 24 and 18 cycles, ACL pool repair to 20,
   release progress to 28): `a_acl_claim_ecc` lies past its bound, reached by the cover task at
   step 34 and shown by the allocator unit test and `ecc_acl_claim_again`.
-- **Rule rows past RULE_ROWS complete BAD_COMMAND only in the commit unit test**: every
-  top-level build has 1,024 rows, which the 10-bit row field cannot pass.
+- **Rule rows past RULE_ROWS complete BAD_COMMAND only in the commit unit test**: the builds
+  that run ACL tests (`small`, `vrf4k`) have 1,024 rows, which the 10-bit row field cannot pass;
+  `node16k` (256 rows) runs no ACL write.
 - **Scratch move-out cover points can under-count**: the collector takes every REPLACED
   completion as a visible change; a point can read unhit when it was hit, never the reverse.
 - **Mutants m05 and m30 are waived by argument**, not proved with eqy or mcy: m05 is equivalent
   only in the whole block (in-flight counts zero out of reset); m30 writes a field nothing reads.
-- **Branch coverage per instance is 84.7%** (printed, not gated): ACL pools see CLAIM and repairs
-  only in the allocator unit test, and one-test builds add mostly unexercised instances.
+- **Branch coverage per instance is 84.4%** (e2da5f2; printed, not gated): ACL pools see CLAIM
+  and repairs only in the allocator unit test, and one-test builds add mostly unexercised
+  instances.
 - **`dv/unit/lpm_upd` and `dv/unit/secded` run without random initial state** (`secded` with
   Verilator's X defaults): both are kept as they were.
 
@@ -279,6 +294,14 @@ A line and a reason each.
 
 - **Release 1.1 not made**: the block's units have no passing layout run, and CI is over its
   time limits (both below).
+- **The exact-match plan has no recorded review of the kind the requirements ask for**: the Plan
+  review (Exact-match block) records its faults X1–X8 with their cases, fixes and tests, not
+  that reviewers with no part in the plan worked them from the requirements and the plan alone.
+- **`make -C dv/em perf` has not run on the current RTL**: its three runs passed on e82829c,
+  before the command FIFO moved into the shared `ilx_cmd_intake` and the slot generator's
+  phase flop changed, so the full-size figures above predate both; `em_params_rows16k`, in
+  it since, has not run there (it passed in `make -C dv/em run` on c9af16f). The runs take
+  about two hours and were not repeated.
 - **Four cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
   `joint_accept_63_64` and `both_reserved_same_cycle` (the joint test is not in make test),
   `rows_16k` (the 16K build runs only in `make -C dv/em perf`), `search_list_exhausted` (a
@@ -288,20 +311,19 @@ A line and a reason each.
   cycles of an empty way's scan end; none is seen to land inside the seed load.
 - **Block lines and branches not reached** by its runs (Ilex-LPM code coverage, Figures): the
   shared framer's two-beat paths (the block has no two-beat command), the ECC log's overflow
-  and saturated counters, HEAD2 reads, the flush's skipped-count saturation, and a move or
-  error step that meets its previous copy still pending.
-- **make coverage's `ilx_top` half was not rerun after the per-block split**: it now counts
-  `rtl/ilx.f` over `ilx_top`'s runs only (before: `rtl/`, `rtl/common/` and `rtl/em/` over
-  every run); the figures above are from e561a34.
+  and saturated counters (one line and four branches of the log missed on e2da5f2), HEAD2
+  reads, the flush's skipped-count saturation, and a move or error step that meets its
+  previous copy still pending.
 - **Exact-match engine proofs are bounded** (`em_upd.insert` 39 cycles, `em_upd.drain` 29,
   `em_upd.stalls` 20; 3 ways x 4 rows, EM_SEARCH 8, 4-bit keys, any start table with each entry
   at a candidate row, the engine's unreset flops free): one command each (two under stalls).
   The bounds take in the shortest insert that moves an entry (copy in cycle 36, its source
   overwritten in 38) and the shortest drain's move (copy in 26, source cleared in 28), with
   uncorrectable reads on the probe, the search, the drain scan and a move's first re-read;
-  not an insert's completion after a move (41; depth 42 passes by hand in 350 CPU s, over the
-  per-task budget), a drain to its end (40; both shown as witnesses, `em_upd.witness_move`,
-  `em_upd.witness_drain`), a path of two or more moves, a mid-path stop or command sequences.
+  not an insert's completion after a move (41; depth 42, run alone from a copy of the .sby,
+  passes in 350 CPU s, over the per-task budget), a drain to its end (40; both shown as
+  witnesses, `em_upd.witness_move`, `em_upd.witness_drain`), a path of two or more moves, a
+  mid-path stop or command sequences.
   Those rest on the block tests (`dv/em`), where the same checker (`ilx_em_set_chk`) runs. No
   k-induction: the checker has no inductive invariant of the search state, and the solver
   time grows steeply with each further cycle.
@@ -318,9 +340,9 @@ A line and a reason each.
   during a command, and no insert searches or moves; flush, rehash, row clear and ECC cases
   are not run on the netlist.
 - **The joint test is not in CI**: `make -C dv/em/joint run` (about 900 CPU s to build)
-  passes by hand (63 of 64 with the slot phase joined, 62 with the block's own counter; Ilex-LPM
-  results, Joint test; all three runs, `em_joint_top_reset` among them, on d922704);
-  `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
+  passes (run outside CI; 63 of 64 with the slot phase joined, 62 with the block's own
+  counter; Ilex-LPM results, Joint test; all three runs, `em_joint_top_reset` among them, on
+  d922704); `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
 - **Some top-level cases rest on the testbench's timing of the ports**: `em_ecc_drain_path`
   and `em_ecc_midpath` flip a row once the macro model has seen a given number of engine
   reads of a row that the model's plan says no other search reads; `em_reset_rehash` places
@@ -328,7 +350,7 @@ A line and a reason each.
   that reads rows in another order makes the run fail, not pass.
 - **First TABLE_FULL comes below the 95% aim** (92.79% and 91.31% at 16K rows, `em_perf` and
   `em_load_targets`; 93.93% and 94.32% at 1K rows): with EM_SEARCH 128 the reference search
-  itself reaches 92.8% at 16K rows (Exact-match block microarchitecture, Search budget).
+  itself reaches 92.8% at 16K rows (Exact-match block microarchitecture, Search).
 - **A path's writes never share an update slot**: the microarchitecture lets a write and the
   next re-read, or two writes to different banks, go in one slot (about 2 slots per move); the
   sequencer takes one slot each, about one slot more per move. Insert times meet their
