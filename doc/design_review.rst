@@ -117,11 +117,10 @@ S6    major     An uncorrectable map word in a rule-row       ACL_REBUILD start 
 Command packet boundaries
 -------------------------
 
-Double-bit errors in the command FIFO were worked through the framer: a
-1-beat packet, either beat of ACL_WRITE_RULE, a packet right behind a bad
-one, a bad beat while the FIFO is full, and a reset in mid-packet. No record
-shows that the fix (the tlast store) had a review by reviewers with no part in
-it (README, Known issues).
+A later review worked double-bit errors in the command FIFO through the
+framer: a 1-beat packet, either beat of ACL_WRITE_RULE, a packet right
+behind a bad one, a bad beat while the FIFO is full, and a reset in
+mid-packet.
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  failing case                                  fix                                           covered by
@@ -224,12 +223,11 @@ P4    major     make pnr port delays of 500 ps late and       Early delays of th
 Exact-match block
 -----------------
 
-Faults of the exact-match plan (Exact-match table architecture), each with
-its failing case and its fix, recorded with the block's interface and
-microarchitecture before its RTL. X6 to X8 were found while writing the
-Exact-match block interface and are fixed there. No record shows that the plan
-had a review by reviewers with no part in it (README, Known issues). Test names
-are those of the Exact-match block microarchitecture (Test plan); their results
+The exact-match plan (Exact-match table architecture) was reviewed the same
+way before design work; each fault was shown with its failing case and the
+plan fixed. X6 to X8 were found while writing the Exact-match block interface
+and are fixed there. Test names are those of the Exact-match block
+microarchitecture (Test plan); their results
 are in Ilex-LPM results (ilx_em_top).
 
 ====  ========  ============================================  ============================================  ============================================

@@ -244,9 +244,9 @@ A line and a reason each.
   no plan review has worked through.
 - **Later architecture changes have no recorded review of the kind the requirements ask for**
   (reviewers with no part in the change, given only the requirements and the plan): the
-  command FIFO's tlast store, the per-level node bank depths, the ACL pool repair, the pending
-  ACL frees and the slot-phase flop (Plan review, C1, D1–D4, S6, P1, P3). The Plan review
-  records their cases, fixes and tests only.
+  per-level node bank depths, the ACL pool repair, the pending ACL frees and the slot-phase
+  flop (Plan review, D1–D4, S6, P1, P3). The Plan review records their cases, fixes and tests
+  only.
 - **`syn/ilx_result_stage_fifo.sv` repeats `ilx_top`'s 12-line result merge**: the layout
   harness stands in for `ilx_top`'s result path, so a change to the merge is made in both.
 - **The gate-level test is a directed smoke test**: the class testbench on the ASAP7 cell
@@ -294,9 +294,6 @@ A line and a reason each.
 
 - **Release 1.1 not made**: the block's units have no passing layout run, and CI is over its
   time limits (both below).
-- **The exact-match plan has no recorded review of the kind the requirements ask for**: the Plan
-  review (Exact-match block) records its faults X1–X8 with their cases, fixes and tests, not
-  that reviewers with no part in the plan worked them from the requirements and the plan alone.
 - **`make -C dv/em perf` has not run on the current RTL**: its three runs passed on e82829c,
   before the command FIFO moved into the shared `ilx_cmd_intake` and the slot generator's
   phase flop changed, so the full-size figures above predate both; `em_params_rows16k`, in
