@@ -846,14 +846,18 @@ Not run at gate level: the full-size netlist, the block's class testbench, timin
 Synthesis and timing
 ~~~~~~~~~~~~~~~~~~~~
 
-``make synth SYNTH_TOP=ilx_em_top`` (the second half of plain ``make synth``) on commit a030c2a,
-whose RTL is the block's as it stands: full size (EM_ROWS 16K, EM_SEARCH 128), 400 MHz, 500 ps
-port delays, before placement (hierarchical mapping, ideal clock, no wires). 225,016 cells,
-214 macros, 702,742 µm². As mapped, setup WC -6,623.0 ps and BC -1,399.9 ps from unbuffered
-high-fanout nets; after ``repair_design`` and hold repair setup WC +873.4 ps, BC +1,474.2 ps,
-hold WC +54.7 ps, BC +0.8 ps. The worst setup path runs from the move sequencer into the update
-control; the least hold margin is the ECC log's register-file address from its own flop, as in
-``ilx_top``. 3,483 s wall, 1.5 GB peak, on the shared machine.
+``make synth SYNTH_TOP=ilx_em_top`` (the second half of plain ``make synth``) on commit 8b5d3c3
+(the slot generator's mended phase flop, the command FIFO in ``ilx_cmd_intake``): full size
+(EM_ROWS 16K, EM_SEARCH 128), 400 MHz, the port delays of ``syn/constraints.sdc`` (late 500 ps,
+early 35 ps in and −50 ps out, BUFx2 drive, 3.9 fF load), before placement (hierarchical
+mapping, ideal clock, no wires). 225,358 cells, 214 macros, 702,824 µm². As mapped, setup WC
+−6,621.4 ps and BC −1,399.3 ps from unbuffered high-fanout nets, hold BC −6.4 ps; after
+``repair_design`` (28,447 buffers) and hold repair (561 hold buffers) setup WC +824.3 ps, BC
++1,462.0 ps, hold WC +30.5 ps, BC +0.2 ps. The worst setup path runs inside the search unit
+(``u_upd/u_search``); the least hold margins are on ports: at WC a command-data input through
+one hold buffer into the command FIFO's register file (against the macro's 50 ps hold time), at
+BC the APB read-data output from its flop through an inverter (against the −50 ps early output
+delay). 1,732 s wall, 1.5 GB peak, beside two layout runs and simulations.
 
 Layout
 ~~~~~~

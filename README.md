@@ -183,7 +183,7 @@ is on record):
 | line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 107 of 111 (4 known misses, known issues) | ≥ 90%; all | `make coverage` (e2da5f2) |
 | units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (e2da5f2) |
-| full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,016, 214; +873.4 / +1,474.2 ps, +54.7 / +0.8 ps | ≥ 0 | `make synth` (a030c2a) |
+| full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,358, 214; +824.3 / +1,462.0 ps, +30.5 / +0.2 ps | ≥ 0 | `make synth` (8b5d3c3) |
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b26fada) |
 
 `ilx_em_top` full size (build `rows16k`: EM_ROWS 16K, EM_SEARCH 128, SLOT_RATIO 64; saturating
