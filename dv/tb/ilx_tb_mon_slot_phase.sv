@@ -44,8 +44,11 @@ module ilx_tb_mon_slot_phase
   bit high_at_assert = 0;  // a pulse was in progress when rst_ni fell
   int unsigned reset_edges = 0;
   int unsigned high_in_reset = 0;  // edges in reset with slot_phase_o high
-  int unsigned rises_in_reset = 0;  // rises between clock edges while rst_ni is low
+  int unsigned rises_in_reset = 0;  // rises between clock edges, rst_ni low or just released
   time first_rise_offset = 0;  // from the rising edge before it
+  int unsigned falls_in_reset = 0;  // falls between clock edges, the same
+  time first_fall_offset = 0;
+  bit first_fall_at_assert = 0;  // as rst_ni fell: an asynchronous clear
   int unsigned tail_highs = 0;  // edges with slot_phase_o high from the release on (none due)
 
   // Period: CTRL writes not yet folded into ratio_base, the last pulse.
@@ -60,6 +63,7 @@ module ilx_tb_mon_slot_phase
   longint unsigned n_pulses = 0;
   longint unsigned n_periods = 0;
   int unsigned n_resets = 0;
+  int unsigned n_resets_in_pulse = 0;  // rst_ni fell with slot_phase_o high
 
   // SLOT_RATIO values the period that starts at a pulse at edge p may have.
   function automatic void allowed_ratios(longint unsigned p, ref int unsigned ratios[$]);
@@ -159,6 +163,14 @@ module ilx_tb_mon_slot_phase
               " (%0d rises)", rises_in_reset
           ) : ""
       );
+    if (falls_in_reset != 0) begin
+      what = {
+        what, $sformatf("fell %0d ps after a rising clock edge, not at one", first_fall_offset)
+      };
+      if (first_fall_at_assert) what = {what, ", as rst_ni fell"};
+      if (falls_in_reset > 1) what = {what, $sformatf(" (%0d falls)", falls_in_reset)};
+      what = {what, "; "};
+    end
     if (high_in_reset != 0)
       what = {
         what, $sformatf("high at %0d of %0d rising edges in reset; ", high_in_reset, reset_edges)
@@ -225,6 +237,7 @@ module ilx_tb_mon_slot_phase
     // Before the first reset the flops hold random values: any level is allowed at its first
     // edge.
     high_at_assert = armed ? phase_level : 1'b1;
+    if (armed && phase_level) n_resets_in_pulse++;
     if (tail_open) begin  // reset again before the last one was summed up
       report_reset();
       tail_open = 0;
@@ -236,28 +249,32 @@ module ilx_tb_mon_slot_phase
       reset_edges = 0;
       high_in_reset = 0;
       rises_in_reset = 0;
+      falls_in_reset = 0;
       tail_highs = 0;
       n_resets++;
     end
   end
 
-  // Every change of slot_phase_o falls on a rising clock edge, but for the asynchronous reset
-  // clearing it.
+  // Every change of slot_phase_o falls on a rising clock edge, at reset assertion too: it is
+  // a flop's output and feeds a flop of ilx_em_top, which has its own reset. A change in reset
+  // is summed up with the reset.
   always @(slot_phase) begin
     if (armed && $time != last_edge) begin
-      if (slot_phase === 1'b1) begin
-        if (rst_ni !== 1'b1 || reset_seen) begin
+      if (rst_ni !== 1'b1 || reset_seen) begin
+        if (slot_phase === 1'b1) begin
           if (rises_in_reset == 0) first_rise_offset = $time - last_edge;
           rises_in_reset++;
-        end else
-          tb_error($sformatf(
-                   "slot_phase_o rose at %0d ps, %0d ps after a rising clock edge, not at one",
-                   $time,
-                   $time - last_edge
-                   ));
-      end else if (rst_ni === 1'b1 && !reset_seen) begin
+        end else begin
+          if (falls_in_reset == 0) begin
+            first_fall_offset = $time - last_edge;
+            first_fall_at_assert = $time == reset_time;
+          end
+          falls_in_reset++;
+        end
+      end else begin
         tb_error($sformatf(
-                 "slot_phase_o fell at %0d ps, %0d ps after a rising clock edge, out of reset",
+                 "slot_phase_o %s at %0d ps, %0d ps after a rising clock edge, not at one",
+                 slot_phase === 1'b1 ? "rose" : "fell",
                  $time,
                  $time - last_edge
                  ));
@@ -269,10 +286,13 @@ module ilx_tb_mon_slot_phase
   // End of run: what was checked; a run that saw no period checked nothing of it.
   function automatic void report();
     if (reset_seen || tail_open) report_reset();
-    tb_info(
-        $sformatf(
-        "slot_phase_o: %0d pulses, %0d periods checked, %0d resets", n_pulses, n_periods, n_resets
-        ));
+    tb_info($sformatf(
+            "slot_phase_o: %0d pulses, %0d periods checked, %0d resets (%0d inside a pulse)",
+            n_pulses,
+            n_periods,
+            n_resets,
+            n_resets_in_pulse
+            ));
     if (n_periods == 0) tb_error("slot_phase_o: no period between two pulses was checked");
   endfunction
 endmodule

@@ -7,12 +7,25 @@ package sys_reset_phase_pkg;
 
   class sys_reset_phase_test extends ilx_route_test;
     // rst_ni falls this many ps after a rising edge (period 2500 ps) and is held for this many
-    // edges. The last round falls inside a slot_phase_o pulse.
-    localparam int unsigned ROUNDS = 8;
-    localparam int unsigned ASSERT_PS[ROUNDS] = '{833, 1, 417, 1250, 1667, 2083, 2499, 833};
-    localparam int unsigned HOLD_CYCLES[ROUNDS] = '{20, 80, 37, 53, 64, 29, 71, 45};
+    // edges. In the last three rounds that edge is the one that raised slot_phase_o, so rst_ni
+    // falls inside the pulse, from just after its start to just before its end.
+    localparam int unsigned ROUNDS = 10;
+    localparam int unsigned ASSERT_PS[ROUNDS] = '{
+        833,
+        1,
+        417,
+        1250,
+        1667,
+        2083,
+        2499,
+        833,
+        1,
+        2499
+    };
+    localparam int unsigned HOLD_CYCLES[ROUNDS] = '{20, 80, 37, 53, 64, 29, 71, 45, 24, 58};
+    localparam bit IN_PULSE[ROUNDS] = '{0, 0, 0, 0, 0, 0, 0, 1, 1, 1};
     // SLOT_RATIO written before the reset: the reset must bring back the reset value.
-    localparam int unsigned RATIO_BEFORE[ROUNDS] = '{64, 16, 64, 200, 64, 256, 31, 64};
+    localparam int unsigned RATIO_BEFORE[ROUNDS] = '{64, 16, 64, 200, 64, 256, 31, 64, 16, 64};
     logic [VRF_W-1:0] vrfs[$];
 
     function new();
@@ -63,6 +76,7 @@ package sys_reset_phase_pkg;
 
     virtual task run();
       ilx_cmd q[$];
+      string which_edge;
       env.keys.gen.vrfs = vrfs;
       env.keys.gap_pct  = 0;  // a key offered in every cycle, throughout
       for (int unsigned round = 0; round < ROUNDS; round++) begin
@@ -73,12 +87,18 @@ package sys_reset_phase_pkg;
         if (round == 2) void'(env.host.flush(vrfs[0], 0, 1, 20'h0A0A0));
         for (int i = 0; i < 10; i++) void'(churn_cmd());
         env.wait_cycles(tb_rand(1, 400));
-        if (round == ROUNDS - 1) @(posedge env.vif.slot_phase);
-        else @(posedge env.vif.clk);
+        if (IN_PULSE[round]) begin
+          @(posedge env.vif.slot_phase);
+          which_edge = "the rising edge that raised slot_phase_o";
+        end else begin
+          @(posedge env.vif.clk);
+          which_edge = "a rising edge";
+        end
         tb_info($sformatf(
-                "round %0d: rst_ni falls %0d ps after a rising edge, held %0d cycles",
+                "round %0d: rst_ni falls %0d ps after %s, held %0d cycles",
                 round,
                 ASSERT_PS[round],
+                which_edge,
                 HOLD_CYCLES[round]
                 ));
         env.reset(HOLD_CYCLES[round], ASSERT_PS[round]);
