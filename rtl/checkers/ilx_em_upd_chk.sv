@@ -1,6 +1,7 @@
 // Assertions for ilx_em_upd: E2 at every probe, no write to a way in its seed load
-// or quiet window, epoch steps of one at an ack, filter only inside a flush, seed
-// load only into an empty way, completions in command order, port requests held.
+// or quiet window, epoch steps of one at a write or a flush's first access, filter
+// only inside a flush, seed load only into an empty way, completions in command
+// order, port requests held.
 `ifndef SYNTHESIS
 // disable iff samples the asynchronous reset: assertion-only use
 // verilator lint_off SYNCASYNCNET
@@ -56,23 +57,33 @@ module ilx_em_upd_chk
   ) <= 1)
   else $error("E2: the probed key is held in more than one readable row");
 
-  // The epoch moves only at the edge ending an ack cycle, by one. past_valid_q keeps
-  // $past from reaching back across a reset.
+  // The epoch moves only at the edge ending the ack cycle of a write (a change's
+  // write) or of the flush's first access (reads of row 0), by one; never after a
+  // probe, search or scan read. past_valid_q keeps $past from reaching back across a
+  // reset.
   logic past_valid_q;
+  logic flush_acked_q;  // an access of this flush has been acked
+  logic flush_first_ack;
   always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) past_valid_q <= 1'b0;
-    else past_valid_q <= 1'b1;
+    if (!rst_ni) begin
+      past_valid_q  <= 1'b0;
+      flush_acked_q <= 1'b0;
+    end else begin
+      past_valid_q  <= 1'b1;
+      flush_acked_q <= in_flush && (flush_acked_q || any_ack);
+    end
   end
+  assign flush_first_ack = in_flush && any_ack && !flush_acked_q;
 
   a_epoch_step :
   assert property (@(posedge clk) disable iff (!rst_ni) past_valid_q && upd_epoch_o != $past(
       upd_epoch_o
   ) |-> $past(
-      any_ack
+      |way_write || flush_first_ack
   ) && upd_epoch_o == $past(
       upd_epoch_o
   ) + 1)
-  else $error("epoch changed outside an ack edge or by more than one");
+  else $error("epoch changed outside a write or a flush's first access, or by more than one");
 
   a_filter_in_flush :
   assert property (@(posedge clk) disable iff (!rst_ni) upd_pipe_filter_o.active |-> in_flush)
