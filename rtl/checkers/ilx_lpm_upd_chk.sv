@@ -302,10 +302,13 @@ module ilx_lpm_upd_chk
   a_replace_same_nh :
   assert property (upd_regs_cpl_valid_o && upd_regs_cpl_o.status == ST_REPLACED && !vis_seen_q |->
                    !cmd_alloc_q && !cmd_write_q && !cmd_push_q && !upd_commit_vis_req_o);
+  // ECC_ERROR aborts in the plan or the build, before any visible write; the
+  // move out of scratch, after it, completes with the delete's status.
   a_cpl_invisible :
   assert property (upd_regs_cpl_valid_o &&
                    upd_regs_cpl_o.status inside {ST_NOT_FOUND, ST_OUT_OF_MEMORY, ST_BAD_LENGTH,
-                                                 ST_BAD_VRF, ST_BAD_COMMAND} |-> !vis_seen_q);
+                                                 ST_BAD_VRF, ST_BAD_COMMAND, ST_ECC_ERROR} |->
+                   !vis_seen_q);
 
   // ---------------------------------------------------------------------------
   // Blocks the command allocates are freed again or made reachable
