@@ -41,7 +41,7 @@ psel_i .. pslverr_o       APB4 as ``ilx_top``: 12-bit byte address, 32-bit
 irq_o               out   level interrupt (registered)
 slot_phase_i        in    ``slot_phase_o`` of ``ilx_top``: high in the cycle
                           *before* each of its slot cycles (Timing), low
-                          while ``ilx_top`` is in reset
+                          from the second edge after its rst_ni falls
 =================== ===== ===================================================
 
 The block has no SRAM macro ports: as in ``ilx_top`` the macros sit inside the

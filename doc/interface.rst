@@ -130,9 +130,9 @@ Timing
   reserved cycle is a slot cycle with work pending. ``slot_phase_o`` (from a
   flop) is high in the cycle before every slot cycle, so ``ilx_em_top`` can
   reserve the same one. It changes only at rising clock edges and is low from
-  the first edge in reset. After reset it first rises at edge SLOT_RATIO + 2,
-  counting the first edge with rst_ni high as edge 1 (two are the reset
-  synchronizer's).
+  the second edge after rst_ni falls. After reset it first rises at edge
+  SLOT_RATIO + 2, counting the first edge with rst_ni high as edge 1 (two are
+  the reset synchronizer's).
 * Results leave in key order. No key is lost or duplicated.
 
 Epochs and consistency

@@ -4,7 +4,10 @@ module ilx_slot_gen
   import ilx_pkg::*;
 (
     input  logic                    clk,
+    // Asynchronous reset of the counter, synchronous clear of the phase flop (below).
+    // verilator lint_off SYNCASYNCNET
     input  logic                    rst_ni,            // synchronized reset
+    // verilator lint_on SYNCASYNCNET
     input  logic                    enable_i,          // init done
     input  logic [SLOT_RATIO_W-1:0] slot_ratio_i,      // clamped to 16..256
     input  logic                    phase_ext_i,       // 1: slot cycles follow phase_i
@@ -15,7 +18,7 @@ module ilx_slot_gen
 );
   logic [SLOT_RATIO_W-1:0] slot_ratio;
   logic [SLOT_RATIO_W-1:0] slot_count_q;
-  logic                    slot_phase_q;  // slot_count_q == 0, from a flop; low in reset
+  logic                    slot_phase_q;  // count 0, from a flop; low from the second edge in reset
   logic                    slot_phase_sel;
   logic                    reserved_q;
 
