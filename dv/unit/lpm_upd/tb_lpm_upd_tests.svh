@@ -90,7 +90,7 @@ task automatic route_op_body(input ilx_opcode_e op, input int unsigned vrf, inpu
     if (!cmd_vis_seen) fail("completed OK without a visible write");
     else if (c.epoch != first_vis_epoch)
       fail($sformatf("completion epoch %0d, visible write made %0d", c.epoch, first_vis_epoch));
-  end else if (cmd_vis_seen && c.status != ST_ECC_ERROR) begin
+  end else if (cmd_vis_seen) begin
     fail($sformatf("status %0s but a visible write happened", c.status.name()));
   end
   if (32'(vrf) < VRF_COUNT) check_table(vrf, af);
