@@ -49,8 +49,12 @@ export OBJCACHE CCACHE_DIR CCACHE_MAXSIZE
 all: lint elab test
 
 # --- lint ---------------------------------------------------------------
+# The layout harnesses of make pnr (syn/), each at those reduced sizes that it declares.
+HARNESSES := ilx_result_stage_fifo ilx_regs_cpl_fifo
+harness_params = $(addprefix -G,$(filter $(addsuffix =%,$(shell sed -n \
+  's/^ *parameter  *int  *unsigned  *\([A-Z_]*\) .*/\1/p' syn/$(1).sv)),$(REDUCED_PARAMS)))
 LINT_STAMPS := $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).verilator $(BUILD)/lint/$(b).slang) \
-               $(BUILD)/lint/harness.verilator $(BUILD)/lint/harness.slang
+               $(foreach h,$(HARNESSES),$(BUILD)/lint/$(h).verilator $(BUILD)/lint/$(h).slang)
 lint: $(LINT_STAMPS)
 	@echo "lint: $(words $(LINT_STAMPS)) runs clean"
 
@@ -68,21 +72,18 @@ $(BUILD)/lint/%.slang: FORCE
 	  { cat $@.log; exit 1; }
 	@touch $@
 
-# The layout harness of make pnr (syn/), at its reduced size.
-HARNESS := syn/ilx_result_stage_fifo.sv
-HARNESS_PARAMS := $(addprefix -G,$(filter RESULT_DEPTH=%,$(REDUCED_PARAMS)))
-$(BUILD)/lint/harness.verilator: FORCE
+$(HARNESSES:%=$(BUILD)/lint/%.verilator): $(BUILD)/lint/%.verilator: FORCE
 	@mkdir -p $(@D)
-	@echo "lint verilator harness"
-	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $(basename $(notdir $(HARNESS))) \
-	  $(HARNESS_PARAMS) -f $(RTL_F) $(MODELS) $(HARNESS) > $@.log 2>&1 || { cat $@.log; exit 1; }
+	@echo "lint verilator harness $*"
+	@$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $* $(call harness_params,$*) \
+	  -f $(RTL_F) $(MODELS) syn/$*.sv > $@.log 2>&1 || { cat $@.log; exit 1; }
 	@touch $@
 
-$(BUILD)/lint/harness.slang: FORCE
+$(HARNESSES:%=$(BUILD)/lint/%.slang): $(BUILD)/lint/%.slang: FORCE
 	@mkdir -p $(@D)
-	@echo "lint slang harness"
-	@$(SLANG) -Werror --top $(basename $(notdir $(HARNESS))) $(HARNESS_PARAMS) -f $(RTL_F) $(MODELS) \
-	  $(HARNESS) > $@.log 2>&1 || { cat $@.log; exit 1; }
+	@echo "lint slang harness $*"
+	@$(SLANG) -Werror --top $* $(call harness_params,$*) -f $(RTL_F) $(MODELS) syn/$*.sv \
+	  > $@.log 2>&1 || { cat $@.log; exit 1; }
 	@touch $@
 
 # --- elab: latches, combinational loops, undriven and multiply driven nets --
@@ -118,7 +119,7 @@ CORNER_LIB_WC := SS
 CORNER_LIB_BC := FF
 # Plain `make synth` runs both blocks at full size, one after the other (ilx_em_top in
 # $(BUILD)/synth_em); SYNTH_TOP=<module> with SYNTH_PARAMS runs one. Exact-match modules
-# (ilx_em_*) read its file list.
+# (ilx_em_*) read its file list; a layout harness (syn/) is read beside its file list.
 EM_TOP := ilx_em_top
 EM_F := rtl/ilx_em.f
 # Listed files not yet present are left out: a top that needs one fails at hierarchy -check.
@@ -126,7 +127,8 @@ EM_RTL_SYNTH := $(wildcard $(filter-out rtl/checkers/%,$(filter %.sv,$(shell sed
 SYNTH_TOP ?=
 SYNTH_PARAMS ?=
 SYNTH_DIR ?= $(BUILD)/synth
-SYNTH_RTL = $(if $(filter ilx_em_%,$(SYNTH_TOP)),$(EM_RTL_SYNTH),$(RTL_SYNTH))
+SYNTH_RTL = $(if $(filter ilx_em_%,$(SYNTH_TOP)),$(EM_RTL_SYNTH),$(RTL_SYNTH)) \
+            $(wildcard syn/$(SYNTH_TOP).sv)
 TIMING_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
                $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
                $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
@@ -274,11 +276,14 @@ FLOW_HOME ?= /opt/orfs/flow
 # cells, 4,130 port bits) goes by its sub-units too (ECC logs, framer, APB, counters,
 # completion merge), as whole its detailed router outgrows the machine. The harness
 # syn/ilx_result_stage_fifo.sv joins the result stage to ilx_top's result FIFO, whose write
-# data its flops drive directly (the block's least hold margin before placement).
+# data its flops drive directly (the block's least hold margin before placement);
+# syn/ilx_regs_cpl_fifo.sv joins the completion merge to ilx_regs' completion FIFO, whose
+# write data passes only the merge and the ECC encoder.
 PNR_UNITS ?= ilx_key ilx_commit ilx_regs_ecc_log ilx_regs_framer ilx_regs_apb \
-             ilx_regs_counters ilx_regs_cpl_merge ilx_acl_cut_stage ilx_acl_bucket ilx_lpm_vrf_stage \
-             ilx_lpm_node_stage ilx_lpm_result_stage ilx_result_stage_fifo ilx_lpm_upd_ctrl \
-             ilx_lpm_upd_node_copy ilx_lpm_upd_result_copy ilx_alloc_pool ilx_alloc_dfl
+             ilx_regs_counters ilx_regs_cpl_merge ilx_regs_cpl_fifo ilx_acl_cut_stage \
+             ilx_acl_bucket ilx_lpm_vrf_stage ilx_lpm_node_stage ilx_lpm_result_stage \
+             ilx_result_stage_fifo ilx_lpm_upd_ctrl ilx_lpm_upd_node_copy ilx_lpm_upd_result_copy \
+             ilx_alloc_pool ilx_alloc_dfl
 # Exact-match units at EM_REDUCED_PARAMS (syn/reduced.mk), cells from the flow's synthesis:
 # ilx_em_upd_ctrl 21,963 (drain and flush scans, way ports, probe compare), ilx_em_regs 22,269
 # and 14 macros, ilx_em_pipe 27,237 and 20 macros, ilx_em_upd_search 33,733 (with the move
