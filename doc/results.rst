@@ -369,12 +369,13 @@ sub-units: the ECC logs, the framer, the APB registers, the counters and the com
 each at a utilization whose die edge holds its pins; its own glue (the command and completion
 FIFOs, the three command queues) is not laid out. ``ilx_result_stage_fifo`` (``syn/``) is a
 layout harness that joins the result stage to the result FIFO, whose write data the stage's
-flops drive directly. The route engine control runs at 18% core utilization so that its 5,084
-pins fit the die edge, the result stage and the harness at 30% so that the 166.6 µm result-bank
-macros fit the core. The ACL bucket's rule-bank macros are clocked from leaf buffers shared
-with the flops beside their clock pins (CTS without its separate macro tree, sink clusters of
-at most 30 sinks and 20 µm), and its hold is repaired right after CTS with a 30 ps margin
-(``syn/pnr_post_cts_hold.tcl``).
+flops drive directly; ``ilx_regs_cpl_fifo`` joins the completion merge to the completion FIFO
+as ``ilx_regs`` does, whose write data passes only the merge and the ECC encoder. The route
+engine control runs at 18% core utilization so that its 5,084 pins fit the die edge, the result
+stage and its harness at 30% so that the 166.6 µm result-bank macros fit the core. The ACL
+bucket's rule-bank macros are clocked from leaf buffers shared with the flops beside their
+clock pins (CTS without its separate macro tree, sink clusters of at most 30 sinks and 20 µm),
+and its hold is repaired right after CTS with a 30 ps margin (``syn/pnr_post_cts_hold.tcl``).
 
 Passing runs with this SDC: ``make pnr PNR_UNITS=<unit>`` on commit d28c3dd (before the
 deferred ACL free and the slot-phase reset were mended; neither mend touches these units' RTL),
