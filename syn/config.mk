@@ -119,7 +119,10 @@ endif
 
 # The ECC log's write pointer into its register file's waddr_in missed hold at BC by 4.9 ps in
 # two runs (routing makes the macro clock later); the flow's hold repairs keep 20 ps in hand.
+# The completion FIFO's write pointer drives its register file the same way (+2.1 ps at BC
+# before placement).
 ILX_HOLD_SLACK_MARGIN_ilx_regs_ecc_log = 20
+ILX_HOLD_SLACK_MARGIN_ilx_regs_cpl_fifo = 20
 ifneq ($(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT)),)
 export HOLD_SLACK_MARGIN = $(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT))
 endif
