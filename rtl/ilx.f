@@ -12,6 +12,7 @@ rtl/ilx_acl_pipe.sv
 rtl/ilx_acl_prio_sel.sv
 rtl/ilx_acl_rule_match.sv
 rtl/ilx_alloc.sv
+rtl/ilx_alloc_acl_pend.sv
 rtl/ilx_alloc_dfl.sv
 rtl/ilx_alloc_pool.sv
 rtl/ilx_alloc_pool_sb.sv

@@ -271,70 +271,35 @@ module ilx_alloc
   // release is done. Map blocks are disjoint: a free that passes the map check
   // overlaps a pending one only if it is that block, so pool and base suffice.
   // ---------------------------------------------------------------------------
-  localparam int unsigned ACL_PTR_W = $clog2(ACL_DFL_DEPTH);
-
-  typedef struct packed {
-    logic [POOL_W-1:0]      pool;
-    logic [BLOCK_PTR_W-1:0] base;
-  } ilx_acl_pend_t;
-
-  ilx_acl_pend_t                     acl_pend_q        [ACL_DFL_DEPTH];
-  logic          [ACL_DFL_DEPTH-1:0] acl_pend_valid_q;
-  logic          [    ACL_PTR_W-1:0] acl_pend_wr_ptr_q;
-  logic          [    ACL_PTR_W-1:0] acl_pend_rd_ptr_q;
-  logic          [    ACL_PTR_W-1:0] acl_rel_slot_q    [NUM_ACL_POOLS];  // release in flight
-  logic          [ACL_DFL_DEPTH-1:0] acl_pend_clear;
-  logic          [ACL_DFL_DEPTH-1:0] acl_pend_hit;
-  logic                              acl_pend_room;
-  logic                              acl_pop;
-  logic                              chk_dup_q;
-
-  function automatic logic [ACL_PTR_W-1:0] acl_ptr_next(input logic [ACL_PTR_W-1:0] ptr);
-    return (ptr == ACL_PTR_W'(ACL_DFL_DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
+  logic [NUM_ACL_POOLS-1:0] acl_rel_done;
+  logic                     acl_pend_room;
+  logic                     acl_pop;
+  logic                     chk_dup;  // the checked block is pending (registered compare)
 
   assign acl_pop = acl_pop_valid & acl_pop_ready;
-  assign acl_pend_room = ~acl_pend_valid_q[acl_pend_wr_ptr_q];
-
-  always_comb begin
-    acl_pend_clear = '0;
-    for (int q = 0; q < NUM_ACL_POOLS; q++) begin
-      if (rel_done[NUM_LPM_POOLS+q]) acl_pend_clear[acl_rel_slot_q[q]] = 1'b1;
-    end
-    for (int k = 0; k < ACL_DFL_DEPTH; k++) begin
-      acl_pend_hit[k] = acl_pend_valid_q[k] & (acl_pend_q[k].pool == chk_entry_q.pool) &
-          (acl_pend_q[k].base == chk_entry_q.base);
-    end
+  for (genvar q = 0; q < NUM_ACL_POOLS; q++) begin : g_acl_rel_done
+    assign acl_rel_done[q] = rel_done[NUM_LPM_POOLS+q];
   end
 
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int k = 0; k < ACL_DFL_DEPTH; k++) acl_pend_q[k] <= '0;
-    end else if (acl_push_valid) begin
-      acl_pend_q[acl_pend_wr_ptr_q] <= '{pool: chk_entry_q.pool, base: chk_entry_q.base};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acl_pend_valid_q  <= '0;
-      acl_pend_wr_ptr_q <= '0;
-      acl_pend_rd_ptr_q <= '0;
-      for (int q = 0; q < NUM_ACL_POOLS; q++) acl_rel_slot_q[q] <= '0;
-      chk_dup_q <= 1'b0;
-    end else begin
-      // a push takes a free slot (room at accept), never one cleared now
-      acl_pend_valid_q <= (acl_pend_valid_q & ~acl_pend_clear) |
-          (ACL_DFL_DEPTH'(acl_push_valid) << acl_pend_wr_ptr_q);
-      if (acl_push_valid) acl_pend_wr_ptr_q <= acl_ptr_next(acl_pend_wr_ptr_q);
-      if (acl_pop) acl_pend_rd_ptr_q <= acl_ptr_next(acl_pend_rd_ptr_q);
-      for (int q = 0; q < NUM_ACL_POOLS; q++) begin
-        if (acl_pop && acl_head.pool == POOL_W'(NUM_LPM_POOLS + q))
-          acl_rel_slot_q[q] <= acl_pend_rd_ptr_q;
-      end
-      if (chk_busy_q) chk_dup_q <= |acl_pend_hit;
-    end
-  end
+  ilx_alloc_acl_pend #(
+      .DEPTH    (ACL_DFL_DEPTH),
+      .NUM_REL  (NUM_ACL_POOLS),
+      .POOL_BASE(NUM_LPM_POOLS)
+  ) u_acl_pend (
+      .clk        (clk),
+      .rst_ni     (rst_ni),
+      .push_i     (acl_push_valid),
+      .push_pool_i(chk_entry_q.pool),
+      .push_base_i(chk_entry_q.base),
+      .room_o     (acl_pend_room),
+      .pop_i      (acl_pop),
+      .pop_pool_i (acl_head.pool),
+      .rel_done_i (acl_rel_done),
+      .cmp_en_i   (chk_busy_q),
+      .cmp_pool_i (chk_entry_q.pool),
+      .cmp_base_i (chk_entry_q.base),
+      .cmp_hit_o  (chk_dup)
+  );
 
   // ---------------------------------------------------------------------------
   // ACL deferred free: exact-block check in the pool now, then queue
@@ -363,7 +328,7 @@ module ilx_alloc
     end
   end
   // an exact allocated block that is not pending already
-  assign acl_push_valid = chk_done & chk_ok & ~chk_dup_q;
+  assign acl_push_valid = chk_done & chk_ok & ~chk_dup;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,6 +1,6 @@
-// Allocator map word format, pool stage encodings and buddy helpers, shared by
-// the pool's two modules, its checker and the formal harnesses. All vectors are
-// one 64-word superblock.
+// Allocator map word format, pool stage encodings, pending ACL free slot and buddy
+// helpers, shared by the allocator's modules, their checkers and the formal harnesses.
+// All vectors are one 64-word superblock.
 package ilx_alloc_pkg;
   import ilx_pkg::*;
 
@@ -14,6 +14,12 @@ package ilx_alloc_pkg;
     logic [SB_WORDS-1:0] start;  // a block starts at this word
     logic [SB_WORDS-1:0] occ;    // word allocated
   } ilx_map_word_t;
+
+  // Pending ACL free: map blocks are disjoint, so pool and base name the block.
+  typedef struct packed {
+    logic [POOL_W-1:0]      pool;
+    logic [BLOCK_PTR_W-1:0] base;
+  } ilx_acl_pend_t;
 
   // free[o][i]: aligned block i of order o is entirely free (bits past
   // SB_WORDS >> o are zero).

@@ -269,7 +269,7 @@ bind ilx_alloc ilx_alloc_chk #(
     .acl_head_pool               (acl_head.pool),
     .rel_done                    (rel_done),
     .pending                     (pending),
-    .acl_pend_valid_q            (acl_pend_valid_q),
+    .acl_pend_valid_q            (u_acl_pend.valid_q),
     .req_valid_i                 (req_valid_i),
     .req_ready_o                 (req_ready_o),
     .req_i                       (req_i)

@@ -1,7 +1,7 @@
 # ilx_alloc unit test.
 TOP := tb_alloc
 RTL := ilx_pkg ilx_secded_pkg ilx_alloc_pkg ilx_ram_pkg ilx_ram_sp_ecc ilx_secded_enc \
-       ilx_secded_syn ilx_secded_cor ilx_alloc_dfl ilx_alloc_pool_sb ilx_alloc_pool ilx_alloc \
+       ilx_secded_syn ilx_secded_cor ilx_alloc_dfl ilx_alloc_acl_pend ilx_alloc_pool_sb ilx_alloc_pool ilx_alloc \
        checkers/ilx_alloc*_chk
 MODELS := *.sv
 TB := tb_alloc.sv
