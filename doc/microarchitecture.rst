@@ -195,12 +195,15 @@ epoch order: LPM list 32 deep (``alloc_upd_dfl_space`` tells the free room;
 the route engine waits before its visible write until the room covers its
 superseded blocks), ACL list 16 deep. ACL_FREE is checked against the map
 when queued (exact allocated block, else BAD_BLOCK and nothing queued). The
-map changes only at the release, so ``ilx_alloc`` keeps each accepted ACL free
-``{pool, base}`` in one of 16 pending slots (flops, one per list entry) until
-its release has written the map; a free that matches a pending slot is
-BAD_BLOCK, nothing queued (map blocks are disjoint, so an exact block that
-overlaps a pending one is that block). ACL_FREE waits until the slot of the
-next list entry is free.
+map changes only at the release, so ``ilx_alloc_acl_pend`` keeps each accepted
+ACL free ``{pool, base}`` in one of 16 pending slots (flops, slot k for list
+entry k, written at the list push) until the pool that took the entry's
+release has written the map (``rel_done``); each check compares its block
+with the 16 slots, registered while it runs, and a match is BAD_BLOCK, nothing
+queued (map blocks are disjoint, so an exact block that overlaps a pending one
+is that block). ACL_FREE waits until the slot of the next list entry is free,
+at most one release (9 cycles) after the list has room
+(``formal/alloc_acl_pend``: k-induction at 4 and 16 entries).
 
 An allocation that fails while the LPM list holds blocks of that pool waits
 for their release and retries; only then does it answer ``ALLOC_OOM``.

@@ -1,6 +1,6 @@
-# SymbiYosys proofs and covers of the allocator, the deferred-free lists, the route
-# engine's scratch tracking and the exact-match update engine: `make run` (each proof and
-# witness is also a target of its own).
+# SymbiYosys proofs and covers of the allocator, the deferred-free lists and the pending ACL
+# free slots, the route engine's scratch tracking and the exact-match update engine: `make run`
+# (each proof and witness is also a target of its own).
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BUILD_DIR ?= $(REPO_ROOT)/build/formal
 SBY ?= sby
@@ -9,6 +9,7 @@ SBY ?= sby
 PROOFS := alloc_pool.scratch alloc_pool.noscratch alloc_pool.count alloc_pool.count_errors \
           alloc_pool.cover alloc_pool.acl alloc_pool.acl_cover \
           alloc_dfl.safety4 alloc_dfl.safety32 alloc_dfl.progress4 \
+          alloc_acl_pend.prove4 alloc_acl_pend.prove16 alloc_acl_pend.cover4 \
           upd_scratch.prove4 \
           em_upd.insert em_upd.drain em_upd.stalls
 # <sby file>.<task>:<assertion>: a witness is a negated target, so each must end FAIL on
