@@ -57,6 +57,7 @@ rtl/ilx_top.sv
 rtl/checkers/ilx_acl_bucket_chk.sv
 rtl/checkers/ilx_acl_pipe_chk.sv
 rtl/checkers/ilx_alloc_chk.sv
+rtl/checkers/ilx_alloc_acl_pend_chk.sv
 rtl/checkers/ilx_alloc_dfl_chk.sv
 rtl/checkers/ilx_alloc_pool_chk.sv
 rtl/checkers/ilx_commit_chk.sv

@@ -1,50 +1,62 @@
 // Assertions for ilx_alloc: progress of a releasable list head, list room, the
-// ACL check flow and pending ACL frees (release rule and order: ilx_alloc_dfl_chk).
+// ACL check flow and pending ACL frees (release rule and order: ilx_alloc_dfl_chk;
+// the slots against their own ports: ilx_alloc_acl_pend_chk).
 `ifndef SYNTHESIS
 module ilx_alloc_chk
   import ilx_pkg::*;
 #(
-    parameter int unsigned SCAN_CYCLES = 64  // longest scan of any pool
+    parameter int unsigned SCAN_CYCLES = 64,  // longest scan of any pool
+    localparam int unsigned LPM_COUNT_W = $clog2(LPM_DFL_DEPTH + 1),
+    localparam int unsigned ACL_COUNT_W = $clog2(ACL_DFL_DEPTH + 1),
+    localparam int unsigned ACL_PTR_W = $clog2(ACL_DFL_DEPTH)
 ) (
-    input logic                               clk,
-    input logic                               rst_ni,
-    input logic                               upd_alloc_dfl_valid_i,
-    input logic                               alloc_upd_dfl_ready_o,
-    input ilx_dfl_entry_t                     upd_alloc_dfl_i,
-    input logic           [              5:0] alloc_upd_dfl_space_o,
-    input logic                               commit_alloc_dfl_valid_i,
-    input logic                               alloc_commit_dfl_ready_o,
-    input logic                               alloc_commit_dfl_rsp_valid_o,
-    input logic                               upd_alloc_rebuild_i,
-    input logic                               alloc_upd_rebuild_busy_o,
-    input logic                               alloc_upd_route_idle_o,
-    input logic           [      EPOCH_W-1:0] commit_alloc_epoch_i,
-    input logic                               key_alloc_older_inflight_i,
-    input logic                               alloc_busy_o,
-    input ilx_ecc_evt_t                       alloc_regs_ecc_o            [NUM_POOLS],
-    input logic                               lpm_pop_valid,
-    input logic                               lpm_pop_ready,
-    input logic           [      EPOCH_W-1:0] lpm_head_epoch,
-    input logic           [              5:0] lpm_count,
-    input logic                               acl_pop_valid,
-    input logic                               acl_pop_ready,
-    input logic           [      EPOCH_W-1:0] acl_head_epoch,
-    input logic           [              4:0] acl_count,
-    input logic                               acl_push_valid,
-    input logic                               acl_push_ready,
-    input logic                               chk_busy_q,
-    input logic           [       POOL_W-1:0] chk_pool,
-    input logic           [  BLOCK_PTR_W-1:0] chk_base,
-    input logic           [      ORDER_W-1:0] chk_order,
-    input logic           [       POOL_W-1:0] acl_head_pool,
-    input logic                               rel_done                    [NUM_POOLS],
-    input logic                               pending                     [NUM_POOLS],
-    input logic           [ACL_DFL_DEPTH-1:0] acl_pend_valid_q,
-    input logic                               req_valid_i                 [NUM_POOLS],
-    input logic                               req_ready_o                 [NUM_POOLS],
-    input ilx_alloc_req_t                     req_i                       [NUM_POOLS]
+    input logic                                  clk,
+    input logic                                  rst_ni,
+    input logic                                  upd_alloc_dfl_valid_i,
+    input logic                                  alloc_upd_dfl_ready_o,
+    input ilx_dfl_entry_t                        upd_alloc_dfl_i,
+    input logic              [  LPM_COUNT_W-1:0] alloc_upd_dfl_space_o,
+    input logic                                  commit_alloc_dfl_valid_i,
+    input logic                                  alloc_commit_dfl_ready_o,
+    input logic                                  alloc_commit_dfl_rsp_valid_o,
+    input ilx_alloc_status_e                     alloc_commit_dfl_rsp_o,
+    input logic                                  upd_alloc_rebuild_i,
+    input logic                                  alloc_upd_rebuild_busy_o,
+    input logic                                  alloc_upd_route_idle_o,
+    input logic              [      EPOCH_W-1:0] commit_alloc_epoch_i,
+    input logic                                  key_alloc_older_inflight_i,
+    input logic                                  alloc_busy_o,
+    input ilx_ecc_evt_t                          alloc_regs_ecc_o            [NUM_POOLS],
+    input logic                                  lpm_pop_valid,
+    input logic                                  lpm_pop_ready,
+    input logic              [      EPOCH_W-1:0] lpm_head_epoch,
+    input logic              [  LPM_COUNT_W-1:0] lpm_count,
+    input logic                                  acl_pop_valid,
+    input logic                                  acl_pop_ready,
+    input ilx_dfl_entry_t                        acl_head,
+    input logic              [  ACL_COUNT_W-1:0] acl_count,
+    input logic                                  acl_push_valid,
+    input logic                                  acl_push_ready,
+    input logic                                  chk_busy_q,
+    input logic                                  chk_done,
+    input logic                                  chk_ok,
+    input logic                                  chk_dup,
+    input logic              [       POOL_W-1:0] chk_pool,
+    input logic              [  BLOCK_PTR_W-1:0] chk_base,
+    input logic              [      ORDER_W-1:0] chk_order,
+    input logic                                  rel_done                    [NUM_POOLS],
+    input logic                                  pending                     [NUM_POOLS],
+    input logic              [ACL_DFL_DEPTH-1:0] acl_pend_valid_q,
+    input logic              [    ACL_PTR_W-1:0] acl_pend_wr_ptr,
+    input logic              [    ACL_PTR_W-1:0] acl_pend_rd_ptr,
+    input logic              [    ACL_PTR_W-1:0] acl_list_wr_ptr,
+    input logic              [    ACL_PTR_W-1:0] acl_list_rd_ptr,
+    input logic                                  req_valid_i                 [NUM_POOLS],
+    input logic                                  req_ready_o                 [NUM_POOLS],
+    input ilx_alloc_req_t                        req_i                       [NUM_POOLS]
 );
-  localparam int unsigned OP_PERIOD = 10;
+  localparam int unsigned OP_LAT = 9;  // a pool's accept to its response or map write
+  localparam int unsigned OP_PERIOD = OP_LAT + 1;
   // The head's pool finishes its operation, then serves at most its request
   // port and a check before the release.
   localparam int unsigned RELEASE_BOUND = 3 * OP_PERIOD;
@@ -64,7 +76,7 @@ module ilx_alloc_chk
   assign lpm_releasable = (lpm_count != '0) &&
       (commit_alloc_epoch_i != lpm_head_epoch || !key_alloc_older_inflight_i);
   assign acl_releasable = (acl_count != '0) &&
-      (commit_alloc_epoch_i != acl_head_epoch || !key_alloc_older_inflight_i);
+      (commit_alloc_epoch_i != acl_head.epoch || !key_alloc_older_inflight_i);
 
   // Progress: a releasable head leaves within the bound, plus one operation
   // time and one recount scan per unreadable map word met meanwhile (an alloc
@@ -133,12 +145,12 @@ module ilx_alloc_chk
     logic [POOL_W-1:0]      pool;
     logic [BLOCK_PTR_W-1:0] base;
     logic [ORDER_W-1:0]     order;
-  } acl_block_t;
+  } ilx_acl_block_t;
 
-  acl_block_t acl_queued      [        $];
-  acl_block_t acl_releasing   [NUM_POOLS];
-  logic       acl_releasing_on[NUM_POOLS];
-  acl_block_t chk_block;
+  ilx_acl_block_t acl_queued      [        $];
+  ilx_acl_block_t acl_releasing   [NUM_POOLS];
+  logic           acl_releasing_on[NUM_POOLS];
+  ilx_acl_block_t chk_block;
   assign chk_block = '{pool: chk_pool, base: chk_base, order: chk_order};
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -160,12 +172,12 @@ module ilx_alloc_chk
     end
   end
 
-  function automatic logic blocks_overlap(input acl_block_t a, input acl_block_t b);
+  function automatic logic blocks_overlap(input ilx_acl_block_t a, input ilx_acl_block_t b);
     return a.pool == b.pool && 32'(a.base) < 32'(b.base) + (32'd1 << b.order) &&
         32'(b.base) < 32'(a.base) + (32'd1 << a.order);
   endfunction
 
-  function automatic logic pending_overlap(input acl_block_t entry);
+  function automatic logic pending_overlap(input ilx_acl_block_t entry);
     foreach (acl_queued[i]) if (blocks_overlap(acl_queued[i], entry)) return 1'b1;
     for (int p = NUM_LPM_POOLS; p < NUM_POOLS; p++) begin
       if (acl_releasing_on[p] && blocks_overlap(acl_releasing[p], entry)) return 1'b1;
@@ -191,8 +203,8 @@ module ilx_alloc_chk
   assert property (acl_push_valid |-> !pending_overlap(chk_block));
   // Every entry popped reaches its pool, and every ACL release is one popped.
   a_acl_pop_pool :
-  assert property (acl_pop |-> 32'(acl_head_pool) >= NUM_LPM_POOLS &&
-      32'(acl_head_pool) < NUM_POOLS);
+  assert property (acl_pop |-> 32'(acl_head.pool) >= NUM_LPM_POOLS &&
+      32'(acl_head.pool) < NUM_POOLS);
   for (genvar p = NUM_LPM_POOLS; p < NUM_POOLS; p++) begin : g_acl_pool
     a_acl_release_popped :
     assert property (rel_done[p] |-> acl_releasing_on[p]);
@@ -203,6 +215,48 @@ module ilx_alloc_chk
   // one pending slot per pending free
   a_acl_pend_slots :
   assert property ($countones(acl_pend_valid_q) == all_pending());
+
+  // The ACL list pops only what was pushed, head first; the slots follow its pointers and
+  // a push takes a free slot.
+  logic acl_pop_head;
+  logic chk_overlap;
+  always_comb begin
+    acl_pop_head = acl_queued.size() != 0;
+    if (acl_pop_head) begin
+      acl_pop_head = acl_head.pool == acl_queued[0].pool && acl_head.base == acl_queued[0].base &&
+          acl_head.order == acl_queued[0].order;
+    end
+    chk_overlap = pending_overlap(chk_block);
+  end
+  a_acl_pop_head :
+  assert property (acl_pop |-> acl_pop_head);
+  a_acl_pend_ptrs :
+  assert property (acl_pend_wr_ptr == acl_list_wr_ptr && acl_pend_rd_ptr == acl_list_rd_ptr);
+  a_acl_push_free_slot :
+  assert property (acl_push_valid |-> !acl_pend_valid_q[acl_pend_wr_ptr]);
+  // A check whose map read passed is refused exactly when its block overlaps a pending free
+  // (the flag is the slots' compare of the cycle before); it completes OK exactly when
+  // queued.
+  a_acl_dup :
+  assert property (chk_done && chk_ok |-> chk_dup == $past(chk_overlap));
+  a_acl_ok_queued :
+  assert property (alloc_commit_dfl_rsp_valid_o && alloc_commit_dfl_rsp_o == ALLOC_OK |-> $past(
+      acl_push_valid
+  ));
+  a_acl_queued_ok :
+  assert property (acl_push_valid |=> alloc_commit_dfl_rsp_valid_o &&
+      alloc_commit_dfl_rsp_o == ALLOC_OK);
+  // Progress: with room in the list, the next slot is held only by a release in flight,
+  // whose map write comes within one operation.
+  int unsigned acl_room_wait;
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) acl_room_wait <= 0;
+    else if (acl_push_ready && acl_pend_valid_q[acl_pend_wr_ptr])
+      acl_room_wait <= acl_room_wait + 1;
+    else acl_room_wait <= 0;
+  end
+  a_acl_room_bound :
+  assert property (acl_room_wait <= OP_LAT);
 
   // Requesters: held until taken; the route engine queues route pools only.
   m_upd_push_held :
@@ -245,6 +299,7 @@ bind ilx_alloc ilx_alloc_chk #(
     .commit_alloc_dfl_valid_i    (commit_alloc_dfl_valid_i),
     .alloc_commit_dfl_ready_o    (alloc_commit_dfl_ready_o),
     .alloc_commit_dfl_rsp_valid_o(alloc_commit_dfl_rsp_valid_o),
+    .alloc_commit_dfl_rsp_o      (alloc_commit_dfl_rsp_o),
     .upd_alloc_rebuild_i         (upd_alloc_rebuild_i),
     .alloc_upd_rebuild_busy_o    (alloc_upd_rebuild_busy_o),
     .alloc_upd_route_idle_o      (alloc_upd_route_idle_o),
@@ -258,18 +313,24 @@ bind ilx_alloc ilx_alloc_chk #(
     .lpm_count                   (lpm_count),
     .acl_pop_valid               (acl_pop_valid),
     .acl_pop_ready               (acl_pop_ready),
-    .acl_head_epoch              (acl_head.epoch),
+    .acl_head                    (acl_head),
     .acl_count                   (acl_count),
     .acl_push_valid              (acl_push_valid),
     .acl_push_ready              (acl_push_ready),
     .chk_busy_q                  (chk_busy_q),
+    .chk_done                    (chk_done),
+    .chk_ok                      (chk_ok),
+    .chk_dup                     (chk_dup),
     .chk_pool                    (chk_entry_q.pool),
     .chk_base                    (chk_entry_q.base),
     .chk_order                   (chk_entry_q.order),
-    .acl_head_pool               (acl_head.pool),
     .rel_done                    (rel_done),
     .pending                     (pending),
     .acl_pend_valid_q            (u_acl_pend.valid_q),
+    .acl_pend_wr_ptr             (u_acl_pend.wr_ptr_q),
+    .acl_pend_rd_ptr             (u_acl_pend.rd_ptr_q),
+    .acl_list_wr_ptr             (u_acl_dfl.wr_ptr_q),
+    .acl_list_rd_ptr             (u_acl_dfl.rd_ptr_q),
     .req_valid_i                 (req_valid_i),
     .req_ready_o                 (req_ready_o),
     .req_i                       (req_i)
