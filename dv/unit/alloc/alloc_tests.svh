@@ -922,6 +922,58 @@ task automatic test_acl_double_free();
   end_test("ACL double free", e);
 endtask
 
+// A repeated ACL_FREE naming another order or offset inside a block whose free is pending:
+// each is refused, nothing queued and FREE_WORDS unchanged; after the release the block is
+// handed out again and its next owner's free is accepted.
+task automatic test_acl_refree_shape();
+  int unsigned e = errors;
+  int unsigned p = POOL_RULE;  // ACL pool 6
+  int unsigned block;
+  int unsigned buddy;
+  int unsigned base;
+  int unsigned list_count;
+  int unsigned words;
+  ilx_alloc_status_e status;
+  // {offset, order} of each repeated free
+  int unsigned refree[5][2] = '{'{0, 1}, '{2, 1}, '{0, 0}, '{1, 0}, '{0, 3}};
+  start_test("ACL repeated free, other order or offset");
+  reset_dut();
+  wait_init();
+  pool_op(p, ALLOC_OP_ALLOC, 2, 0, status, block);
+  pool_op(p, ALLOC_OP_ALLOC, 2, 0, status, buddy);
+  if (buddy != block + 4)
+    error($sformatf("order-2 allocs returned %0d and %0d, not adjacent", block, buddy));
+  hold_releases();
+  acl_defer(p, block, 2, status);
+  if (status != ALLOC_OK) error($sformatf("ACL free of %0d/2: %s", block, status.name()));
+  list_count = 32'(dut.acl_count);
+  words = 32'(free_words[p]);
+  if (list_count != 1) error($sformatf("ACL list holds %0d after one free", list_count));
+  foreach (refree[i]) begin
+    acl_defer(p, block + refree[i][0], refree[i][1], status);
+    if (status != ALLOC_BAD_BLOCK)
+      error($sformatf("repeated ACL free %0d/%0d: %s", block + refree[i][0], refree[i][1],
+                      status.name()));
+    if (32'(dut.acl_count) != list_count || 32'(free_words[p]) != words)
+      error($sformatf("repeated ACL free %0d/%0d: list %0d, FREE_WORDS %0d (were %0d, %0d)",
+                      block + refree[i][0], refree[i][1], dut.acl_count, free_words[p],
+                      list_count, words));
+  end
+  allow_releases();
+  quiesce();
+  pool_op(p, ALLOC_OP_ALLOC, 2, 0, status, base);
+  if (status != ALLOC_OK || base != block)
+    error($sformatf("alloc after the release: %s %0d, expected %0d", status.name(), base, block));
+  acl_defer(p, block, 2, status);
+  if (status != ALLOC_OK)
+    error($sformatf("ACL free of the reallocated %0d/2: %s", block, status.name()));
+  quiesce();
+  pool_op(p, ALLOC_OP_FREE, 2, buddy, status, base);
+  quiesce();
+  if (32'(free_words[p]) != RULE_ROWS) error("rule-row pool not whole at the end");
+  end_test("ACL repeated free, other order or offset", e);
+endtask
+
 task automatic run_tests();
   test_sweep();
   test_exhaust();
@@ -936,4 +988,5 @@ task automatic run_tests();
   test_map_ecc_route();
   test_acl_repair();
   test_acl_double_free();
+  test_acl_refree_shape();
 endtask
