@@ -304,7 +304,9 @@ only when its root flips.
   before the command can still read it. BAD_BLOCK for anything but an exact
   allocated block (nothing changes); a block counts as free from the moment
   its ACL_FREE completes OK, so a second ACL_FREE of it is BAD_BLOCK. FREE_WORDS
-  counts the block again only at its release.
+  counts the block again only at its release. A second ACL_FREE whose
+  superblock went out of use after the first completes ECC_ERROR: ECC_ERROR
+  wins over BAD_BLOCK.
 * ACL_WRITE_NODE (level, row, node) and ACL_WRITE_RULE (bank, row, rule) write
   one word; the completion comes when the word is in memory. The host keeps at
   most ACL_STAGE_DEPTH writes per bank outstanding (writes whose completion it

@@ -974,6 +974,38 @@ task automatic test_acl_refree_shape();
   end_test("ACL repeated free, other order or offset", e);
 endtask
 
+// A repeated ACL_FREE of a pending block whose superblock went out of use after the first
+// free: ALLOC_ECC, not ALLOC_BAD_BLOCK, both when the check reads the unreadable word and
+// once the superblock is out of use; nothing queued.
+task automatic test_acl_refree_dead();
+  int unsigned e = errors;
+  int unsigned p = POOL_RULE;
+  int unsigned block;
+  int unsigned seen;
+  ilx_alloc_status_e status;
+  start_test("ACL repeated free, superblock out of use");
+  reset_dut();
+  wait_init();
+  allow_ecc[p] = 1'b1;
+  pool_op(p, ALLOC_OP_ALLOC, 2, 0, status, block);
+  hold_releases();
+  acl_defer(p, block, 2, status);
+  if (status != ALLOC_OK) error($sformatf("ACL free of %0d/2: %s", block, status.name()));
+  break_rule_map(block / 64);
+  seen = ecc_seen[p];
+  for (int i = 0; i < 2; i++) begin
+    acl_defer(p, block, 2, status);
+    if (status != ALLOC_ECC)
+      error($sformatf("repeated ACL free %0d of %0d/2, superblock out of use: %s", i + 1, block,
+                      status.name()));
+    if (dut.acl_count != 1) error($sformatf("ACL list holds %0d", dut.acl_count));
+  end
+  expect_ecc(p, seen, block / 64, 1'b1);  // logged once, by the read
+  allow_releases();
+  quiesce();
+  end_test("ACL repeated free, superblock out of use", e);
+endtask
+
 task automatic run_tests();
   test_sweep();
   test_exhaust();
@@ -989,4 +1021,5 @@ task automatic run_tests();
   test_acl_repair();
   test_acl_double_free();
   test_acl_refree_shape();
+  test_acl_refree_dead();
 endtask
