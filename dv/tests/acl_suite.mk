@@ -11,7 +11,10 @@ EXTRA_TESTS += regs_access cmd_hostile ecc_inject ecc_log ecc_acl_map fit_layout
                ecc_acl_rebuild ecc_acl_rebuild_free ecc_acl_rebuild_empty ecc_acl_claim_again \
                ecc_acl_stage acl_double_free acl_double_free_stall acl_double_free_hold \
                acl_double_free_after_cpl acl_double_free_released acl_double_free_between \
-               acl_double_free_pools acl_double_free_tree acl_double_free_rpb4
+               acl_double_free_pools acl_double_free_tree acl_double_free_rpb4 \
+               acl_free_pending_rebuild acl_free_pending_claim acl_free_pending_claim_ecc \
+               acl_free_pending_claim_ecc_behind \
+               acl_free_pending_overlap acl_free_pending_alloc acl_free_pending_alloc_stall
 PERF_TESTS += fit_full
 
 # The small build carries full-size ACL memories (8 rules per bucket); 4 rules per bucket
