@@ -117,11 +117,12 @@ export ILX_CTS_HOLD_MARGIN = $(ILX_CTS_HOLD_MARGIN_$(ILX_UNIT))
 export POST_CTS_TCL = $(ILX_SYN_DIR)pnr_post_cts_hold.tcl
 endif
 
-# The ECC log's write pointer into its register file's waddr_in missed hold at BC by 4.9 ps in
-# two runs (routing makes the macro clock later); the flow's hold repairs keep 20 ps in hand.
-# The completion FIFO's write pointer drives its register file the same way (+2.1 ps at BC
-# before placement).
-ILX_HOLD_SLACK_MARGIN_ilx_regs_ecc_log = 20
+# An ECC log's write pointer drives its register file's waddr_in through one inverter, and
+# detailed routing makes the macro's clock later than global routing estimates: with the flow's
+# hold repairs keeping 20 ps in hand that path still missed hold at BC by 1.3 ps after routing,
+# so they keep 40. The completion FIFO's write pointer drives its register file the same way
+# (+2.1 ps at BC before placement).
+ILX_HOLD_SLACK_MARGIN_ilx_regs_ecc_log = 40
 ILX_HOLD_SLACK_MARGIN_ilx_regs_cpl_fifo = 20
 ifneq ($(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT)),)
 export HOLD_SLACK_MARGIN = $(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT))
