@@ -624,6 +624,9 @@ module alloc_pool_fv
               64'(rel_passed) + 64'(rel_retried) + 1);
       assert (64'(chk_scans_done) + 64'(scan_wait) + 64'(op_live) <=
               64'(chk_passed) + 64'(chk_retried) + 1);
+      // scans while waiting: one per operation let pass or alloc picking again, and one for
+      // the work the pool holds when the wait starts (a recount after an unreadable word it
+      // met, or a repair step; ilx_alloc_chk counts it by that cause)
       a_rel_scan_bound :
       assert (64'(rel_scan_cycles) <= 64'(SCAN_CYCLES) * (64'(rel_passed) + 64'(rel_retried) + 1));
       a_chk_scan_bound :

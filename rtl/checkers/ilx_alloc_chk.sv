@@ -4,8 +4,12 @@
 `ifndef SYNTHESIS
 module ilx_alloc_chk
   import ilx_pkg::*;
+  import ilx_alloc_pkg::*;
 #(
-    parameter int unsigned SCAN_CYCLES = 64,  // longest scan of any pool
+    parameter int unsigned NODE_DEPTH = DEF_NODE_DEPTH,
+    parameter int unsigned RESULT_DEPTH = DEF_RESULT_DEPTH,
+    parameter int unsigned CUT_DEPTH = DEF_CUT_DEPTH,
+    parameter int unsigned RULE_ROWS = DEF_RULE_ROWS,
     localparam int unsigned LPM_COUNT_W = $clog2(LPM_DFL_DEPTH + 1),
     localparam int unsigned ACL_COUNT_W = $clog2(ACL_DFL_DEPTH + 1),
     localparam int unsigned ACL_PTR_W = $clog2(ACL_DFL_DEPTH)
@@ -30,6 +34,7 @@ module ilx_alloc_chk
     input logic                                  lpm_pop_valid,
     input logic                                  lpm_pop_ready,
     input logic              [      EPOCH_W-1:0] lpm_head_epoch,
+    input logic              [       POOL_W-1:0] lpm_head_pool,
     input logic              [  LPM_COUNT_W-1:0] lpm_count,
     input logic                                  acl_pop_valid,
     input logic                                  acl_pop_ready,
@@ -44,7 +49,12 @@ module ilx_alloc_chk
     input logic              [       POOL_W-1:0] chk_pool,
     input logic              [  BLOCK_PTR_W-1:0] chk_base,
     input logic              [      ORDER_W-1:0] chk_order,
+    input logic                                  rel_valid                   [NUM_POOLS],
+    input logic                                  rel_ready                   [NUM_POOLS],
+    input logic                                  chk_valid                   [NUM_POOLS],
+    input logic                                  chk_ready                   [NUM_POOLS],
     input logic                                  rel_done                    [NUM_POOLS],
+    input logic              [    NUM_POOLS-1:0] pool_busy,
     input logic                                  pending                     [NUM_POOLS],
     input logic              [ACL_DFL_DEPTH-1:0] acl_pend_valid_q,
     input logic              [    ACL_PTR_W-1:0] acl_pend_wr_ptr,
@@ -78,26 +88,76 @@ module ilx_alloc_chk
   assign acl_releasable = (acl_count != '0) &&
       (commit_alloc_epoch_i != acl_head.epoch || !key_alloc_older_inflight_i);
 
-  // Progress: a releasable head leaves within the bound, plus one operation
-  // time and one recount scan per unreadable map word met meanwhile (an alloc
-  // that meets one picks again), and one scan per ACL repair step taken.
+  // Recount or repair scan of a pool: one superblock a cycle, then the drain and the end.
+  function automatic int unsigned scan_cycles(input int unsigned pool);
+    int unsigned depth;
+    if (pool < POOL_RESULT) depth = node_bank_depth(NODE_DEPTH, pool);
+    else if (pool == POOL_RESULT) depth = RESULT_DEPTH;
+    else if (pool < POOL_RULE) depth = CUT_DEPTH;
+    else depth = RULE_ROWS;
+    return depth / SB_WORDS + 7;
+  endfunction
+
+  // Progress: a releasable head leaves within RELEASE_BOUND plus, for each unreadable map
+  // word its pool meets meanwhile, one recount scan and one operation (an alloc picks again),
+  // and for each ACL repair step the pool takes, one scan. Work the pool holds when the wait
+  // starts counts the same way: an unreadable word met and a repair step taken since its last
+  // accept (of several words met, only the last one's recount and pick again can be left),
+  // none once the pool has been idle.
+  logic pool_uncorr  [NUM_POOLS];
+  logic pool_repair  [NUM_POOLS];
+  logic pool_accept  [NUM_POOLS];
+  logic held_uncorr_q[NUM_POOLS];
+  logic held_repair_q[NUM_POOLS];
+  always_comb begin
+    for (int p = 0; p < NUM_POOLS; p++) begin
+      pool_uncorr[p] = alloc_regs_ecc_o[p].valid && alloc_regs_ecc_o[p].uncorr;
+      pool_repair[p] = req_valid_i[p] && req_ready_o[p] &&
+          (req_i[p].op == ALLOC_OP_RB_OPEN || req_i[p].op == ALLOC_OP_RB_END);
+      pool_accept[p] = (req_valid_i[p] && req_ready_o[p]) || (rel_valid[p] && rel_ready[p]) ||
+          (chk_valid[p] && chk_ready[p]);
+    end
+  end
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NUM_POOLS; p++) begin
+        held_uncorr_q[p] <= 1'b0;
+        held_repair_q[p] <= 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < NUM_POOLS; p++) begin
+        if (pool_accept[p]) begin
+          held_uncorr_q[p] <= pool_uncorr[p];
+          held_repair_q[p] <= pool_repair[p];
+        end else if (!pool_busy[p]) begin
+          held_uncorr_q[p] <= 1'b0;
+          held_repair_q[p] <= 1'b0;
+        end else if (pool_uncorr[p]) begin
+          held_uncorr_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned uncorr_in(input logic [POOL_W-1:0] pool, input logic held);
+    if (32'(pool) >= NUM_POOLS) return 0;
+    return held ? 32'(held_uncorr_q[pool]) + 32'(pool_uncorr[pool]) : 32'(pool_uncorr[pool]);
+  endfunction
+  function automatic int unsigned repairs_in(input logic [POOL_W-1:0] pool, input logic held);
+    if (32'(pool) >= NUM_POOLS) return 0;
+    return held ? 32'(held_repair_q[pool]) + 32'(pool_repair[pool]) : 32'(pool_repair[pool]);
+  endfunction
+
   int unsigned lpm_wait;
   int unsigned acl_wait;
   int unsigned lpm_uncorr;
   int unsigned acl_uncorr;
-  int unsigned uncorr_now;
-  int unsigned repair_now;
   int unsigned lpm_repairs;
   int unsigned acl_repairs;
-  always_comb begin
-    uncorr_now = 0;
-    repair_now = 0;
-    for (int p = 0; p < NUM_POOLS; p++) begin
-      uncorr_now += 32'(alloc_regs_ecc_o[p].valid && alloc_regs_ecc_o[p].uncorr);
-      repair_now += 32'(req_valid_i[p] && req_ready_o[p] &&
-                        (req_i[p].op == ALLOC_OP_RB_OPEN || req_i[p].op == ALLOC_OP_RB_END));
-    end
-  end
+  logic        lpm_waiting;
+  logic        acl_waiting;
+  assign lpm_waiting = lpm_releasable && !lpm_pop;
+  assign acl_waiting = acl_releasable && !acl_pop;
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       lpm_wait <= 0;
@@ -107,20 +167,25 @@ module ilx_alloc_chk
       lpm_repairs <= 0;
       acl_repairs <= 0;
     end else begin
-      lpm_repairs <= (lpm_releasable && !lpm_pop) ? lpm_repairs + repair_now : 0;
-      acl_repairs <= (acl_releasable && !acl_pop) ? acl_repairs + repair_now : 0;
-      lpm_wait <= (lpm_releasable && !lpm_pop) ? lpm_wait + 1 : 0;
-      acl_wait <= (acl_releasable && !acl_pop) ? acl_wait + 1 : 0;
-      lpm_uncorr <= (lpm_releasable && !lpm_pop) ? lpm_uncorr + uncorr_now : 0;
-      acl_uncorr <= (acl_releasable && !acl_pop) ? acl_uncorr + uncorr_now : 0;
+      lpm_wait <= lpm_waiting ? lpm_wait + 1 : 0;
+      acl_wait <= acl_waiting ? acl_wait + 1 : 0;
+      // the first cycle of a wait takes over what the pool already holds
+      lpm_uncorr <= !lpm_waiting ? 0 : lpm_uncorr + uncorr_in(lpm_head_pool, lpm_wait == 0);
+      acl_uncorr <= !acl_waiting ? 0 : acl_uncorr + uncorr_in(acl_head.pool, acl_wait == 0);
+      lpm_repairs <= !lpm_waiting ? 0 : lpm_repairs + repairs_in(lpm_head_pool, lpm_wait == 0);
+      acl_repairs <= !acl_waiting ? 0 : acl_repairs + repairs_in(acl_head.pool, acl_wait == 0);
     end
   end
+  int unsigned lpm_scan;
+  int unsigned acl_scan;
+  assign lpm_scan = scan_cycles(32'(lpm_head_pool));
+  assign acl_scan = scan_cycles(32'(acl_head.pool));
   a_lpm_release_bound :
-  assert property (lpm_wait <= RELEASE_BOUND + (OP_PERIOD + SCAN_CYCLES) * lpm_uncorr +
-      SCAN_CYCLES * lpm_repairs);
+  assert property (lpm_wait <= RELEASE_BOUND + (OP_PERIOD + lpm_scan) * lpm_uncorr +
+      lpm_scan * lpm_repairs);
   a_acl_release_bound :
-  assert property (acl_wait <= RELEASE_BOUND + (OP_PERIOD + SCAN_CYCLES) * acl_uncorr +
-      SCAN_CYCLES * acl_repairs);
+  assert property (acl_wait <= RELEASE_BOUND + (OP_PERIOD + acl_scan) * acl_uncorr +
+      acl_scan * acl_repairs);
 
   // Room reporting and list flow control.
   a_dfl_space :
@@ -288,7 +353,10 @@ module ilx_alloc_chk
 endmodule
 
 bind ilx_alloc ilx_alloc_chk #(
-    .SCAN_CYCLES(((NODE_DEPTH > RESULT_DEPTH) ? NODE_DEPTH : RESULT_DEPTH) / 64 + CUT_DEPTH / 64 + 8)
+    .NODE_DEPTH  (NODE_DEPTH),
+    .RESULT_DEPTH(RESULT_DEPTH),
+    .CUT_DEPTH   (CUT_DEPTH),
+    .RULE_ROWS   (RULE_ROWS)
 ) u_ilx_alloc_chk (
     .clk                         (clk),
     .rst_ni                      (rst_ni),
@@ -310,6 +378,7 @@ bind ilx_alloc ilx_alloc_chk #(
     .lpm_pop_valid               (lpm_pop_valid),
     .lpm_pop_ready               (lpm_pop_ready),
     .lpm_head_epoch              (lpm_head.epoch),
+    .lpm_head_pool               (lpm_head.pool),
     .lpm_count                   (lpm_count),
     .acl_pop_valid               (acl_pop_valid),
     .acl_pop_ready               (acl_pop_ready),
@@ -324,7 +393,12 @@ bind ilx_alloc ilx_alloc_chk #(
     .chk_pool                    (chk_entry_q.pool),
     .chk_base                    (chk_entry_q.base),
     .chk_order                   (chk_entry_q.order),
+    .rel_valid                   (rel_valid),
+    .rel_ready                   (rel_ready),
+    .chk_valid                   (chk_valid),
+    .chk_ready                   (chk_ready),
     .rel_done                    (rel_done),
+    .pool_busy                   (pool_busy),
     .pending                     (pending),
     .acl_pend_valid_q            (u_acl_pend.valid_q),
     .acl_pend_wr_ptr             (u_acl_pend.wr_ptr_q),
