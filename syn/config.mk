@@ -123,6 +123,10 @@ endif
 # so they keep 40. The completion FIFO's write pointer drives its register file the same way
 # (+2.1 ps at BC before placement).
 ILX_HOLD_SLACK_MARGIN_ilx_regs_ecc_log = 40
+# The node stage's bank write data comes from input ports through two buffers into macros whose
+# clock arrives about 55 ps after the port delays' reference flop: met at global route with no
+# margin, it missed hold at BC by 9.6 ps after detailed routing.
+ILX_HOLD_SLACK_MARGIN_ilx_lpm_node_stage = 20
 ILX_HOLD_SLACK_MARGIN_ilx_regs_cpl_fifo = 20
 ifneq ($(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT)),)
 export HOLD_SLACK_MARGIN = $(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT))
