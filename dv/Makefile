@@ -78,11 +78,11 @@ BUILD_route_map_ecc := node16k
 # The reduced builds carry line and user (test-plan cover point) coverage: each run writes
 # <run>.dat beside its log, which `make coverage` merges; line points only in rtl/, less
 # the checkers (dv/tb/coverage_off.vlt), as only those count. Every C++ file loads the model's
-# precompiled header (about 170 MB), so the testbench's several hundred small class files
-# are compiled in groups.
+# precompiled header (about 170 MB, some 2 CPU s to load), so the C++ is compiled in 8
+# groups: 27 compiler runs for the small build, where 24 groups left 77 (700 to 573 CPU s).
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_tb \
           --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-          -Wno-MULTITOP -Wno-SYMRSVDWORD --output-groups 24 \
+          -Wno-MULTITOP -Wno-SYMRSVDWORD --output-groups 8 \
           $(if $(JOBS),--build-jobs $(JOBS)) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
           -CFLAGS --param=sccvn-max-alias-queries-per-access=100 -I$(TB_DIR) -I$(RTL_ROOT)/rtl \
           $(EXTRA_VFLAGS)
