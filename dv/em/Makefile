@@ -64,11 +64,11 @@ TIMEOUT_em_params_16k ?= 14400
 # of rtl/ only (coverage_off.vlt; the test-plan points are the testbench's own COVER lines);
 # the 16K build is bound by simulator time per cycle: optimised, no coverage. The runtime
 # library is at -O2 as in dv/Makefile, so the compiler cache compiles it once for both. Every
-# C++ file loads the model's precompiled header, so the files are compiled in 16 groups
-# (a 1K build: 397 to 251 CPU s).
+# C++ file loads the model's precompiled header (about 110 MB), so the files are compiled in
+# 6 groups: a 1K build in 28 compiler runs, where 16 groups left 79.
 VFLAGS := --binary --timing --assert --timescale 1ps/1ps --top-module ilx_em_tb \
           --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-          -Wno-MULTITOP -Wno-SYMRSVDWORD --output-groups 16 $(if $(JOBS),--build-jobs $(JOBS)) \
+          -Wno-MULTITOP -Wno-SYMRSVDWORD --output-groups 6 $(if $(JOBS),--build-jobs $(JOBS)) \
           -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2 \
           -CFLAGS --param=sccvn-max-alias-queries-per-access=100 \
           -I$(TB_DIR) -I$(RTL_ROOT)/rtl $(EXTRA_VFLAGS)
