@@ -1041,8 +1041,9 @@ module tb_em_upd #(
     rst_ni = 1'b0;
     scramble_banks();
     if (ilx_em_hash_model_pkg::em_hash_self_check() != 0) tb_error("hash model self-check");
-    if ($value$plusargs("test=%s", name)) run_test(name);
-    else foreach (all_tests[i]) run_test(all_tests[i]);
+    // One call of run_test: Verilator inlines the whole suite at each call.
+    if ($value$plusargs("test=%s", name)) all_tests = '{name};
+    foreach (all_tests[i]) run_test(all_tests[i]);
     foreach (cover_hits[n]) $display("COVER %s %0d", n, cover_hits[n]);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "em_upd unit test failed");
