@@ -31,6 +31,9 @@ COVERAGE_FLAGS ?= --coverage-line --coverage-user
 # Unit runs take seconds, so their C++ is not optimised; the runtime library (OPT_GLOBAL)
 # is at -O0 in every build, the top level's too, so that ccache compiles it once.
 CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# Every C++ file loads the model's precompiled header (about 100 MB), so the files are
+# compiled in 4 groups: the allocator's in 15 compiler runs, not 75.
+OUTPUT_GROUPS ?= 4
 
 # A name is looked up in rtl/, rtl/common/ (shared by both blocks) and rtl/em/.
 RTL_DIRS := rtl rtl/common rtl/em
@@ -43,7 +46,7 @@ SOURCES := ../coverage_off.vlt $(filter %_pkg.sv,$(RTL_FILES)) $(MODEL_FILES) $(
 
 VFLAGS := --binary --timing --assert $(XFLAGS) $(COVERAGE_FLAGS) $(WARN) $(EXTRA_WARN) \
           $(if $(UNROLL),--unroll-count $(UNROLL)) $(addprefix -MAKEFLAGS ,$(CXX_OPT)) \
-          $(addprefix -CFLAGS ,$(CXX_FLAGS)) $(EXTRA_VFLAGS) \
+          $(addprefix -CFLAGS ,$(CXX_FLAGS)) --output-groups $(OUTPUT_GROUPS) $(EXTRA_VFLAGS) \
           $(if $(JOBS),-j $(JOBS) --build-jobs $(JOBS)) --top-module $(TOP)
 
 bin_of = $(BUILD_DIR)/$1/V$(TOP)
