@@ -37,11 +37,18 @@ diff <(cd "$repo" && git show "HEAD:$file") "$out/src/$file" > "$out/diff.txt"
 # not fatal (the generated C++ is the same): a mutant that only trips a -Wall unit build
 # still runs its test, as a build error is no kill.
 # A unit test may name one of its builds and one of its tests: the cheapest run that kills.
+# A unit's builds go one at a time, each made in the job slots of make -jN and then run
+# outside the job server: the stop at the first failure report kills the make that runs the
+# test, and a make killed while it runs two jobs never gives the second slot back. Once a run
+# has killed the mutant, the unit's later builds are not made.
+unit_builds=
 case $test in
   unit:*)
     IFS=: read -r _ unit_dir unit_build unit_test <<< "$test"
-    cmd=(make -C "$out/src/dv/unit/$unit_dir" run JOBS= BUILD_DIR="$out/build" EXTRA_WARN=-Wno-fatal
-      ${unit_build:+BUILDS=$unit_build} ${unit_test:+TEST=$unit_test}) ;;
+    unit_args=(-C "$out/src/dv/unit/$unit_dir" JOBS= BUILD_DIR="$out/build" EXTRA_WARN=-Wno-fatal
+      ${unit_test:+TEST=$unit_test})
+    unit_builds=${unit_build:-$(MAKEFLAGS= make -s --no-print-directory "${unit_args[@]}" builds)}
+    [ -n "$unit_builds" ] || { echo "$id BAD_MUTANT (no builds in dv/unit/$unit_dir)"; exit 2; } ;;
   mutants:*) cmd=(make -C "$out/src/dv/mutants/${test#mutants:}" run JOBS= BUILD_DIR="$out/build" EXTRA_WARN=-Wno-fatal) ;;
   top:*) cmd=(make -C "$out/src/dv" run JOBS= TESTS="${test#top:}" EXTRA_TESTS= BUILD_DIR="$out/build") ;;
   # one C++ job: the mutant is one job slot of make -jN
@@ -55,21 +62,41 @@ esac
 # one is the kill and the run stops there. A build error is never a kill.
 fail_report='^ *([0-9]+ +)?(FAIL|ERROR)([ :[]|$)|^\[[0-9]+\] %(Error|Fatal): .*Assertion failed|[0-9]+ passed, [1-9][0-9]* failed'
 build_error='Exiting due to [0-9]+ (error|warning)|^[^ ]*\.(cpp|h):[0-9]+:[0-9]+: error:|collect2: error|undefined reference to'
-# Line-buffered so that a report reaches the log when printed; timeout leads its own process
-# group and passes a TERM on to all of it.
-timeout "$limit" stdbuf -oL -eL "${cmd[@]}" > "$out/test.log" 2>&1 &
-pid=$!
 stopped=0
-while kill -0 "$pid" 2> /dev/null; do
-  if grep -qE "$fail_report" "$out/test.log" && ! grep -qE "$build_error" "$out/test.log"; then
-    kill -TERM "$pid"
-    stopped=1
-    break
-  fi
-  sleep 1
-done
-wait "$pid"
-rc=$?
+rc=0
+# Runs "$@" into the log in the time left (rc 124 past it), stopped at the first failure
+# report. Line-buffered so that a report reaches the log when printed; timeout leads its
+# own process group and passes a TERM on to all of it.
+watched() {
+  local left=$((limit - ($(date +%s) - start))) pid
+  if [ $left -le 0 ]; then rc=124; return; fi
+  timeout "$left" stdbuf -oL -eL "$@" >> "$out/test.log" 2>&1 &
+  pid=$!
+  while kill -0 "$pid" 2> /dev/null; do
+    if grep -qE "$fail_report" "$out/test.log" && ! grep -qE "$build_error" "$out/test.log"; then
+      kill -TERM "$pid"
+      stopped=1
+      break
+    fi
+    sleep 1
+  done
+  wait "$pid"
+  rc=$?
+}
+: > "$out/test.log"
+if [ -n "$unit_builds" ]; then
+  for build in $unit_builds; do
+    left=$((limit - ($(date +%s) - start)))
+    if [ $left -le 0 ]; then rc=124; break; fi
+    timeout "$left" make "${unit_args[@]}" BUILDS="$build" "build.$build" >> "$out/test.log" 2>&1 ||
+      { rc=$?; break; }
+    watched env MAKEFLAGS= make "${unit_args[@]}" BUILDS="$build" "run.$build"
+    [ $stopped = 0 ] && [ $rc != 124 ] || break
+    ! grep -qE "$fail_report" "$out/test.log" || break  # a run that ended on its report
+  done
+else
+  watched "${cmd[@]}"
+fi
 [ $stopped = 0 ] || echo "run_mutant: stopped at the test's first failure report" >> "$out/test.log"
 
 if [ $stopped = 0 ] && [ $rc = 124 ]; then
