@@ -14,4 +14,7 @@ PARAMS_rpb4 := -GRULES_PER_BUCKET=4
 # Loops of more than 8 passes stay rolled (the testbench's table builders): an eighth less
 # build CPU, the same run time.
 UNROLL := 8
+# Per-cycle code at -O1: at -O0 its two runs took 81 and 59 CPU s, at -O1 7 and 4, for 55
+# more of build.
+CXX_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 include ../unit.mk
