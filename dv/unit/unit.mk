@@ -32,6 +32,9 @@ COVERAGE_FLAGS ?= --coverage-line --coverage-user
 # is at -O0 in every unit build, so that ccache compiles it once for them (the top-level
 # builds keep it at -O2).
 CXX_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# Every C++ file loads the model's precompiled header (about 100 MB), so the files are
+# compiled in 4 groups: the allocator's in 15 compiler runs, not 75.
+OUTPUT_GROUPS ?= 4
 
 # A name is looked up in rtl/, rtl/common/ (shared by both blocks) and rtl/em/.
 RTL_DIRS := rtl rtl/common rtl/em
@@ -44,7 +47,7 @@ SOURCES := ../coverage_off.vlt $(filter %_pkg.sv,$(RTL_FILES)) $(MODEL_FILES) $(
 
 VFLAGS := --binary --timing --assert $(XFLAGS) $(COVERAGE_FLAGS) $(WARN) $(EXTRA_WARN) \
           $(if $(UNROLL),--unroll-count $(UNROLL)) $(addprefix -MAKEFLAGS ,$(CXX_OPT)) \
-          $(addprefix -CFLAGS ,$(CXX_FLAGS)) $(EXTRA_VFLAGS) \
+          $(addprefix -CFLAGS ,$(CXX_FLAGS)) --output-groups $(OUTPUT_GROUPS) $(EXTRA_VFLAGS) \
           $(if $(JOBS),-j $(JOBS) --build-jobs $(JOBS)) --top-module $(TOP)
 
 bin_of = $(BUILD_DIR)/$1/V$(TOP)
