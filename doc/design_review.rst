@@ -197,25 +197,34 @@ no part in them (README, Known issues).
 id    severity  failing case                                  fix                                           covered by
 ====  ========  ============================================  ============================================  ============================================
 P1    critical  A second ACL_FREE of a rule row right behind  ilx_alloc keeps each accepted ACL free        alloc unit test (ACL double free: repeat
-                the first, while keys are in flight: both     {pool, base} in one of 16 pending slots       swept across the release); top
-                complete OK (the map changes only at the      until its release has written the map; a      acl_double_free and its _stall, _hold,
-                deferred release), the row is queued twice    free that matches one is BAD_BLOCK, nothing   _after_cpl, _released, _between, _pools,
-                and later handed out to two owners.           queued.                                       _tree, _rpb4 runs; ilx_alloc_chk
-                                                                                                            a_acl_free_once
+                the first, while keys are in flight: both     {pool, base} in one of 16 pending slots       swept across the release; a repeat of
+                complete OK (the map changes only at the      (ilx_alloc_acl_pend) until its release has    another order or offset); top
+                deferred release), the row is queued twice    written the map; a free that matches one is   acl_double_free and its _stall, _hold,
+                and later handed out to two owners.           BAD_BLOCK, nothing queued.                    _after_cpl, _released, _between, _pools,
+                                                                                                            _tree, _rpb4 runs; acl_free_pending_*
+                                                                                                            (rebuild, claims, overlapping frees,
+                                                                                                            allocations of every order behind a
+                                                                                                            pending free); proof alloc_acl_pend;
+                                                                                                            checkers ilx_alloc_chk,
+                                                                                                            ilx_alloc_acl_pend_chk
 P2    major     ROUTE_RECLAIM, then a REPLACED insert with    The checker counts only visible VRF writes,   lpm_upd unit test (reclaim, then insert,
                 no visible write (or an ACL_FLIP during the   as it does for node words.                    with a flip under its request); top
                 next command): the route engine's checker                                                   route_reclaim_same_nh,
                 took the reclaim walk's VRF reads for a                                                     route_reclaim_insert_flip,
-                visible write and fired on legal input.                                                     route_reclaim_next_*
+                visible write and fired on legal input.                                                     route_reclaim_next_*. The same mix-up
+                                                                                                            in ilx_em_upd_chk (an epoch step after a
+                                                                                                            read) and a missing ECC_ERROR in
+                                                                                                            a_cpl_invisible are mended too.
 P3    major     ilx_top reset alone between clock edges:      The phase flop has no asynchronous reset: it  slot_gen unit test (resets between edges);
                 slot_phase_o rose at once, with no clock      is cleared at every clock edge in reset and   slot-phase monitor in every top-level run;
                 edge, and stayed high through the reset, so   changes only at edges.                        top sys_reset_phase; joint
-                ilx_em_top (PHASE_EXT 1) reserved every                                                     em_joint_top_reset (not in make test)
-                cycle and its reserved flop saw an
-                asynchronous edge.
+                ilx_em_top (PHASE_EXT 1) reserved every                                                     em_joint_top_reset (not in make test); the
+                cycle and its reserved flop saw an                                                          monitor fails any change off a clock edge,
+                asynchronous edge.                                                                          a fall as rst_ni drops too (resets inside
+                                                                                                            a pulse in sys_reset_phase)
 P4    major     make pnr port delays of 500 ps late and       Early delays of their own (35 ps in, -50 ps   make pnr, units run with this SDC (Ilex-LPM
-                early: every hold check at a port had 500 ps  out), a driving cell and a load, counted      results, Layout)
-                of margin, so no port path's hold was         from the clock at one of the unit's flops.
+                early: every hold check at a port had 500 ps  out), a driving cell and a load, counted      results, Layout: 16 of 19 pass; the other
+                of margin, so no port path's hold was         from the clock at one of the unit's flops.    three in README, Known issues)
                 checked (e.g. the cut stage's bank address
                 and write data from input ports).
 ====  ========  ============================================  ============================================  ============================================

@@ -385,8 +385,8 @@ rule staging queues share one register file; with them in flops it was 41,074 ce
 them the four rule queues. ``ilx_regs`` (35,930 cells and 11 macros at the reduced sizes, 56,098
 before its ECC logs and completion FIFO moved into register files; 4,130 port bits) goes by its
 sub-units: the ECC logs, the framer, the APB registers, the counters and the completion merge,
-each at a utilization whose die edge holds its pins; its own glue (the command and completion
-FIFOs, the three command queues) is not laid out. ``ilx_result_stage_fifo`` (``syn/``) is a
+each at a utilization whose die edge holds its pins; of its own glue only the completion FIFO
+is laid out (in the harness below), not the command FIFO or the three command queues. ``ilx_result_stage_fifo`` (``syn/``) is a
 layout harness that joins the result stage to the result FIFO, whose write data the stage's
 flops drive directly; ``ilx_regs_cpl_fifo`` joins the completion merge to the completion FIFO
 as ``ilx_regs`` does, whose write data passes only the merge and the ECC encoder. The route
@@ -396,11 +396,13 @@ bucket's rule-bank macros are clocked from leaf buffers shared with the flops be
 clock pins (CTS without its separate macro tree, sink clusters of at most 30 sinks and 20 µm),
 and its hold is repaired right after CTS with a 30 ps margin (``syn/pnr_post_cts_hold.tcl``).
 
-Passing runs with this SDC: ``make pnr PNR_UNITS=<unit>`` on commit d28c3dd (before the
-deferred ACL free and the slot-phase reset were mended; neither mend touches these units' RTL),
-two at a time with three cores each, beside
-simulations and synthesis (load 9 to 15 on 8 cores). Hold WNS is the worst over every path of
-the unit, port paths included:
+Passing runs with this SDC, ``make pnr PNR_UNITS=<unit>``, two at a time with three or four
+cores each beside simulations and synthesis (load 9 to 20 on 8 cores): the first eleven rows on
+commit d28c3dd (before the deferred ACL free and the slot-phase reset were mended; neither mend
+touches these units' RTL), the deferred-free list on 600c288, the completion FIFO harness on
+aefc679, the ECC logs on a9770cd, the node stage and pool 0 on c08a572 (the allocator's
+pending-slot module, added since, is in ``ilx_alloc``'s glue, in neither sub-unit). Hold WNS is
+the worst over every path of the unit, port paths and reset removal included:
 
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
 | unit                        | cells  | setup WNS WC | hold WNS WC / | router | unrouted | run    |
@@ -443,6 +445,26 @@ the unit, port paths included:
 | RESULT_DEPTH 2048, into the |        |              |               |        |          |        |
 | result FIFO; 5 macros)      |        |              |               |        |          |        |
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_alloc_dfl``           | 11,584 | +609.5 /     | +18.3 / +23.3 | 0      | 0        | 40 min |
+| (deferred-free lists)       |        | +1,239.8 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_cpl_fifo``       | 2,732  | +1,067.0 /   | +45.1 / +18.1 | 0      | 0        | 20 min |
+| (harness: completion merge  |        | +1,361.4 ps  | ps            |        |          |        |
+| into the completion FIFO; 3 |        |              |               |        |          |        |
+| macros; hold margin 20 ps)  |        |              |               |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_regs_ecc_log`` (25%,  | 18,836 | +868.5 /     | +57.3 / +15.4 | 0      | 0        | 89 min |
+| 2 macros; hold margin 40    |        | +1,589.7 ps  | ps            |        |          |        |
+| ps)                         |        |              |               |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_lpm_node_stage``      | 11,555 | +746.1 /     | +33.4 / +0.9  | 0      | 0        | 54 min |
+| (level 0, BANK_DEPTH 1024,  |        | +1,295.6 ps  | ps            |        |          |        |
+| 4 macros; hold margin 20    |        |              |               |        |          |        |
+| ps)                         |        |              |               |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_alloc_pool`` (pool 0, | 8,510  | +1,040.3 /   | +30.7 / +11.9 | 0      | 0        | 32 min |
+| 1,024 words, scratch block) |        | +1,290.0 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
 
 In ``ilx_acl_cut_stage`` the cut bank's address, write enable and write data come from input
 ports through a mux and the SECDED encoder into the macros (in the block, flops of the previous
@@ -451,118 +473,49 @@ BC is +5.1 ps (an output, ``key_o[58]``). The harness ``ilx_result_stage_fifo`` 
 path with the least hold margin before placement (``make synth``: the result stage's flop into
 the result FIFO's register-file write data, against the macro's 50 ps hold time); after layout
 every path of the harness meets hold at BC by at least +9.3 ps (an ECC event output).
-
-Units not run with this SDC
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``ilx_lpm_node_stage``, ``ilx_alloc_pool`` and ``ilx_alloc_dfl`` passed with the earlier SDC
-(500 ps late and early delays on every port, no driving cell or load), which left every port
-path 500 ps of hold margin whatever its logic, so those runs say nothing of hold at their ports:
-node stage (level 0, BANK_DEPTH 1024, 4 macros) 10,903 cells, setup +597.3 / +1,308.0 ps, hold
-+49.1 / +16.2 ps, 94 minutes; pool 0 (1,024 words, scratch block) 8,514 cells, +1,067.7 /
-+1,305.4 ps, +81.4 / +36.3 ps, 115 minutes; the deferred-free list 11,578 cells, +479.7 /
-+1,241.0 ps, +111.3 / +51.1 ps, 109 minutes (commits 02e45e7 and b512e5a, before the shared
-files moved to ``rtl/common``). They were not rerun: at one to two hours each beside the other
-runs they did not fit in the time the runs above took.
+The hold margins are the flow's own repairs (``HOLD_SLACK_MARGIN``, ``syn/config.mk``): the
+paths they are for go from a flop, or an input port, through one or two cells into a macro whose
+clock detailed routing makes later than global routing estimates. The node stage's least margin
+is such a path, an input of its bank's write data through two buffers into a macro, +0.9 ps at
+BC; without the margin it missed by 9.6 ps (TNS −69.6 ps, aefc679). The ECC
+logs' is a read pointer into its register file, +15.4 ps; with a 20 ps margin its write pointer
+missed by 1.3 ps (8b5d3c3). The completion FIFO harness's least is an output (``count_o``,
++18.1 ps); its register file's write data and address meet hold with more.
 
 Units without a passing run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-None of the four was run with this SDC; their runs below are all with the earlier one, so even
-their hold figures leave out the ports. ``ilx_commit`` holds the slot generator, whose phase
-flop has changed since (no asynchronous reset; cleared in reset).
+Three units have no passing run; none has been run to its end with this SDC, so their figures
+below leave out hold at the ports.
 
-``ilx_regs_ecc_log`` (18,459 cells after layout, 2 macros, 25%), two runs (636868d; d5b1ea9 with
-a 25 ps hold margin after CTS), each routed with no DRC violation, no unrouted net and setup met
-(+654.0 / +1,635.6 ps), and each missed hold at BC by 4.9 ps (TNS −19.5 ps): an ECC log's write
-pointer flop through one inverter into its register file's ``waddr_in``, whose clock arrives
-21.6 ps later, against the macro's 50 ps hold time (``6_ilx_worst_hold_BC.rpt``). The margin
-changed nothing (after CTS no endpoint was within it; routing made the macro's clock later), so
-the config no longer sets it. A third run with a 20 ps margin on the flow's own hold repairs
-(``HOLD_SLACK_MARGIN``, ``syn/config.mk``) met hold after global route (+19.88 ps at BC) and was
-killed by the out-of-memory killer in detailed routing (iteration 0 at 40%, 1,212 violations)
-while other jobs ran; the config keeps that margin for the unit, which has not been run again.
-Next: that run to its end, or the write address from a flop beside the macro.
+``ilx_acl_bucket``: its runs on the release's RTL (b512e5a, bba2a06, d5b1ea9) took the rule-bank
+macros' clock from CTS's separate macro tree, one leaf buffer over a long wire, about 170 ps late
+at BC. With no hold margin after CTS, 989 write-data endpoints were up to 67 ps short after
+global route and the flow's repair there was stopped after 76 minutes; with 60 ps, one endpoint
+was 5.8 ps short after global route and detailed routing was stopped at 30% of its first
+iteration (3,558 violations, 14.4 GB) for time and memory; with 75 ps, CTS's hold repair reached
+the resizer's buffer limit (7,439 hold buffers, ``RSZ-0060``). The configuration now clocks the
+macros from leaf buffers beside them with a 30 ps margin; its first run with it (commit
+c08a572) is in the known issues of the README.
 
-``ilx_acl_bucket``, three runs on the release's RTL (b512e5a, bba2a06, d5b1ea9). The first left
-989 write-data endpoints up to 67 ps short of hold at BC after global route and was stopped
-after 76 minutes of the flow's repair there. The second, with the 60 ps hold margin after CTS,
-reached detailed routing with setup +636.9 ps WC and one endpoint 5.8 ps short of hold at BC
-after global route (``5_global_route.rpt``), and was stopped at 30% of the router's first
-iteration (3,558 violations, 14.4 GB) for time and memory. A third (d5b1ea9) with a 75 ps
-margin stopped in CTS: its hold repair reached the resizer's buffer limit (7,439 hold buffers,
-``RSZ-0060``). In all three the macros took their clock from CTS's separate macro tree, one
-leaf buffer over a long wire; the configuration now clocks them from leaf buffers beside them,
-with a 30 ps margin, and has not been run.
+``ilx_commit`` (22,928 cells, 30%, commit 2135b10) met setup (+445.4 ps WC) and hold (+181.5 /
++38.4 ps) after global route, with no hold violation at CTS or global route; detailed routing
+ended iteration 0 with 6,813 violations after 90 minutes (9.8 GB peak) and was stopped at 40% of
+iteration 1 (5,316 violations), 144 minutes in, for time. It holds the slot generator, whose
+phase flop has changed since (no asynchronous reset; cleared in reset).
 
-``ilx_lpm_upd_ctrl`` (22,355 to 23,024 cells), three runs: the first stopped at pin placement at
-30% (5,084 pins for 4,084 places), the second was killed by the out-of-memory killer in
-detailed routing, the third met setup and hold after global route and was stopped in the
-router's second iteration for time. ``ilx_commit`` (22,928 cells), two runs (13fd9b5 at the
-default utilization, 2135b10 at 30%): both met setup and hold after global route; the first
-was stopped at the start of detailed routing for memory, the second after 144 minutes of it,
-for time. ``ilx_regs`` whole (34,742 cells, 4,130 port bits) had two runs that met setup and
-hold after global route and did not finish routing (20% and 35% utilization, the router at
-14.3 and 10.5 GB); it now goes by its sub-units. The detailed router needs 9 to 14 GB for units
-of 11,000 to 35,000 cells at these low utilizations (its memory grows with the die), and about
-1 to 2 hours of three or four cores for the larger ones, so two run at a time at most.
+``ilx_lpm_upd_ctrl`` (23,024 cells, 18% so that its 5,084 pins fit the die edge, commit 02e45e7)
+met setup (+448 ps WC) and hold (+277 / +41 ps) after global route; its detailed routing ended
+iteration 0 with 7,103 violations after 82 minutes (11.1 GB) and was stopped at 40% of iteration
+1 (5,577 violations, 11.7 GB) for time, with about one core of its four on the shared machine.
 
-Runs on commit 13fd9b5 (whose ilx_top RTL is the release's), two at a time on a machine shared
-with other builds that held its memory (load 15 to 27 on 8 cores): none reached the end of
-detailed routing. Their figures after global route (estimated parasitics, from
-``5_global_route.rpt``):
-
-+----------------------+-------------+--------------+--------------+-------------------------------+
-| unit                 | cells after | setup WNS WC | hold WNS WC  | how the run ended             |
-|                      | synthesis   |              | / BC         |                               |
-+======================+=============+==============+==============+===============================+
-| ``ilx_regs``         | 34,742      | +773 ps      | +107 / +33   | CTS hold repair fixed 20      |
-| (reduced, 20%        |             |              | ps           | endpoints with 32 buffers;    |
-| utilization)         |             |              |              | detailed routing stopped in   |
-|                      |             |              |              | its first iteration (70%,     |
-|                      |             |              |              | 4,523 violations, 14.3 GB, 80 |
-|                      |             |              |              | minutes) to free the machine  |
-+----------------------+-------------+--------------+--------------+-------------------------------+
-| ``ilx_lpm_upd_ctrl`` | 23,024      | +448 ps      | +277 / +41   | pins placed at 18%; detailed  |
-| (18% utilization)    |             |              | ps           | routing killed by the         |
-|                      |             |              |              | kernel's out-of-memory killer |
-|                      |             |              |              | at 10 GB (first iteration,    |
-|                      |             |              |              | 50%, 1,447 violations)        |
-+----------------------+-------------+--------------+--------------+-------------------------------+
-| ``ilx_commit``       | 22,928      | +445 ps      | +181 / +38   | detailed routing stopped at   |
-| (reduced)            |             |              | ps           | its start to free memory      |
-+----------------------+-------------+--------------+--------------+-------------------------------+
-
-A third run of ``ilx_lpm_upd_ctrl`` (18%, commit 02e45e7) met setup and hold after global route
-again; its detailed routing ended iteration 0 with 7,103 violations after 82 minutes (11.1 GB),
-and was stopped at 40% of iteration 1 (5,577 violations, 11.7 GB) for time: on the shared
-machine the router got about one core of its four.
-
-Second runs of ``ilx_commit`` (30%) and ``ilx_regs`` whole (35%) on commit 2135b10 (the
-release's RTL and these settings, but for ``ilx_regs`` going by sub-units since), two at a time
-beside other builds (load 16 to 30 on 8 cores), from ``5_global_route.rpt`` and the router's
-log:
-
-=============================  ===========  ===========  ===========  ==============================
-unit                           cells after  setup WNS    hold WNS WC  how the run ended
-                               synthesis    WC           / BC
-=============================  ===========  ===========  ===========  ==============================
-``ilx_commit`` (reduced, 30%)  22,928       +445.4 ps    +181.5 /     no hold violation at CTS or
-                                                         +38.4 ps     global route; detailed routing
-                                                                      ended iteration 0 with 6,813
-                                                                      violations after 90 minutes
-                                                                      (9.8 GB peak) and was stopped
-                                                                      at 40% of iteration 1 (5,316
-                                                                      violations), 144 minutes in,
-                                                                      for time
-``ilx_regs`` (reduced, 35%)    34,742       +698.3 ps    +177.3 /     CTS hold repair fixed 9
-                                                         +28.7 ps     endpoints with 16 buffers;
-                                                                      detailed routing stopped at
-                                                                      30% of iteration 0 (2,498
-                                                                      violations, 10.5 GB and
-                                                                      growing) to keep the machine's
-                                                                      memory for the other router
-=============================  ===========  ===========  ===========  ==============================
+The detailed router needs 8 to 14 GB for units of 11,000 to 35,000 cells at these low
+utilizations (its memory grows with the die) and one to two hours of three or four cores for
+the larger ones, so at most two run at a time on this machine's 23 GB; a third job's memory
+(a simulation build, a mutant) can still push the router out (the first node-stage run on
+aefc679 was killed by the out-of-memory killer in its second detailed-routing iteration).
+``ilx_regs`` whole (34,742 cells, 4,130 port bits) met setup and hold after global route in two
+runs and did not finish detailed routing (14.3 and 10.5 GB); it goes by its sub-units.
 
 Gate level
 ~~~~~~~~~~
@@ -883,8 +836,9 @@ Layout
 ~~~~~~
 
 ``make pnr`` takes the block unit by unit (``EM_PNR_UNITS`` in the Makefile) from the same
-``syn/config.mk`` and ``syn/constraints.sdc`` as ``ilx_top``'s units: 400 MHz, 500 ps delays on
-every port, WC and BC corners, at ``EM_REDUCED_PARAMS`` (``syn/reduced.mk``: EM_ROWS 1K,
+``syn/config.mk`` and ``syn/constraints.sdc`` as ``ilx_top``'s units, WC and BC corners (every
+run below is with the SDC before its early delays, driving cell and load: 500 ps late and early
+delays on every port, so no hold check at the ports), at ``EM_REDUCED_PARAMS`` (``syn/reduced.mk``: EM_ROWS 1K,
 EM_SEARCH 64; the hash unit at 64 rows). No unit is past 40,000 cells at these sizes, so none
 needed a smaller size. Cells after the flow's synthesis (its ``synth`` goal alone, commit
 e82829c, the hash unit after 6efdc9e; ``synth_stat.txt``):
@@ -909,7 +863,7 @@ builds (load 16 to 27 on its 6 free cores):
   finished. 22,269 cells after synthesis, 14 macros, 5,274 µm² after CTS (43%); pins placed (1,870 of 4,648 slots), CTS hold repair 4 buffers;
   after global route (``5_global_route.rpt``) setup WC +845.7 ps, hold BC +12.2 ps, no
   violation for the flow's repair. Its least hold margin is the ECC log's write pointer into
-  its register file, the path that ``ilx_regs_ecc_log`` misses by 4.9 ps after routing.
+  its register file, the kind of path that ``ilx_regs_ecc_log`` needs a 40 ps hold margin for.
   Detailed routing ended iteration 0 with 6,072 violations (24 minutes, 9.4 GB peak) and was
   stopped at 30% of iteration 1 (4,433 violations) for time, 2 h 4 min after the run began.
 * ``ilx_em_hash``: the flow's synthesis stopped at its inferred-memory check (the five matrices,

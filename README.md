@@ -98,7 +98,7 @@ Synthetic route table, Ilex-LPM code coverage, Ilex-LPM results (all in `doc/`).
 | `dv/models/` | SRAM macro models with bit-flip control |
 | `dv/mutants/` | the table of one-line RTL faults, the script that drew their lines, the runner |
 | `dv/coverage/`, `dv/gls/` | coverage script with exclusions; Icarus testbenches of the netlist |
-| `syn/` | synthesis and timing scripts, SDC, reduced sizes, the one ORFS config of `make pnr`, its layout harness |
+| `syn/` | synthesis and timing scripts, SDC, reduced sizes, the one ORFS config of `make pnr`, its layout harnesses |
 | `formal/` | SymbiYosys proofs of the allocator, the deferred-free release, the scratch release and the exact-match update engine's set invariants and path order, with witnesses of a move and a drain |
 | `sw/` | register headers `ilx_regs.h`, `ilx_em_regs.h` |
 | `doc/` | the specifications above, in reStructuredText |
@@ -164,7 +164,7 @@ last column where the run is on record; release 1.0 is ac27da8):
 | one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (e2da5f2) |
 | proofs | 11 of 11 | all | `make formal` (e2da5f2) |
 | full-size setup WC / BC, hold WC / BC, before placement | +835.8 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (1431614) |
-| units routed clean with setup and hold met at every port, reduced sizes | 11 of 18 run, 11 pass; 7 not run with this SDC | 18 | `make pnr` (d28c3dd) |
+| units routed clean with setup and hold met at every port, reduced sizes | 16 of 19 (`ilx_acl_bucket`, `ilx_commit`, `ilx_lpm_upd_ctrl` not run with this SDC) | 19 | `make pnr` (d28c3dd to c08a572) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (1431614) |
 
 `ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; commit in the last column where the run
@@ -216,13 +216,25 @@ A line and a reason each.
 
 `ilx_top`
 
-- **make pnr: seven units not run with the current SDC** (Ilex-LPM results, Layout), which
-  checks hold at every port: `ilx_lpm_node_stage`, `ilx_alloc_pool` and `ilx_alloc_dfl`
-  passed only with the earlier SDC, whose 500 ps early port delays left every port path 500
-  ps of hold margin; `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`,
-  `ilx_commit` and `ilx_regs_ecc_log` have never passed (with the earlier SDC the ECC log
-  missed hold at BC by 4.9 ps on its register file's write address, the others did not finish
-  detailed routing on the shared machine).
+- **make pnr: three units have no passing run** (Ilex-LPM results, Layout): `ilx_acl_bucket`,
+  `ilx_commit` and `ilx_lpm_upd_ctrl` did not finish detailed routing in their runs with the
+  earlier SDC (one to two and a half hours each, 9 to 14 GB for the router, at most two routers
+  on the machine), and have not been run with the current one. The ACL bucket's run with its
+  new clock-tree settings (macros clocked from leaf buffers beside them) started on c08a572 and
+  had not finished when these results were written.
+- **Hold is met by less than 1 ps at BC in `ilx_lpm_node_stage`** (+0.9 ps, its bank's write
+  data from an input port into a macro), with the flow's hold repairs keeping 20 ps in hand;
+  without that margin the same path missed by 9.6 ps after detailed routing.
+- **The SDC has no clock uncertainty or derate**: setup and hold are signed off at zero slack,
+  with nothing for jitter or on-chip variation; after layout the least hold margin at BC is
+  +0.9 ps in `ilx_lpm_node_stage` and +4.4 ps in `ilx_lpm_result_stage`.
+- **Port setup budgets of two units are not complementary**: each unit's outputs are checked
+  to 2,000 ps after the clock and its inputs take 500 ps, so a path from one unit into another
+  is checked after layout by no run; `make synth` of the whole block, before placement and with
+  no wires, meets setup with +835.8 ps at WC.
+- **The early input delay, 35 ps, is above the least clock-to-Q of a DFFHQNx1 at BC** (33.7 ps
+  at 10 ps of clock slew, 32.2 ps at the table's least): port hold is checked up to 2.8 ps
+  short of the worst case.
 - **Port hold is checked against the unit's own clock**: the SDC counts port delays from the
   clock at one of the unit's flops, taking the neighbouring units' flops as clocked by the
   same balanced tree; the skew between units of the assembled block is not checked, since the
@@ -231,12 +243,10 @@ A line and a reason each.
   synchronous clear, and that reset asserts asynchronously; a reset that lands in the setup or
   hold window of the clock edge before a pulse leaves the flop one clock period to resolve
   before `ilx_em_top` samples it (no synchronizer on the assertion edge).
-- **Parts of the block are not laid out**: each parent's own glue, `ilx_regs`' FIFOs and
-  command queues, and all but one instance of a repeated unit, since the block goes by
-  sub-units and `ilx_regs` whole outgrew the router's memory.
-- **Completion FIFO write data may miss hold in layout**: like the ACL bucket's rule writes
-  before they were registered, it passes only the completion merge and the ECC encoder between
-  a flop and the register-file macros.
+- **Parts of the block are not laid out**: each parent's own glue (among it `ilx_alloc`'s
+  pending ACL-free slots), `ilx_regs`' command FIFO and command queues, and all but one
+  instance of a repeated unit, since the block goes by sub-units and `ilx_regs` whole outgrew
+  the router's memory.
 - **A staged rule that reads back uncorrectable is written as no rule** (ACL_WRITE_RULE
   completes ECC_ERROR): a host that flips the table without rewriting that row serves it
   without that rule.
@@ -247,8 +257,9 @@ A line and a reason each.
   per-level node bank depths, the ACL pool repair, the pending ACL frees and the slot-phase
   flop (Plan review, D1–D4, S6, P1, P3). The Plan review records their cases, fixes and tests
   only.
-- **`syn/ilx_result_stage_fifo.sv` repeats `ilx_top`'s 12-line result merge**: the layout
-  harness stands in for `ilx_top`'s result path, so a change to the merge is made in both.
+- **The layout harnesses repeat what they stand in for**: `syn/ilx_result_stage_fifo.sv`
+  repeats `ilx_top`'s 12-line result merge and `syn/ilx_regs_cpl_fifo.sv` two of `ilx_regs`'
+  constants (three completion sources, depth 16), so a change there is made in both.
 - **The gate-level test is a directed smoke test**: the class testbench on the ASAP7 cell
   models needed over 7 GB and had not finished Verilating after 21 minutes.
 - **Full-size timing is before placement only** (`make synth`): hierarchical mapping, ideal
