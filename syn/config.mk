@@ -78,6 +78,9 @@ ILX_CORE_UTILIZATION_ilx_regs_framer = 25
 ILX_CORE_UTILIZATION_ilx_regs_apb = 25
 ILX_CORE_UTILIZATION_ilx_regs_counters = 30
 ILX_CORE_UTILIZATION_ilx_regs_cpl_merge = 15
+# The ACL bucket's eight rule-bank macros leave little room beside their pins: at 40% one of
+# its write-data flops found no legal site in detailed placement (DPL-0036).
+ILX_CORE_UTILIZATION_ilx_acl_bucket = 35
 ILX_CORE_UTILIZATION_ilx_lpm_upd_ctrl = 18
 ILX_CORE_UTILIZATION_ilx_lpm_upd_node_copy = 15
 ILX_CORE_UTILIZATION_ilx_lpm_upd_result_copy = 15
