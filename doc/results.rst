@@ -63,7 +63,7 @@ completion accepted. The command times, the ACL replacement and ROUTE_RECLAIM ti
 mixed run's latency are from ``.ci/run`` on a clean clone of commit 0535f59, the mixed run's
 acceptance and the 8,192-entry ROUTE_RECLAIM from one of commit 3f0622a; the other figures are
 from earlier runs of ``make test`` whose commit is not on record. Every figure with a target is
-checked in each run, and every run passed on e2da5f2 (Coverage, proofs, mutants).
+checked in each run, and every run passed on 2135035 (Coverage, proofs, mutants).
 
 +-------------------------+---------------------------------------------+---------------+----------+
 | run                     | figure                                      | measured      | target   |
@@ -169,8 +169,8 @@ deepest level of each family, on the full-size build), has no recorded run. The 
 Coverage, proofs, mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-From ``.ci/run`` on a clean clone of commit e2da5f2, on eight cores (CI time). Per-file figures
-and the method are in Ilex-LPM code coverage (Figures).
+From ``.ci/run`` on a clean clone of commit 2135035, on eight cores (CI time). Per-file figures
+and the method are in Ilex-LPM code coverage (Figures), from the run of e2da5f2.
 
 =================  ================================  ===========================  ==================
 target             figure                            measured                     target
@@ -178,7 +178,7 @@ target             figure                            measured                   
 ``make coverage``  ilx_top: line / branch coverage   99.4% / 99.1%                ≥ 90%
                    of ``rtl/ilx.f`` (branches
                    merged over instances)
-``make coverage``  ilx_top: branch coverage per      84.4%                        reported
+``make coverage``  ilx_top: branch coverage per      84.5%                        reported
                    instance (printed, not gated)
 ``make coverage``  ilx_top: test-plan cover points   107 of 107                   all
                    hit
@@ -188,9 +188,9 @@ target             figure                            measured                   
                    points hit
 ``make mutants``   deliberate one-line RTL faults    28 of 30 (m05, m30 waived);  30, at most 2
                    killed                            ilx_em_top m31–m40 10 of 10  waived
-``make formal``    allocator, reclamation and        11 of 11 pass (5 unbounded,  all
-                   scratch proofs; exact-match       4 bounded, 2 cover); em_upd
-                   update engine                     3 of 3, 2 witnesses reached
+``make formal``    allocator, pending ACL frees,     14 of 14 pass (7 unbounded,  all
+                   reclamation and scratch proofs;   4 bounded, 3 cover); em_upd
+                   exact-match update engine         3 of 3, 2 witnesses reached
 =================  ================================  ===========================  ==================
 
 Mutants (``make mutants``, ``dv/mutants/``; deliberate test bugs, each applied to a copy): 30
