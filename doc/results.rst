@@ -216,14 +216,22 @@ CI time
 
 Limits: 30 minutes on eight cores, 100 minutes held to two (CI's own limit is 120 minutes).
 
-Both blocks on eight cores, commit e2da5f2 (``CI=true bash .ci/run`` on a clean clone, beside
-one layout run on three cores and the OpenROAD step of ``make synth``, load 9 to 11): passed,
-167 runs, 16 proofs, 40 mutants (38 killed, m05 and m30 waived), both coverage gates; about 30
-minutes from the clone, of which the test step 1,756 s wall and 10,675 CPU s (of these:
-``ilx_top``'s three builds 1,882 and 113 top-level runs 2,533, twenty unit builds 1,204, unit
-runs 478, proofs 1,425, mutants 1,857; the exact-match block's builds and runs are not broken
-out) and coverage 11 s; 6.7 GB in ``build/`` at the end; the largest
-job 3.5 GB resident. Not measured held to two cores.
+Both blocks on eight cores, commit 2135035 (``CI=true bash .ci/run`` with an empty environment
+on a clean clone, beside one layout run in synthesis and placement and the synthesis of ``make
+gls``, load 10 to 12): passed, 174 runs, 19 formal tasks (14 proofs of ``ilx_top``, 3 of the
+exact-match engine, 2 witnesses), 40 mutants (38 killed, m05 and m30 waived), both coverage
+gates; 1,744 s (29 minutes) from the clone, of which the test step 1,725 s wall and 10,345 CPU
+s (``ilx_top``'s three builds 1,512 and 120 runs 3,021; the exact-match block's three builds
+486 and 34 runs 392; twenty unit builds 995 and their runs 387; proofs 1,582; mutants 1,708;
+lint, elaboration and make 259) and coverage 12 s; 6.7 GB in ``build/`` at the end; the
+largest job 1.9 GB resident.
+
+Both blocks held to two cores (``taskset -c 0,1`` on ``.ci/run`` with an empty environment,
+clean clone of commit 8b5d3c3, before the cuts below; the other six cores ran two layout runs,
+synthesis and simulations at load 10 to 20): passed, 167 runs, 7,700 s (128 minutes), over
+both limits; the test step 7,679 s wall and 13,146 CPU s, coverage 13 s. About 600 s of it
+was lost to a job slot that a killed mutant's make kept (the mutants from about m23 on ran one
+at a time), which the mutant runner no longer loses.
 
 Cuts since, each measured by hand against the tree before it (CPU s before and after, side by
 side under the same load, ``taskset -c 2-7 nice -n 5``, make -j1 or -j2, machine at load 9 to 20
@@ -239,48 +247,6 @@ kept one: ``make: INTERNAL: Exiting with 1 jobserver tokens available; should be
 and not kept: -O2 for the small build's per-cycle code (build 524 to 1,002, runs no faster);
 -O0 for the ``search16`` build's (build 176 to 123, ``em_params_search16`` 4.6 to 41.5); -O1
 for the ``em_upd`` rows1k build (87 to 792).
-
-Both blocks, held to two cores (``taskset -c 0,1`` on ``.ci/run`` with an empty environment,
-clean clone of commit e82829c; the other six cores ran layout, synthesis and simulations at load
-15 to 25): 7,928 s (132 minutes), over both limits. The test step took 7,914 s wall and 14,099
-CPU s; of these the 40 mutants 2,602 CPU s (m39, m31-m33, m11, m12 and m14 at 150 to 270 s
-each, nearly all of it their builds; the others 10 to 60 s from ccache); coverage 14 s; 7.7
-GB in ``build/`` at the end; the largest job 3.5 GB resident (the ``em_upd`` unit builds and
-their mutants). Per-job records of the first 64 jobs, the builds among them, were overwritten
-during the run by a second make started in the same tree, and five unit runs (``acl_pipe``
-rpb8 and rpb4, ``em_upd`` rows1k and small, ``slot_gen``) were reported failed with only their
-command line in the log; the step totals are GNU time's for the whole step. Changes since, by
-their CPU seconds: ``ilx_top``'s four parameter builds are two (``vrf4k`` with 4 rules per
-bucket and full-size ACL memories, ``node16k`` also for ``route_map_ecc``), about 1,300 less;
-``em_params_rows16k`` moved to ``make -C dv/em perf`` with its 430 CPU s build; the runs and
-proofs added since, about 300 more. That leaves some 12,700 CPU s, about 119 minutes at the
-same 1.78 cores' worth: still over the 100-minute limit.
-
-Both blocks on eight cores (``.ci/run`` with an empty environment, clean clone of commit
-6989147, nothing else running): passed, 142 runs, 16 proofs, 40 mutants (38 killed, m05 and
-m30 waived), both coverage gates; 2,300 s (38 minutes), over the 30-minute limit. The test step
-took 2,285 s wall and 15,843 CPU s: three ``ilx_top`` builds 2,666, twenty unit builds 1,765,
-88 top-level runs 3,638 (those of ``ilx_em_top`` among them), unit runs 705, proofs 2,048,
-mutants 2,959 (CPU seconds count more with eight jobs on the machine's eight threads than with
-two); its longest chain is the ``node16k`` build (802 s) and ``param_fill_half_node16k`` (742
-s); coverage 15 s; 6.7 GB in ``build/`` at the end; the largest job 3.5 GB resident.
-
-``ilx_top`` alone, held to two cores (``taskset -c 0,1
-bash .ci/run``, clean clone of commit e561a34, the other six cores running two layout runs and
-other builds at load 16 to 23): 5,002 s (83 minutes), passed; the test step 4,976 s wall and
-9,410 CPU s (five top-level builds 3,247, fifteen unit builds 864, 85 top-level runs 2,622, unit
-runs 282, eleven proofs 926, 30 mutants 1,300), coverage 19 s, 6.0 GB in ``build/`` at the end.
-On eight cores, CI's run of commit 2135b10 on a clean clone of this machine passed in 1,579 s
-(26 minutes); the commits after it change only the testbench's SRAM models and the allocator
-pool's checker (each compiles a helper once instead of at every call: the small build's C++
-from 91.8 to 82.8 MB) and the README.
-Cuts since, each measured alone by hand (CPU s before and after, machine at load 13 to 25): line
-points only in ``rtl/`` for the top-level builds, small build 825 to 729 (C++ 82.2 to 76.7 MB),
-node16k build 1,009 to 877 (129.0 to 114.7 MB); ``route_exhaust_bank1`` reads FREE_WORDS only
-where bank 1 may be full, 178 to 105 (the same OUT_OF_MEMORY, after 672 routes);
-``sys_reclaim_race`` as four runs of 16 rounds that go in parallel, 253 to 56-57 each;
-``param_fill_half_node16k`` stops at the first group past half (130 groups, not 144), 505 to
-438. ``-fno-dfg`` cut nothing in the unit builds and is not used.
 
 Build settings behind these times: the top-level builds compile their per-cycle code at -O1
 (-O2 in the full-size ``make perf`` build) with GCC's alias queries in value numbering capped at

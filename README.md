@@ -303,8 +303,8 @@ A line and a reason each.
 
 `ilx_em_top`
 
-- **Release 1.1 not made**: the block's units have no passing layout run, and CI is over its
-  time limits (both below).
+- **Release 1.1 not made**: the block's units have no passing layout run, and CI held to two
+  cores is over its limit (both below).
 - **`make -C dv/em perf` has not run on the current RTL**: its three runs passed on e82829c,
   before the command FIFO moved into the shared `ilx_cmd_intake` and the slot generator's
   phase flop changed, so the full-size figures above predate both; `em_params_rows16k`, in
@@ -366,7 +366,7 @@ A line and a reason each.
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
   whether a drain's count includes the entry it was moving when an ECC stop came.
-- **CI time held to two cores is not measured on the current tree**: on eight cores `.ci/run`
-  of e2da5f2 took about 30 minutes (the 30-minute limit; its test step 1,756 s and 10,675 CPU
-  s, beside a layout run and a synthesis); the last two-core run, 132 minutes on e82829c, was
-  over its limit of 100 (CI's own is 120) (Ilex-LPM results, CI time).
+- **CI held to two cores is over its 100-minute limit** (Ilex-LPM results, CI time): 128
+  minutes on 8b5d3c3 (test step 13,146 CPU s, passed), before cuts of about 1,700 CPU s and a
+  mutant-runner mend worth about 600 s of its wall time; on eight cores 2135035 took 29
+  minutes (10,345 CPU s, passed), just inside its 30.
