@@ -486,15 +486,15 @@ runs and did not finish detailed routing (14.3 and 10.5 GB); it goes by its sub-
 Gate level
 ~~~~~~~~~~
 
-``make gls`` (its ``gls_top`` half), commit 1431614 (the release's RTL with the deferred ACL
-free and the slot-phase reset mended), on a machine shared with layout runs and simulations:
-the reduced netlist (624,477 cells, 110 macros) in Icarus with zero-delay cell models and the
-SRAM macro models without bit flips; both checks pass. Its synthesis and OpenROAD timing (the
-first step of ``make gls``), for the reduced netlist before placement and with the SDC's early
-port delays: hold BC -6.4 ps as mapped; after buffering and hold repair setup WC +604.8 ps, BC
-+1,459.8 ps, hold WC +30.5 ps, BC +0.5 ps (``build/gls/synth/report.txt``). Synthesis, timing
-and the smoke test's build and run took 5,519 s wall together, about 6 GB while Icarus compiles
-the netlist; the X check 457 s.
+``make gls`` (its ``gls_top`` half), commit a9084a9 (the RTL as it stands: the deferred ACL free
+with its pending slots in their own module, the slot-phase reset mended), beside a layout run
+and ``.ci/run``: the reduced netlist (625,462 cells, 110 macros) in Icarus with zero-delay cell
+models and the SRAM macro models without bit flips; both checks pass. Its synthesis and
+OpenROAD timing (the first step of ``make gls``), for the reduced netlist before placement and
+with the SDC's early port delays: hold BC −6.4 ps as mapped; after buffering and hold repair
+setup WC +796.9 ps, BC +1,459.8 ps, hold WC +30.5 ps, BC +0.5 ps
+(``build/gls/synth/report.txt``). Synthesis, timing and the smoke test's build and run took
+3,508 s wall together, 7.1 GB at the peak; the X check 375 s.
 
 * ``dv/gls/ilx_gls_smoke_tb.sv``, driving only the top's ports: reset and init; nine
   ROUTE_INSERTs (VRF 1: IPv4 /8, /24, /32 nested, IPv6 /32 and /64 nested; VRF 2: IPv4 /16 and

@@ -165,7 +165,7 @@ last column where the run is on record; release 1.0 is ac27da8):
 | proofs (allocator, its pending ACL frees, deferred-free lists, route scratch) | 14 of 14 | all | `make formal` (2135035) |
 | full-size setup WC / BC, hold WC / BC, before placement | +835.8 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (1431614) |
 | units routed clean with setup and hold met at every port, reduced sizes | 16 of 19 (`ilx_acl_bucket`, `ilx_commit`, `ilx_lpm_upd_ctrl` not run with this SDC) | 19 | `make pnr` (d28c3dd to c08a572) |
-| reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (1431614) |
+| reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (a9084a9) |
 
 `ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; commit in the last column where the run
 is on record):
