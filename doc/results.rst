@@ -270,7 +270,9 @@ by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC and
 the port delays of ``syn/constraints.sdc`` (late 500 ps, early 35 ps in and −50 ps out, BUFx2
 drive, 3.9 fF load), ideal clock, no wires. Run on commit 1431614 (the release's RTL with the
 deferred ACL free and the slot-phase reset mended): 102 minutes of Yosys and 27 of OpenROAD
-timing beside layout runs and simulations (load 9 to 15 on 8 cores).
+timing beside layout runs and simulations (load 9 to 15 on 8 cores). Not rerun at full size
+since the pending ACL-free slots moved into a module of their own (commit 8f92bc8); the reduced
+netlist of ``make gls`` (Gate level) is from the RTL after it.
 
 +--------------------------------------------------------+----------------------+------------------+
 | figure (full-size default build)                       | measured             | target           |
