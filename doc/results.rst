@@ -463,8 +463,13 @@ global route and the flow's repair there was stopped after 76 minutes; with 60 p
 was 5.8 ps short after global route and detailed routing was stopped at 30% of its first
 iteration (3,558 violations, 14.4 GB) for time and memory; with 75 ps, CTS's hold repair reached
 the resizer's buffer limit (7,439 hold buffers, ``RSZ-0060``). The configuration now clocks the
-macros from leaf buffers beside them with a 30 ps margin; its first run with it (commit
-c08a572) is in the known issues of the README.
+macros from leaf buffers beside them with a 30 ps margin. Its first run with that (commit
+c08a572, 40%) stopped in detailed placement: one write-data flop found no legal site
+(``DPL-0036``). At 35% (commit eddc9a0) CTS built one tree for the 3,977 sinks, macros among
+them, in clusters of at most 30 sinks and 20 µm; its repair after CTS put in 811 hold buffers
+(1,938 endpoints within the margin); after global route setup WC +574.9 ps and hold at BC
++4.0 ps on a rule-bank macro's write data, with no violation for the flow's repair. Its
+detailed routing had not finished when these results were written (README, Known issues).
 
 ``ilx_commit`` (22,928 cells, 30%, commit 2135b10) met setup (+445.4 ps WC) and hold (+181.5 /
 +38.4 ps) after global route, with no hold violation at CTS or global route; detailed routing

@@ -219,9 +219,11 @@ A line and a reason each.
 - **make pnr: three units have no passing run** (Ilex-LPM results, Layout): `ilx_acl_bucket`,
   `ilx_commit` and `ilx_lpm_upd_ctrl` did not finish detailed routing in their runs with the
   earlier SDC (one to two and a half hours each, 9 to 14 GB for the router, at most two routers
-  on the machine), and have not been run with the current one. The ACL bucket's run with its
-  new clock-tree settings (macros clocked from leaf buffers beside them) started on c08a572 and
-  had not finished when these results were written.
+  on the machine), and have not been run to their end with the current one. The ACL bucket
+  with its new clock-tree settings (macros clocked from leaf buffers beside them) stopped in
+  detailed placement at 40% (c08a572); at 35% (eddc9a0) it met setup and hold after global
+  route (hold +4.0 ps at BC) and was still in detailed routing when these results were
+  written.
 - **Hold is met by less than 1 ps at BC in `ilx_lpm_node_stage`** (+0.9 ps, its bank's write
   data from an input port into a macro), with the flow's hold repairs keeping 20 ps in hand;
   without that margin the same path missed by 9.6 ps after detailed routing.
