@@ -205,8 +205,9 @@ is that block). ACL_FREE waits until the slot of the next list entry is free,
 at most one release (9 cycles) after the list has room
 (``formal/alloc_acl_pend``: k-induction at 4 and 16 entries).
 
-An allocation that fails while the LPM list holds blocks of that pool waits
-for their release and retries; only then does it answer ``ALLOC_OOM``.
+An allocation that fails while a deferred list holds blocks of that pool (the
+LPM list for a route pool, the ACL list for an ACL pool) waits for their
+release and retries; only then does it answer ``ALLOC_OOM``.
 
 Allocator
 ---------
