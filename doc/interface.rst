@@ -299,7 +299,8 @@ ACL memory is written by the host into blocks it allocates; a table changes
 only when its root flips.
 
 * ACL_ALLOC (pool, order) returns the base of a free aligned block, or
-  OUT_OF_MEMORY.
+  OUT_OF_MEMORY. A block freed but not yet released counts as free: an
+  ACL_ALLOC that finds room only there waits for the release and returns it.
 * ACL_FREE (pool, base, order) returns the block once no key that started
   before the command can still read it. BAD_BLOCK for anything but an exact
   allocated block (nothing changes); a block counts as free from the moment
