@@ -233,8 +233,8 @@ both limits; the test step 7,679 s wall and 13,146 CPU s, coverage 13 s. About 6
 was lost to a job slot that a killed mutant's make kept (the mutants from about m23 on ran one
 at a time), which the mutant runner no longer loses.
 
-Cuts since, each measured by hand against the tree before it (CPU s before and after, side by
-side under the same load, ``taskset -c 2-7 nice -n 5``, make -j1 or -j2, machine at load 9 to 20
+Cuts since, each measured alone, outside CI, against the tree before it (CPU s before and
+after, side by side under the same load, ``taskset -c 2-7 nice -n 5``, make -j1 or -j2, machine at load 9 to 20
 from layout runs): ``ilx_top``'s C++ in 8 groups, not 24, small build 700 to 573 (mutant m25 112
 to 137, its larger groups missing the cache); the exact-match block's in 6, not 16, 1K build
 321 to 216 (m38 26 to 21, m39 232 to 155); the unit tests' in 4, allocator 139 to 102, regs 96
