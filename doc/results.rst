@@ -227,8 +227,15 @@ lint, elaboration and make 259) and coverage 12 s; 6.7 GB in ``build/`` at the e
 largest job 1.9 GB resident.
 
 Both blocks held to two cores (``taskset -c 0,1`` on ``.ci/run`` with an empty environment,
-clean clone of commit 8b5d3c3, before the cuts below; the other six cores ran two layout runs,
-synthesis and simulations at load 10 to 20): passed, 167 runs, 7,700 s (128 minutes), over
+clean clone of commit eddc9a0, whose tests are 2135035's; the other six cores ran a layout run
+in detailed routing and ``make gls``, load 8 to 12): passed, 174 runs, 19 formal tasks, 40
+mutants (38 killed, 2 waived), both coverage gates; 4,837 s (81 minutes) from the clone, of
+which the test step 4,816 s wall and 9,580 CPU s (``ilx_top``'s builds 1,514 and runs 2,914;
+the exact-match block's builds 405 and runs 413; unit builds 903 and runs 376; proofs 1,318;
+mutants 1,470; the rest 262) and coverage 12 s; the largest job 1.9 GB resident.
+
+The same held to two cores on commit 8b5d3c3, before the cuts below (the other six cores ran
+two layout runs, synthesis and simulations at load 10 to 20): passed, 167 runs, 7,700 s (128 minutes), over
 both limits; the test step 7,679 s wall and 13,146 CPU s, coverage 13 s. About 600 s of it
 was lost to a job slot that a killed mutant's make kept (the mutants from about m23 on ran one
 at a time), which the mutant runner no longer loses.

@@ -166,6 +166,7 @@ last column where the run is on record; release 1.0 is ac27da8):
 | full-size setup WC / BC, hold WC / BC, before placement | +835.8 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (1431614) |
 | units routed clean with setup and hold met at every port, reduced sizes | 16 of 19 (`ilx_acl_bucket`, `ilx_commit`, `ilx_lpm_upd_ctrl` not run with this SDC) | 19 | `make pnr` (d28c3dd to c08a572) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (a9084a9) |
+| `.ci/run` (both blocks): eight cores / held to two | 29 / 81 minutes | ≤ 30 / ≤ 100 | `.ci/run` (2135035 / eddc9a0) |
 
 `ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; commit in the last column where the run
 is on record):
@@ -305,8 +306,7 @@ A line and a reason each.
 
 `ilx_em_top`
 
-- **Release 1.1 not made**: the block's units have no passing layout run, and CI held to two
-  cores is over its limit (both below).
+- **Release 1.1 not made**: the block's units have no passing layout run (below).
 - **`make -C dv/em perf` has not run on the current RTL**: its three runs passed on e82829c,
   before the command FIFO moved into the shared `ilx_cmd_intake` and the slot generator's
   phase flop changed, so the full-size figures above predate both; `em_params_rows16k`, in
@@ -368,7 +368,3 @@ A line and a reason each.
 - **The interface leaves three outcomes open**: which way and row an ECC_ERROR names when
   several candidates are uncorrectable, the fields a row command returns for an empty row, and
   whether a drain's count includes the entry it was moving when an ECC stop came.
-- **CI held to two cores is over its 100-minute limit** (Ilex-LPM results, CI time): 128
-  minutes on 8b5d3c3 (test step 13,146 CPU s, passed), before cuts of about 1,700 CPU s and a
-  mutant-runner mend worth about 600 s of its wall time; on eight cores 2135035 took 29
-  minutes (10,345 CPU s, passed), just inside its 30.
