@@ -476,7 +476,8 @@ c08a572, 40%) stopped in detailed placement: one write-data flop found no legal 
 them, in clusters of at most 30 sinks and 20 µm; its repair after CTS put in 811 hold buffers
 (1,938 endpoints within the margin); after global route setup WC +574.9 ps and hold at BC
 +4.0 ps on a rule-bank macro's write data, with no violation for the flow's repair. Its
-detailed routing had not finished when these results were written (README, Known issues).
+detailed routing ended iteration 0 with 13,389 violations after 33 minutes (16.8 GB peak) and
+was stopped at 20% of iteration 1 (17.2 GB) for time.
 
 ``ilx_commit`` (22,928 cells, 30%, commit 2135b10) met setup (+445.4 ps WC) and hold (+181.5 /
 +38.4 ps) after global route, with no hold violation at CTS or global route; detailed routing

@@ -223,8 +223,8 @@ A line and a reason each.
   on the machine), and have not been run to their end with the current one. The ACL bucket
   with its new clock-tree settings (macros clocked from leaf buffers beside them) stopped in
   detailed placement at 40% (c08a572); at 35% (eddc9a0) it met setup and hold after global
-  route (hold +4.0 ps at BC) and was still in detailed routing when these results were
-  written.
+  route (hold +4.0 ps at BC), and its detailed routing, at 13,389 violations after the first
+  iteration and 17 GB, was stopped for time.
 - **Hold is met by less than 1 ps at BC in `ilx_lpm_node_stage`** (+0.9 ps, its bank's write
   data from an input port into a macro), with the flow's hold repairs keeping 20 ps in hand;
   without that margin the same path missed by 9.6 ps after detailed routing.
