@@ -490,7 +490,7 @@ met setup (+448 ps WC) and hold (+277 / +41 ps) after global route; its detailed
 iteration 0 with 7,103 violations after 82 minutes (11.1 GB) and was stopped at 40% of iteration
 1 (5,577 violations, 11.7 GB) for time, with about one core of its four on the shared machine.
 
-The detailed router needs 8 to 14 GB for units of 11,000 to 35,000 cells at these low
+The detailed router needs 8 to 17 GB for units of 11,000 to 35,000 cells at these low
 utilizations (its memory grows with the die) and one to two hours of three or four cores for
 the larger ones, so at most two run at a time on this machine's 23 GB; a third job's memory
 (a simulation build, a mutant) can still push the router out (the first node-stage run on

@@ -219,7 +219,7 @@ A line and a reason each.
 
 - **make pnr: three units have no passing run** (Ilex-LPM results, Layout): `ilx_acl_bucket`,
   `ilx_commit` and `ilx_lpm_upd_ctrl` did not finish detailed routing in their runs with the
-  earlier SDC (one to two and a half hours each, 9 to 14 GB for the router, at most two routers
+  earlier SDC (one to two and a half hours each, 9 to 17 GB for the router, at most two routers
   on the machine), and have not been run to their end with the current one. The ACL bucket
   with its new clock-tree settings (macros clocked from leaf buffers beside them) stopped in
   detailed placement at 40% (c08a572); at 35% (eddc9a0) it met setup and hold after global
