@@ -231,7 +231,7 @@ A line and a reason each.
 - **The SDC has no clock uncertainty or derate**: setup and hold are signed off at zero slack,
   with nothing for jitter or on-chip variation; after layout the least hold margin at BC is
   +0.9 ps in `ilx_lpm_node_stage` and +4.4 ps in `ilx_lpm_result_stage`.
-- **Port setup budgets of two units are not complementary**: each unit's outputs are checked
+- **Port setup budgets are not complementary between units**: each unit's outputs are checked
   to 2,000 ps after the clock and its inputs take 500 ps, so a path from one unit into another
   is checked after layout by no run; `make synth` of the whole block, before placement and with
   no wires, meets setup with +835.8 ps at WC.
