@@ -216,15 +216,15 @@ CI time
 
 Limits: 30 minutes on eight cores, 100 minutes held to two (CI's own limit is 120 minutes).
 
-Both blocks on eight cores, commit 2135035 (``CI=true bash .ci/run`` with an empty environment
-on a clean clone, beside one layout run in synthesis and placement and the synthesis of ``make
-gls``, load 10 to 12): passed, 174 runs, 19 formal tasks (14 proofs of ``ilx_top``, 3 of the
-exact-match engine, 2 witnesses), 40 mutants (38 killed, m05 and m30 waived), both coverage
-gates; 1,744 s (29 minutes) from the clone, of which the test step 1,725 s wall and 10,345 CPU
-s (``ilx_top``'s three builds 1,512 and 120 runs 3,021; the exact-match block's three builds
-486 and 34 runs 392; twenty unit builds 995 and their runs 387; proofs 1,582; mutants 1,708;
-lint, elaboration and make 259) and coverage 12 s; 6.7 GB in ``build/`` at the end; the
-largest job 1.9 GB resident.
+Both blocks on eight cores, commit 7750ef2 (``CI=true bash .ci/run`` with an empty environment
+on a clean clone, nothing else running): passed, 174 runs, 19 formal tasks (14 proofs of
+``ilx_top``, 3 of the exact-match engine, 2 witnesses), 40 mutants (38 killed, m05 and m30
+waived), both coverage gates; 1,277 s (21 minutes) from the clone, of which the test step
+1,262 s wall and 9,351 CPU s (``ilx_top``'s three builds 1,417 and 120 runs 2,580; the
+exact-match block's three builds 460 and 34 runs 345; twenty unit builds 947 and their runs
+363; proofs 1,342; mutants 1,663; lint, elaboration and make 230) and coverage 10 s; 6.7 GB in
+``build/`` at the end; the largest job 1.9 GB resident. The same on 2135035 (the same tests)
+beside a layout run and ``make gls``: 1,744 s (29 minutes).
 
 Both blocks held to two cores (``taskset -c 0,1`` on ``.ci/run`` with an empty environment,
 clean clone of commit eddc9a0, whose tests are 2135035's; the other six cores ran a layout run

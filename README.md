@@ -166,7 +166,7 @@ last column where the run is on record; release 1.0 is ac27da8):
 | full-size setup WC / BC, hold WC / BC, before placement | +835.8 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (1431614) |
 | units routed clean with setup and hold met at every port, reduced sizes | 16 of 19 (`ilx_acl_bucket`, `ilx_commit`, `ilx_lpm_upd_ctrl` not run with this SDC) | 19 | `make pnr` (d28c3dd to c08a572) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (a9084a9) |
-| `.ci/run` (both blocks): eight cores / held to two | 29 / 81 minutes | ≤ 30 / ≤ 100 | `.ci/run` (2135035 / eddc9a0) |
+| `.ci/run` (both blocks): eight cores / held to two | 21 / 81 minutes | ≤ 30 / ≤ 100 | `.ci/run` (7750ef2 / eddc9a0) |
 
 `ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; commit in the last column where the run
 is on record):
