@@ -99,7 +99,7 @@ Synthetic route table, Ilex-LPM code coverage, Ilex-LPM results (all in `doc/`).
 | `dv/mutants/` | the table of one-line RTL faults, the script that drew their lines, the runner |
 | `dv/coverage/`, `dv/gls/` | coverage script with exclusions; Icarus testbenches of the netlist |
 | `syn/` | synthesis and timing scripts, SDC, reduced sizes, the one ORFS config of `make pnr`, its layout harnesses |
-| `formal/` | SymbiYosys proofs of the allocator, the deferred-free release, the scratch release and the exact-match update engine's set invariants and path order, with witnesses of a move and a drain |
+| `formal/` | SymbiYosys proofs of the allocator, the pending ACL free slots, the deferred-free release, the scratch release and the exact-match update engine's set invariants and path order, with witnesses of a move and a drain |
 | `sw/` | register headers `ilx_regs.h`, `ilx_em_regs.h` |
 | `doc/` | the specifications above, in reStructuredText |
 
@@ -298,9 +298,9 @@ A line and a reason each.
   completion as a visible change; a point can read unhit when it was hit, never the reverse.
 - **Mutants m05 and m30 are waived by argument**, not proved with eqy or mcy: m05 is equivalent
   only in the whole block (in-flight counts zero out of reset); m30 writes a field nothing reads.
-- **Branch coverage per instance is 84.5%** (2135035; printed, not gated): ACL pools see CLAIM
-  and repairs only in the allocator unit test, and one-test builds add mostly unexercised
-  instances.
+- **Branch coverage per instance is 84.5%** (2135035; printed, not gated): at the top level
+  CLAIM and repairs reach only the few ACL pools that `ecc_acl_rebuild*`, `ecc_acl_claim_again`
+  and `acl_free_pending_*` repair, and one-test builds add mostly unexercised instances.
 - **`dv/unit/lpm_upd` and `dv/unit/secded` run without random initial state** (`secded` with
   Verilator's X defaults): both are kept as they were.
 
