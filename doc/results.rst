@@ -240,26 +240,27 @@ both limits; the test step 7,679 s wall and 13,146 CPU s, coverage 13 s. About 6
 was lost to a job slot that a killed mutant's make kept (the mutants from about m23 on ran one
 at a time), which the mutant runner no longer loses.
 
-Cuts since, each measured alone, outside CI, against the tree before it (CPU s before and
-after, side by side under the same load, ``taskset -c 2-7 nice -n 5``, make -j1 or -j2, machine at load 9 to 20
-from layout runs): ``ilx_top``'s C++ in 8 groups, not 24, small build 700 to 573 (mutant m25 112
-to 137, its larger groups missing the cache); the exact-match block's in 6, not 16, 1K build
-321 to 216 (m38 26 to 21, m39 232 to 155); the unit tests' in 4, allocator 139 to 102, regs 96
-to 79, lpm_pipe full 113 to 93 (m11 186 to 134); the ``em_upd`` unit test calling its test
-runner once (Verilator had inlined the whole suite twice into one 272K-line function), rows1k
-build 171 to 98 and 3.6 to 1.9 GB (m31 188 to 111); the ACL pipeline's unit test at -O1, builds
-and runs 230 to 157; the mutant runner making a unit's builds one at a time and its runs outside
-the job server, m20-m22, m28 and m29 288 to 137, no job slot lost (before it, a killed make
-kept one: ``make: INTERNAL: Exiting with 1 jobserver tokens available; should be 2!``). Tried
-and not kept: -O2 for the small build's per-cycle code (build 524 to 1,002, runs no faster);
--O0 for the ``search16`` build's (build 176 to 123, ``em_params_search16`` 4.6 to 41.5); -O1
-for the ``em_upd`` rows1k build (87 to 792).
+Cuts since, each measured alone, outside CI, on its commit against the tree before it (CPU s
+before and after, side by side under the same load, ``taskset -c 2-7 nice -n 5``, make -j1 or
+-j2, machine at load 9 to 20 from layout runs): ``ilx_top``'s C++ in 8 groups, not 24 (071bd98),
+small build 700 to 573 (mutant m25 112 to 137, its larger groups missing the cache); the
+exact-match block's in 6, not 16 (6a8e768), 1K build 321 to 216 (m38 26 to 21, m39 232 to 155);
+the unit tests' in 4 (d3084eb), allocator 139 to 102, regs 96 to 79, lpm_pipe full 113 to 93
+(m11 186 to 134); the ``em_upd`` unit test calling its test runner once (90517f2; Verilator had
+inlined the whole suite twice into one 272K-line function), rows1k build 171 to 98 and 3.6 to
+1.9 GB (m31 188 to 111); the ACL pipeline's unit test at -O1 (3172971), builds and runs 230 to
+157; the mutant runner making a unit's builds one at a time and its runs outside the job server
+(f35d169), m20-m22, m28 and m29 288 to 137, no job slot lost (before it, a killed make kept one:
+``make: INTERNAL: Exiting with 1 jobserver tokens available; should be 2!``). Tried and not
+kept (commits not on record): -O2 for the small build's per-cycle code (build 524 to 1,002,
+runs no faster); -O0 for the ``search16`` build's (build 176 to 123, ``em_params_search16`` 4.6
+to 41.5); -O1 for the ``em_upd`` rows1k build (87 to 792).
 
 Build settings behind these times: the top-level builds compile their per-cycle code at -O1
-(-O2 in the full-size ``make perf`` build) with GCC's alias queries in value numbering capped at
-100 an access (without the cap, those queries take most of the compile time on Verilator's long
-functions; with it a per-cycle file compiles in a third of the time, to the same code size and
-run time); every build's C++ goes to the compiler in a few groups (8 for ``ilx_top``'s builds, 6
+(-O2 in the full-size build of ``make -C dv perf``) with GCC's alias queries in value numbering
+capped at 100 an access (without the cap, those queries take most of the compile time on
+Verilator's long functions; with it a per-cycle file compiles in a third of the time, to the same
+code size and run time); every build's C++ goes to the compiler in a few groups (8 for ``ilx_top``'s builds, 6
 for the exact-match block's, 4 for the unit tests'), as each C++ file loads the model's
 precompiled header (about 170 MB for ``ilx_top``'s, some 2 CPU s a load); unit builds are
 unoptimised, as their runs take seconds, except the route engine's (-Os) and the ACL pipeline's
