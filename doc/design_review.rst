@@ -111,7 +111,9 @@ S6    major     An uncorrectable map word in a rule-row       ACL_REBUILD start 
                 believes rows are there that no ACL_ALLOC     when it goes out of use (a recount scan of    block); commit unit test
                 can return.                                   the map words) and counts them again when     (acl_repair_commands); pool checker and
                                                               it comes back.                                proofs (conservation over superblocks in
-                                                                                                            use); top ecc_acl_map, route_map_ecc
+                                                                                                            use); top ecc_acl_rebuild, _free, _empty,
+                                                                                                            ecc_acl_claim_again, ecc_acl_map,
+                                                                                                            route_map_ecc
 ====  ========  ============================================  ============================================  ============================================
 
 Command packet boundaries
@@ -261,9 +263,9 @@ X3    critical  A path that revisits a row (R4 = R1 at depth  The search drops a
                 stale valid word left.
 X4    major     Both blocks with update work, each reserving  ilx_top gains ``slot_phase_o``; ilx_em_top    em_joint_ilx_top (joint acceptance >= 63/64
                 one cycle in 64 at its own phase: a parser    reserves in the cycles ``slot_phase_i``       in every window, both reserved in one
-                offering an IP key to both gets 62 of 64.     names; CONTROL.PHASE_EXT selects its own      cycle); em_params (own counter and phase
-                                                              counter for use alone. One ``ilx_slot_gen``   input); ilx_slot_gen unit test
-                                                              for both blocks.
+                offering an IP key to both gets 62 of 64.     names; CONTROL.PHASE_EXT selects its own      cycle); em_params_ratio16, _ratio256 (own
+                                                              counter for use alone. One ``ilx_slot_gen``   counter), em_params_phase_ext (phase
+                                                              for both blocks.                              input); ilx_slot_gen unit test
 X5    minor     Memory 15.1 Mb, not 14.7; a drain's search    Corrected and stated in the interface: drain  em_rehash_fail (TABLE_FULL partway, nothing
                 about 32 slots, not 26; a drain cannot        limit, flush skips uncorrectable rows and     lost); em_ecc_flush; em_bad_command (seed
                 succeed above 80% fill, unstated; a flush     completes ECC_ERROR, seed 0 is BAD_COMMAND.   0); em_rehash_each_way (rehash time
