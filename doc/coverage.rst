@@ -414,8 +414,10 @@ Exclusions
 =============================== ============ ==============================================
 file                            lines        reason
 =============================== ============ ==============================================
-``ilx_pkg.sv``                  77-81        constant function ``secded_check_w``: every
-                                             call sets a localparam, so it runs at
+``ilx_pkg.sv``                  66, 68-69,   constant functions ``node_bank_depth``,
+                                72-77,       ``node_bank_max_depth`` and ``secded_check_w``:
+                                102-106      called only with constant arguments
+                                             (localparams, genvars), so they run at
                                              elaboration only
 ``ilx_lpm_upd_result_copy.sv``  67           ``default`` of a case that lists every state
 ``ilx_cmd_framer.sv``           126          of its enum; the state flop is reset and only
@@ -446,7 +448,10 @@ information, 84.4%. Files without a point (packages of types only, and ``ilx_acl
 and ``ilx_cmd_intake``, which hold only continuous assignments and instances) are not listed.
 The figures come from the lcov files, not from the annotated source tree
 (``build/coverage/annotate``), which can lack a unit testbench's includes, named from its own
-folder (on e2da5f2 the annotation step reported no error).
+folder (on e2da5f2 the annotation step reported no error). After this run the pending ACL free
+slots moved out of ``ilx_alloc.sv`` into ``ilx_alloc_acl_pend.sv`` (commit 8f92bc8): the totals
+of 2135035 count both (Ilex-LPM results, Coverage, proofs, mutants); their per-file figures are
+not on record.
 
 ==========================  =============  =======  ===============  =======
 file                        lines          %        branches         %
