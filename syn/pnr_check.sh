@@ -20,7 +20,7 @@ fail() {
 [ -s "$route_log" ] || fail "missing $route_log"
 
 value() {
-  awk -v key="$1" '$1 == key && NF == 2 && $2 ~ /^-?[0-9.]+$/ {print $2; found = 1}
+  awk -v key="$1" '$1 == key && NF == 2 && $2 ~ /^-?[0-9]+(\.[0-9]+)?$/ {print $2; found = 1}
                    END {if (!found) exit 1}' "$signoff"
 }
 cells=$(value cells) || fail "no cell count in $signoff"
@@ -43,8 +43,9 @@ drc=$(sed -n 's/.*Number of violations = \([0-9]*\)\..*/\1/p' "$route_log" | tai
 verdict=PASS
 [ "$unrouted" = 0 ] || verdict=FAIL
 [ "$drc" = 0 ] || verdict=FAIL
+# By its sign: a slack just under zero is printed as -0.0.
 for slack in $setup_wc $hold_wc $setup_bc $hold_bc; do
-  awk -v s="$slack" 'BEGIN {exit !(s < 0)}' && verdict=FAIL
+  case $slack in -*) verdict=FAIL ;; esac
 done
 
 echo "$verdict $unit: cells $cells, macros $macros, area $area um^2," \
