@@ -35,6 +35,10 @@ setup_tns_wc=$(value setup_tns_WC) || fail "no WC setup TNS in $signoff"
 hold_tns_wc=$(value hold_tns_WC) || fail "no WC hold TNS in $signoff"
 setup_tns_bc=$(value setup_tns_BC) || fail "no BC setup TNS in $signoff"
 hold_tns_bc=$(value hold_tns_BC) || fail "no BC hold TNS in $signoff"
+# With no constrained path the timer's worst slack is its infinity (about 1e42 ps).
+for slack in $setup_wc $hold_wc $setup_bc $hold_bc; do
+  awk -v s="$slack" 'BEGIN {exit !(s > 1e9 || s < -1e9)}' && fail "no constrained path ($slack ps) in $signoff"
+done
 
 # The router's count after its last iteration.
 drc=$(sed -n 's/.*Number of violations = \([0-9]*\)\..*/\1/p' "$route_log" | tail -n 1)
