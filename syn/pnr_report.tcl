@@ -1,6 +1,6 @@
 # make pnr sign-off figures, run by the flow after its final report (routed design, final
-# parasitics): worst and total negative setup and hold slack per corner, unrouted nets, cells
-# and area.
+# parasitics): worst and total negative setup and hold slack per corner, unconstrained ports
+# and endpoints, unrouted nets, cells and area.
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set rpt [open $::env(REPORTS_DIR)/6_ilx_signoff.rpt w]
@@ -37,6 +37,22 @@ foreach net [$block getNets] {
 }
 puts $rpt "nets [llength [$block getNets]]"
 puts $rpt "unrouted_nets $unrouted"
+
+# Ports with no delay, endpoints with no check, registers with no clock and combinational
+# loops, counted from the timer's own checks.
+foreach {key flags} {
+  ports_no_input_delay {1 0 0 0 0 0 0}
+  ports_no_output_delay {0 1 0 0 0 0 0}
+  registers_no_clock {0 0 0 1 0 0 0}
+  unconstrained_endpoints {0 0 0 0 1 0 0}
+  loops {0 0 0 0 0 1 0}
+} {
+  set count 0
+  foreach error [sta::check_timing_cmd {*}$flags] {
+    incr count [expr { max(1, [llength $error] - 1) }]
+  }
+  puts $rpt "$key $count"
+}
 
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
