@@ -17,10 +17,12 @@ set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports c
 
 # A unit is laid out alone, but its ports face flops and macros of neighbouring units on the
 # same clock tree. Port delays are therefore counted from the clock's arrival at one of the
-# unit's own flops, at each corner: the neighbours' clock is taken as this unit's, and the skew
-# between that flop and each endpoint stays in the check. Counted from the ideal edge instead,
-# the unit's whole insertion delay at the slow corner would be charged to every port path.
-# Before the clock tree exists every flop's clock arrives at 0, so the two agree.
+# unit's own registers, at each corner: the neighbours' clock is taken as this unit's, and the
+# skew between that register and each endpoint stays in the check. Counted from the ideal edge
+# instead, the unit's whole insertion delay at the slow corner would be charged to every port
+# path. Before the clock tree exists every flop's clock arrives at 0, so the two agree.
+# The register is the first one the synthesized netlist lists (all_registers counts SRAM
+# macros too, so it can be a macro's clock pin); a unit with none is timed from the ideal edge.
 set ref_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
 set ref_opt {}
 if {[llength $ref_pin]} { set ref_opt [list -reference_pin $ref_pin] }
