@@ -345,11 +345,14 @@ Layout
 and an early one (inputs 35 ps, a DFFHQNx1's clock-to-Q at BC; outputs −50 ps, minus the
 macros' 50 ps hold time, the largest of any receiver in the block), a BUFx2 driving each input
 and a 3.9 fF load on each output. A unit's ports face flops of its neighbours on the block's
-one clock tree, so the port delays count from the clock's arrival at one of the unit's own flops
-(``-reference_pin``), at each corner: without that, a unit laid out alone has its whole
+one clock tree, so the port delays count from the clock's arrival at one of the unit's own
+registers (``-reference_pin``), at each corner: without that, a unit laid out alone has its whole
 insertion delay at WC charged to every port path (``ilx_key``'s hold repair stopped at the
 resizer's buffer limit, 496 buffers for 361 endpoints up to 83 ps short). Hold at a port is
-then checked against the skew between that flop and the endpoint, plus the early delay.
+then checked against the skew between that register and the endpoint, plus the early delay. The
+register is the first that the synthesized netlist lists; OpenSTA counts SRAM macros among
+registers, so it can be a macro's clock pin, and a unit with no register would be timed from
+the ideal edge.
 
 The whole reduced block is far past 40,000 cells (648,657 after synthesis), so it goes unit by
 unit; ``ilx_acl_pipe``, ``ilx_lpm_pipe``, ``ilx_lpm_upd`` and ``ilx_alloc`` go by their sub-units
