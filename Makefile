@@ -167,6 +167,11 @@ synth:
 	  grep -q "^$$section" $(SYNTH_DIR)/report.txt || \
 	    { echo "synth report lacks '$$section'"; exit 1; }; \
 	done
+	@# After hold repair every slack is >= 0 (by its sign: -0.04 prints as -0.0) and finite (the
+	@# timer's infinity means no constrained path).
+	@awk '/ after hold repair: worst slack / {s = $$(NF - 1); \
+	    if (s ~ /^-/ || s + 0 > 1e9) {print "synth: " $$0; bad = 1}} END {exit bad}' \
+	  $(SYNTH_DIR)/report.txt
 endif
 
 # --- gls: each block's reduced netlist in Icarus, a top-level smoke test and from X through reset --
