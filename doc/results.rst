@@ -381,7 +381,9 @@ commit d28c3dd (before the deferred ACL free and the slot-phase reset were mende
 touches these units' RTL), the deferred-free list on 600c288, the completion FIFO harness on
 aefc679, the ECC logs on a9770cd, the node stage and pool 0 on c08a572 (the allocator's
 pending-slot module, added since, is in ``ilx_alloc``'s glue, in neither sub-unit). Hold WNS is
-the worst over every path of the unit, port paths and reset removal included:
+the worst over every path of the unit, port paths and reset removal included. These runs were
+judged before ``make pnr`` counted ports without delays and endpoints with no check (their
+reports hold no such count):
 
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
 | unit                        | cells  | setup WNS WC | hold WNS WC / | router | unrouted | run    |
