@@ -239,9 +239,9 @@ A line and a reason each.
   at 10 ps of clock slew, 32.2 ps at the table's least): port hold is checked up to 2.8 ps
   short of the worst case.
 - **Port hold is checked against the unit's own clock**: the SDC counts port delays from the
-  clock at one of the unit's flops, taking the neighbouring units' flops as clocked by the
-  same balanced tree; the skew between units of the assembled block is not checked, since the
-  block is never laid out whole.
+  clock at the first register of the unit's netlist (a flop, or an SRAM macro's clock pin),
+  taking the neighbouring units' flops as clocked by the same balanced tree; the skew between
+  units of the assembled block is not checked, since the block is never laid out whole.
 - **`slot_phase_o` can go metastable at a reset**: its flop takes the synchronized reset as a
   synchronous clear, and that reset asserts asynchronously; a reset that lands in the setup or
   hold window of the clock edge before a pulse leaves the flop one clock period to resolve
