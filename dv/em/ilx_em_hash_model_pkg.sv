@@ -16,7 +16,7 @@ package ilx_em_hash_model_pkg;
   typedef logic [EM_ROW_W-1:0][EM_HKEY_W-1:0] em_matrix_t;
   typedef logic [EM_WAYS-1:0][EM_ROW_W-1:0][EM_HKEY_W-1:0] em_matrix_set_t;
 
-  // Generator constants and reset seeds, typed in from the interface specification (not
+  // Generator constants and reset seeds, typed in from the exact-match block interface (not
   // taken from ilx_em_pkg, so that a wrong package constant shows as a mismatch).
   localparam logic [63:0] MODEL_SEED_ADD = 64'h9E37_79B9_7F4A_7C15;
   localparam int unsigned MODEL_WARMUP = 8;
@@ -113,7 +113,7 @@ package ilx_em_hash_model_pkg;
     return rows;
   endfunction
 
-  // The worked vectors of the interface specification (Hash generator), as printed by
+  // The worked vectors of the exact-match block interface (Hash generator), as printed by
   // doc/em_hash_vectors.py; returns the number of mismatches, each printed. This model was
   // run against them, and against that script's functions on 300 random seeds and keys
   // at 1K and 16K rows (a one-off comparison, not part of the tests): no mismatch.

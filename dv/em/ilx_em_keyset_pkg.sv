@@ -212,7 +212,7 @@ package ilx_em_keyset_pkg;
     // p_{j+1} in way j+1; (moves, p_moves) stays empty. Inserted in the returned order,
     // each key lands in its lowest empty way; then new_key (rows R) finds every candidate
     // full, and the shortest path to an empty row is chain[moves-1] .. chain[0]. The
-    // reference search of the interface specification reads 1, 21, 83 and 220 rows for
+    // reference search of the exact-match block interface reads 1, 21, 83 and 220 rows for
     // 1..4 moves (so 4 moves need EM_SEARCH 256). rows_used lists every (way, row)
     // involved, so that other keys can be kept off them.
     function bit chain(int unsigned moves, ref ilx_em_hkey_t inserts[$], ref ilx_em_hkey_t new_key,

@@ -8,7 +8,7 @@ package ilx_acl_tb_pkg;
   import ilx_ref_acl_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // ECC log registers (interface specification, Registers): a corrected (CE) and an
+  // ECC log registers (Ilex-LPM interface, Registers): a corrected (CE) and an
   // uncorrectable (UE) log, each with status, a three-word head record and a pop.
   // ---------------------------------------------------------------------------
   localparam logic [11:0] ADDR_ECC_CE_STATUS = 12'h048;
@@ -54,7 +54,7 @@ package ilx_acl_tb_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Command encoding (interface specification, Commands)
+  // Command encoding (Ilex-LPM interface, Commands)
   // ---------------------------------------------------------------------------
   function automatic logic [AXIS_W-1:0] acl_header(ilx_opcode_e code, int unsigned nbeats);
     /*verilator no_inline_task*/  // called at many sites: one copy
@@ -183,7 +183,7 @@ package ilx_acl_tb_pkg;
       env.host.listeners.push_back(this);
     endfunction
 
-    // Statuses of well-formed ACL commands (interface specification, Completion).
+    // Statuses of well-formed ACL commands (Ilex-LPM interface, Completion).
     virtual function void on_cpl(ilx_cmd c);
       if (c.raw || c.aborted) return;
       case (c.opcode)
@@ -690,7 +690,7 @@ package ilx_acl_tb_pkg;
 
   // ---------------------------------------------------------------------------
   // Chains of nested destination prefixes: a set that needs all six cut levels (the design
-  // deep-tree case of design review S3), and keys biased to long runs of equal leading bits.
+  // deep-tree case of Plan review, S3), and keys biased to long runs of equal leading bits.
   // ---------------------------------------------------------------------------
   localparam int unsigned DEEP_RULES = 40;
 

@@ -14,7 +14,7 @@ package ilx_route_tb_pkg;
     logic [12:0] owner;  // {vrf, af}
   } live_block_t;
 
-  // One record of an ECC log (interface specification, Registers: ECC_*_HEAD0..2).
+  // One record of an ECC log (Ilex-LPM interface, Registers: ECC_*_HEAD0..2).
   typedef struct {
     bit uncorr;
     int unsigned ram_id;
@@ -265,7 +265,7 @@ package ilx_route_tb_pkg;
       return ans;
     endfunction
 
-    // Interface specification, Errors on lookup: a key that reads the bad word has lpm_ecc and
+    // Ilex-LPM interface, Errors on lookup: a key that reads the bad word has lpm_ecc and
     // the deepest match above it (VRF entry: no hit); no other key has lpm_ecc.
     function void check_damage(ilx_key_t k, longint unsigned acc, ilx_result_t r, epoch_t e);
       logic [63:0] a = k.af ? k.dst[127:64] : {k.dst[127:96], 32'h0};

@@ -1,6 +1,6 @@
 // Synthetic route table (fixed seed, internet-like lengths, clustered placement) and the
 // layout model that predicts the words each bank holds for a route set. The model is
-// described in doc/table_model.rst.
+// described in Synthetic route table.
 package ilx_table_pkg;
   import ilx_pkg::*;
 
@@ -56,7 +56,7 @@ package ilx_table_pkg;
     endfunction
   endclass
 
-  // Per-family placement parameters (doc/table_model.rst, Placement).
+  // Per-family placement parameters (Synthetic route table, Placement).
   typedef struct {
     int unsigned cluster_len;
     int unsigned cluster_p_den;

@@ -108,7 +108,7 @@ class ilx_cmd_host;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Encoding (interface specification, Commands)
+  // Encoding (Ilex-LPM interface, Commands)
   // ---------------------------------------------------------------------------
   static function logic [AXIS_W-1:0] header(ilx_opcode_e code, int unsigned nbeats,
                                             logic [TAG_W-1:0] tag);
@@ -145,7 +145,7 @@ class ilx_cmd_host;
     return {b, header(OP_ROUTE_FLUSH, 1, tag) [31:0]};
   endfunction
 
-  // Route commands: completions in order within the class (interface specification,
+  // Route commands: completions in order within the class (Ilex-LPM interface,
   // ACL commands: the route class and the ACL class).
   static function bit is_route_op(ilx_opcode_e op);
     return op inside {OP_ROUTE_INSERT, OP_ROUTE_DELETE, OP_ROUTE_FLUSH, OP_ROUTE_RECLAIM};
@@ -316,7 +316,7 @@ class ilx_cmd_host;
     claimed[c.epoch] = 1;
   endfunction
 
-  // Route statuses follow the interface specification (Completion, Route commands).
+  // Route statuses follow the Ilex-LPM interface (Completion, Route commands).
   function void route_cpl(ilx_cmd c);
     ilx_status_e ok[$];
     bit bad_len;

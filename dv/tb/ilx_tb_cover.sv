@@ -36,7 +36,7 @@ module ilx_tb_cover
   localparam int unsigned EPOCH_SETTLE = 1024;  // cycles for every completion of an epoch
   localparam int unsigned ROUTE_POOLS = 12;  // FREE_WORDS pools 0..11: node and result banks
 
-  // Register map (interface specification, Registers).
+  // Register map (Ilex-LPM interface, Registers).
   localparam logic [11:0] REG_CTRL = 12'h020;
   localparam logic [11:0] REG_STATUS = 12'h024;
   localparam logic [11:0] REG_CORR_COUNT = 12'h040;
@@ -55,7 +55,7 @@ module ilx_tb_cover
   localparam logic [11:0] REG_FREE_WORDS0 = 12'h100;
 
   localparam int unsigned RAM_ID_MAP_LAST = RAM_ID_RESULT_FIFO - 1;  // map of pool 18
-  // ACL allocator repair opcodes and the completion FIFO error bit (interface specification,
+  // ACL allocator repair opcodes and the completion FIFO error bit (Ilex-LPM interface,
   // Commands).
   localparam logic [3:0] CODE_ACL_REBUILD = 4'hA;
   localparam logic [3:0] CODE_ACL_CLAIM = 4'hB;

@@ -268,7 +268,7 @@ class ilx_env;
   endtask
 
   // The build's parameters as the PARAM_* registers and CTRL report them after reset
-  // (interface specification, Registers).
+  // (Ilex-LPM interface, Registers).
   task check_param_regs();
     logic [31:0] v;
     logic [31:0] want[logic [11:0]];

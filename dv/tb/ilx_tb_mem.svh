@@ -1,7 +1,7 @@
 // Write-invariant monitor: no VRF, node or result word is written while a key in flight can
 // reach it, except the granted visible write (followed by the epoch increment). Writes are
 // seen at the SRAM macro ports (taps bound into the macro models), reassembled into
-// codewords by the tiling of the interface specification, and kept in a shadow copy from
+// codewords by the tiling of the Ilex-LPM interface, and kept in a shadow copy from
 // which every table is walked again after each visible write.
 
 localparam int unsigned MEM_VRF = LEVELS;  // shadow bank ids: 0..10 node, 11 VRF, 12 result
@@ -378,7 +378,7 @@ ilx_mem_mon mem_mon = new();
 
 // RAM access log: reads and writes at the macro ports of the RAMs a test watches (by wrapper
 // path as ilx_sram_fault_pkg names it), put together into codewords of the wrapper's words
-// by the tiling of the interface specification (SRAM macros).
+// by the tiling of the Ilex-LPM interface (SRAM macros).
 typedef struct {
   time t;
   longint unsigned cycle;

@@ -13,7 +13,7 @@ localparam int unsigned TB_OUT_CREDITS = `ILX_OUT_CREDITS;
 localparam int unsigned TB_ACL_STAGE_DEPTH = `ILX_ACL_STAGE_DEPTH;
 localparam int unsigned TB_SLOT_RATIO = `ILX_SLOT_RATIO;
 
-// Register map (interface specification, Registers)
+// Register map (Ilex-LPM interface, Registers)
 localparam logic [11:0] REG_ID = 12'h000;
 localparam logic [11:0] REG_VERSION = 12'h004;
 localparam logic [11:0] REG_PARAM_VRF = 12'h008;
@@ -50,7 +50,7 @@ function automatic logic [11:0] reg_free_words(int unsigned pool);
   return REG_FREE_WORDS0 + 12'(4 * pool);
 endfunction
 
-// Words of node bank k: a fixed share of NODE_DEPTH in quarters (interface specification,
+// Words of node bank k: a fixed share of NODE_DEPTH in quarters (Ilex-LPM interface,
 // SRAM macros).
 localparam int unsigned TB_NODE_BANK_QUARTERS[LEVELS] = '{4, 3, 3, 8, 6, 4, 3, 6, 2, 2, 2};
 
@@ -68,7 +68,7 @@ function automatic int unsigned route_pool_depth(int unsigned pool,
 endfunction
 
 // Delete-only scratch block of a route pool: the top 64 words of a node bank, the top 32 of
-// the result bank (interface specification, Registers).
+// the result bank (Ilex-LPM interface, Registers).
 function automatic int unsigned route_scratch_words(int unsigned pool);
   return (pool == POOL_RESULT) ? 32 : 64;
 endfunction
@@ -77,14 +77,14 @@ function automatic int unsigned route_scratch_base(int unsigned pool);
   return route_pool_depth(pool) - route_scratch_words(pool);
 endfunction
 
-// Free words of each pool right after init (interface specification, Registers).
+// Free words of each pool right after init (Ilex-LPM interface, Registers).
 function automatic int unsigned init_free_words(int unsigned pool);
   if (pool <= POOL_RESULT) return route_pool_depth(pool) - route_scratch_words(pool);
   if (pool < POOL_RULE) return TB_CUT_DEPTH;
   return TB_RULE_ROWS;
 endfunction
 
-// Opcodes and completion fields of the interface specification (Commands) that the RTL
+// Opcodes and completion fields of the Ilex-LPM interface (Commands) that the RTL
 // package does not name.
 localparam ilx_opcode_e OP_ACL_REBUILD_CODE = ilx_opcode_e'(4'hA);
 localparam ilx_opcode_e OP_ACL_CLAIM_CODE = ilx_opcode_e'(4'hB);

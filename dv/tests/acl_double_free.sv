@@ -1,6 +1,6 @@
 // A repeated ACL_FREE of a block whose release is deferred behind a root flip completes
 // BAD_BLOCK and changes nothing, and no later ACL_ALLOC hands out a block the host holds
-// (interface specification, ACL commands). One case per run, chosen by the test's name.
+// (Ilex-LPM interface, ACL commands). One case per run, chosen by the test's name.
 package acl_double_free_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;

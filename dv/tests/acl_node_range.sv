@@ -1,4 +1,4 @@
-// ACL_WRITE_NODE range checks (interface specification, ACL commands): each bad word
+// ACL_WRITE_NODE range checks (Ilex-LPM interface, ACL commands): each bad word
 // completes BAD_COMMAND and writes nothing. The bad words are aimed at live rows on the
 // deepest path of a tree with a row at every level (five cut levels, leaves at level 5), so
 // keys that walk it (checked against the linear scan) would see a word that landed; edge

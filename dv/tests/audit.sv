@@ -1,4 +1,4 @@
-// Audit of the top level against the interface specification: completion status, epoch and
+// Audit of the top level against the Ilex-LPM interface: completion status, epoch and
 // data of every route outcome, full nodes and the longest lengths, counting and interrupts with
 // completions held, ACL class order, comparator and tie edges, ACL commits under heavy
 // backpressure, reset in the middle of commands and of repair work, key intake with and without
@@ -12,7 +12,7 @@ package audit_pkg;
   import ecc_inject_pkg::*;
 
   // ---------------------------------------------------------------------------------------
-  // Port rules checked in every audit test (interface specification, Ports, Result,
+  // Port rules checked in every audit test (Ilex-LPM interface, Ports, Result,
   // Completion): streams hold valid and data until the transfer, pready is 1, completions are
   // single beats, and the result fields that the table ties to each other.
   // ---------------------------------------------------------------------------------------
@@ -75,7 +75,7 @@ package audit_pkg;
   endclass
 
   // Completion order as seen, and the data field: 0 for every command but ACL_ALLOC,
-  // ROUTE_RECLAIM and ACL_REBUILD (interface specification, Completion).
+  // ROUTE_RECLAIM and ACL_REBUILD (Ilex-LPM interface, Completion).
   class audit_cpl_check extends ilx_cpl_listener;
     ilx_cmd seen[$];
 

@@ -1,4 +1,4 @@
-# Audit tests of the top level against the interface specification (dv/tests/audit.sv);
+# Audit tests of the top level against the Ilex-LPM interface (dv/tests/audit.sv);
 # included by dv/Makefile.
 EXTRA_TEST_SRCS += $(REPO)/dv/tests/audit.sv
 EXTRA_TESTS += audit_route_status audit_full_node audit_cpl_hold audit_acl_order \

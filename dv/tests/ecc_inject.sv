@@ -1,6 +1,6 @@
 // ECC at the top level under full-rate lookups: single-bit flips in every macro-based RAM
 // kind (corrected, logged, answers unchanged), double-bit flips in VRF, node, result, cut
-// and rule words (results flagged per the interface specification, commands that meet a
+// and rule words (results flagged per the Ilex-LPM interface, commands that meet a
 // bad node word abort ECC_ERROR, ROUTE_FLUSH repairs, what it could not reach stays
 // allocated until ROUTE_RECLAIM), the two ECC logs with their records' route tables,
 // counters and interrupt bits. Also here: ecc_log (the logs' filters and overflow) and
@@ -943,7 +943,7 @@ package ecc_inject_pkg;
 
   ecc_inject_test ecc_inject_inst = new();
 
-  // The two logs (interface specification, ECC log): a corrected error in VRF 0's IPv4 root
+  // The two logs (Ilex-LPM interface, ECC log): a corrected error in VRF 0's IPv4 root
   // node, read by every key of that table, logs once until the corrected filter is cleared;
   // a double-bit error in a bank-5 node of VRF 3 IPv6 while the corrected one repeats logs
   // once in the uncorrectable log with that table; each log overflows on its own; records
@@ -1255,7 +1255,7 @@ package ecc_inject_pkg;
     endtask
   endclass
 
-  // ACL allocator map words that cannot be read (interface specification, Route commands:
+  // ACL allocator map words that cannot be read (Ilex-LPM interface, Route commands:
   // allocator map errors): ACL_FREE into such a superblock completes ECC_ERROR and changes
   // nothing; ACL_ALLOC keeps succeeding from other superblocks; FREE_WORDS no longer counts
   // a superblock out of use.

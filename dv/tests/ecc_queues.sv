@@ -1,4 +1,4 @@
-// Uncorrectable words in the block's queues under full-rate lookups (interface specification,
+// Uncorrectable words in the block's queues under full-rate lookups (Ilex-LPM interface,
 // Errors on lookup, Commands, Completion, ECC log): a result FIFO entry gives its result the
 // marked form in its place in the stream; a command FIFO beat makes its packet complete
 // ECC_ERROR, not executed, and no other packet; a completion FIFO word leaves with bit 88 set; a

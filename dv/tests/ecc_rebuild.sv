@@ -1,4 +1,4 @@
-// ACL allocator repair under full-rate lookups (interface specification, ACL commands:
+// ACL allocator repair under full-rate lookups (Ilex-LPM interface, ACL commands:
 // ACL_REBUILD and ACL_CLAIM): a double-bit error in a cut pool's map word takes the
 // superblock out of use, ACL_REBUILD start / ACL_CLAIM of the host's live blocks / end give
 // it back, every BAD_BLOCK and BAD_COMMAND case changes nothing, and later allocations never
@@ -649,7 +649,7 @@ package ecc_rebuild_pkg;
     endtask
   endclass
 
-  // Claims after a claim answered ECC_ERROR (interface specification, ACL_REBUILD and
+  // Claims after a claim answered ECC_ERROR (Ilex-LPM interface, ACL_REBUILD and
   // ACL_CLAIM): every later claim of an aligned block in that superblock completes ECC_ERROR
   // without a read (no record, ECC_UNCORR_COUNT unchanged) and changes nothing; the end
   // returns only the other superblock's free words, the first stays out of use, and the next

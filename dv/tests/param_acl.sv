@@ -128,7 +128,7 @@ package param_acl_pkg;
   endclass
 
   // ACL_WRITE_RULE to a bank at or past RULES_PER_BUCKET (4..7 in the 4-rule build) completes
-  // BAD_COMMAND and writes nothing (interface specification, completion status), even on the
+  // BAD_COMMAND and writes nothing (Ilex-LPM interface, completion status), even on the
   // row of a live bucket and with a rule that would win every key; FREE_WORDS and the epoch
   // stay, a later flip is not held, and the buckets keep their winners under lookups.
   class param_acl_bank_range_test extends param_acl_bucket_test;

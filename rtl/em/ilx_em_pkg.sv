@@ -114,7 +114,7 @@ package ilx_em_pkg;
 
   // ---------------------------------------------------------------------------
   // H3 row hash: row bit i of way w = parity(M_w[i] & hkey). M_w is expanded from
-  // a 64-bit seed by xoroshiro128++ (interface specification, hash generator):
+  // a 64-bit seed by xoroshiro128++ (exact-match block interface, hash generator):
   //   state: s0 = seed, s1 = seed + EM_SEED_ADD (mod 2^64)
   //   output: rotl(s0 + s1, 17) + s0, then the state step
   //   step: t = s1 ^ s0; s0 = rotl(s0, 49) ^ t ^ (t << 21); s1 = rotl(t, 28)

@@ -26,7 +26,7 @@ package em_smoke_pkg;
       ilx_em_hkey_t keys[$];
       env.sink.stall_pct = 20;
       env.keys.enabled   = 1;
-      // The worked keys of the interface specification (Hash generator), one per kind.
+      // The worked keys of the exact-match block interface (Hash generator), one per kind.
       keys.push_back(em_ref_model::make_hkey(EM_KIND_IPV4, 12'd5, 128'h0A01_0203 << 96));
       keys.push_back(em_ref_model::make_hkey(
                      EM_KIND_IPV6, 12'd7, 128'h2001_0DB8_0000_0000_0000_0000_0000_0001));

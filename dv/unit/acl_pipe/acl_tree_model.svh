@@ -1,6 +1,6 @@
 // Testbench side of the ACL unit test: rule matching and linear priority scan,
 // a small tree compiler (cuts, regions, complete rule placement) and a tree
-// walk over the words written, all from the interface specification.
+// walk over the words written, all from the Ilex-LPM interface.
 
 localparam int NUM_FIELDS = 7;
 localparam int F_SRC = 0;
@@ -54,7 +54,7 @@ function automatic logic [127:0] key_field(input ilx_key_t key, input int field)
   endcase
 endfunction
 
-// Rule match exactly as the interface specification words it.
+// Rule match exactly as the Ilex-LPM interface words it.
 function automatic bit rule_matches(input ilx_rule_t rule, input ilx_key_t key);
   if (!rule.valid) return 0;
   if (rule.af_care && (rule.af != key.af)) return 0;

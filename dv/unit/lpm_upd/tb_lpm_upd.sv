@@ -8,7 +8,7 @@ module tb_lpm_upd;
   localparam int unsigned VRF_COUNT = 64;
   localparam int unsigned NODE_DEPTH = 1024;
   localparam int unsigned RESULT_DEPTH = 2048;
-  // Node bank k holds BANK_QUARTERS[k] quarters of NODE_DEPTH (interface specification).
+  // Node bank k holds BANK_QUARTERS[k] quarters of NODE_DEPTH (Ilex-LPM interface).
   localparam int unsigned BANK_QUARTERS[LEVELS] = '{4, 3, 3, 8, 6, 4, 3, 6, 2, 2, 2};
   localparam int unsigned MAX_NODE_BANK = NODE_DEPTH / 4 * 8;
   localparam int unsigned MAX_DEPTH = (RESULT_DEPTH > MAX_NODE_BANK) ? RESULT_DEPTH : MAX_NODE_BANK;

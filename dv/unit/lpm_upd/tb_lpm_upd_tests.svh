@@ -927,7 +927,7 @@ task automatic test_reset();
 endtask
 
 
-// Design review S1: a later delete must not rewrite scratch while a key older
+// Plan review, S1: a later delete must not rewrite scratch while a key older
 // than the move-out epoch is in flight. Result bank full, two level-0 deletes
 // back to back, idle slots; one key enters after the first delete's visible
 // write (it reads the root pointing into scratch) and outlives the move-out.

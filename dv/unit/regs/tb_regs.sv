@@ -180,7 +180,7 @@ module tb_regs;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Independent command encoder, from the interface specification's bit table
+  // Independent command encoder, from the Ilex-LPM interface's bit table
   // ---------------------------------------------------------------------------
   typedef struct {
     logic [255:0] tdata[$];

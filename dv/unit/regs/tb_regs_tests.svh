@@ -91,7 +91,7 @@ endtask
 // Header agreement: codes and encoders
 // ---------------------------------------------------------------------------
 task automatic test_header_codes();
-  // node bank depths of the default build (interface specification, SRAM macros)
+  // node bank depths of the default build (Ilex-LPM interface, SRAM macros)
   int unsigned bank_depth[LEVELS] = '{
       16384,
       12288,
