@@ -1006,6 +1006,236 @@ task automatic test_acl_refree_dead();
   end_test("ACL repeated free, superblock out of use", e);
 endtask
 
+// A deferred release whose map read finds the word unreadable: logged once, the superblock
+// out of use and recounted, the release dropped (list entry and pending slot retire), a
+// parked alloc woken; the block comes back free with its superblock (rebuild, ACL repair).
+task automatic test_release_map_ecc();
+  int unsigned e = errors;
+  int unsigned p = POOL_RESULT;
+  int unsigned q = POOL_RULE;
+  int unsigned base;
+  int unsigned victim;
+  int unsigned order;
+  int unsigned seen;
+  int unsigned count;
+  int unsigned words;
+  bit answered;
+  string path[$];
+  ilx_alloc_status_e status;
+  start_test("release reading an unreadable map word");
+  reset_dut();
+  wait_init();
+  path = ilx_sram_fault_pkg::find_ram("dut.g_pool[11].u_map");
+  if (path.size() != 1) begin
+    error("map RAM of the result pool not found among the macro models");
+    end_test("release reading an unreadable map word", e);
+    return;
+  end
+  allow_ecc[p] = 1'b1;
+  allow_ecc[q] = 1'b1;
+  // route pool: the scratch superblock's free half, then an order-0 block in superblock 0,
+  // then the pool full
+  pool_op(p, ALLOC_OP_ALLOC, 5, 0, status, base);
+  pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, victim);
+  if (victim / 64 != 0) error($sformatf("first order-0 block at %0d, expected superblock 0", victim));
+  count = 0;
+  do begin
+    pool_op(p, ALLOC_OP_ALLOC, 6, 0, status, base);
+    if (status == ALLOC_OK) count++;
+  end while (status == ALLOC_OK && count < RESULT_DEPTH / 64);
+  do pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base); while (status == ALLOC_OK);
+  quiesce();
+  if (free_words[p] != 0) error($sformatf("result pool not full: %0d free", free_words[p]));
+  // the victim queued, its map word broken, an alloc parked on the release
+  hold_releases();
+  lpm_defer(p, victim, 0);
+  @(negedge clk);
+  ilx_sram_fault_pkg::flip(path[0], victim / 64, 9);
+  ilx_sram_fault_pkg::flip(path[0], victim / 64, 70);
+  wait_cycles(2);
+  seen = ecc_seen[p];
+  answered = 1'b0;
+  fork
+    begin
+      pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base);
+      answered = 1'b1;
+    end
+    begin
+      wait_cycles(100);
+      if (answered) error("alloc answered while the victim's release was held");
+      if (ecc_seen[p] != seen) error("release read the map before its keys drained");
+      allow_releases();
+    end
+  join
+  if (status != ALLOC_OOM) error($sformatf("parked alloc after a dropped release: %s at %0d",
+                                           status.name(), base));
+  quiesce();
+  expect_ecc(p, seen, victim / 64, 1'b1);
+  if (!model[p].dead_sb[victim/64]) error("release did not take its superblock out of use");
+  if (!route_idle || upd_dfl_space != 6'(LPM_DFL_DEPTH)) error("route pools not idle after it");
+  // a free and a second release of the block read nothing
+  seen = ecc_seen[p];
+  pool_op(p, ALLOC_OP_FREE, 0, victim, status, base);
+  if (status != ALLOC_ECC) error($sformatf("free into the superblock out of use: %s",
+                                           status.name()));
+  lpm_defer(p, victim, 0);
+  quiesce();
+  if (ecc_seen[p] != seen) error("a free or release read a superblock out of use");
+  rebuild_pulse();
+  quiesce();
+  if (free_words[p] != RESULT_DEPTH - 32) error("result pool not whole after the rebuild");
+  // ACL pool: a released row block whose word breaks while it waits
+  pool_op(q, ALLOC_OP_ALLOC, 3, 0, status, base);
+  pool_op(q, ALLOC_OP_ALLOC, 2, 0, status, victim);
+  if (base != 0 || victim != 8) error($sformatf("rule blocks at %0d and %0d, expected 0 and 8",
+                                                base, victim));
+  quiesce();
+  words = free_words[q];
+  hold_releases();
+  acl_defer(q, victim, 2, status);
+  if (status != ALLOC_OK) error($sformatf("ACL free of %0d/2: %s", victim, status.name()));
+  break_rule_map(0);
+  seen = ecc_seen[q];
+  allow_releases();
+  quiesce();
+  expect_ecc(q, seen, 0, 1'b1);
+  if (dut.acl_count != 0 || dut.u_acl_pend.valid_q != '0)
+    error("dropped ACL release left its list entry or pending slot");
+  if (free_words[q] != words - 52)
+    error($sformatf("free words %0d, expected %0d without superblock 0", free_words[q],
+                    words - 52));
+  // the repair: the host claims only its live block; the released one comes back free
+  pool_op(q, ALLOC_OP_RB_OPEN, 0, 0, status, count);
+  if (count != 1) error($sformatf("repair took %0d superblocks, expected 1", count));
+  pool_op(q, ALLOC_OP_CLAIM, 3, 0, status, base);
+  if (status != ALLOC_OK) error($sformatf("claim of the live block: %s", status.name()));
+  pool_op(q, ALLOC_OP_RB_END, 0, 0, status, count);
+  if (count != 56) error($sformatf("repair returned %0d rows, expected 56", count));
+  quiesce();
+  if (free_words[q] != RULE_ROWS - 8) error("rule rows after the repair: the freed block lost");
+  allow_ecc[p] = 1'b0;
+  allow_ecc[q] = 1'b0;
+  while (pick_block(q, base, order)) pool_op(q, ALLOC_OP_FREE, order, base, status, base);
+  quiesce();
+  end_test("release reading an unreadable map word", e);
+endtask
+
+// ACL_CLAIM and ACL_FREE while a repair is open. A block freed before the open (its release
+// done, or dropped on the unreadable word) is free after it unless claimed, and a claim of it
+// is taken like any other. A free into a superblock under rebuild answers ALLOC_ECC without a
+// read, claimed block or not: the block stays claimed and is freed after the end. A free into
+// a superblock in use is queued and released as usual; a claim of that block answers
+// ALLOC_BAD_BLOCK before and after its release, or ALLOC_ECC unread once a release's read
+// took that superblock out of use.
+task automatic test_repair_frees();
+  int unsigned e = errors;
+  int unsigned p = POOL_RULE;
+  int unsigned blocks[6];  // 0/3, 8/3 live; 16/2 freed and released; 20/2 freed, dropped;
+                           // 64/6 and 128/6 in use
+  int unsigned orders[6] = '{3, 3, 2, 2, 6, 6};
+  int unsigned expect_base[6] = '{0, 8, 16, 20, 64, 128};
+  int unsigned base;
+  int unsigned order;
+  int unsigned seen;
+  int unsigned count;
+  int unsigned words;
+  ilx_alloc_status_e status;
+  start_test("frees and claims under an ACL repair");
+  reset_dut();
+  wait_init();
+  allow_ecc[p] = 1'b1;
+  foreach (blocks[i]) begin
+    pool_op(p, ALLOC_OP_ALLOC, orders[i], 0, status, blocks[i]);
+    if (status != ALLOC_OK || blocks[i] != expect_base[i])
+      error($sformatf("alloc %0d: %s at %0d, expected %0d", i, status.name(), blocks[i],
+                      expect_base[i]));
+  end
+  acl_defer(p, 16, 2, status);
+  quiesce();
+  hold_releases();
+  acl_defer(p, 20, 2, status);
+  break_rule_map(0);
+  allow_releases();
+  quiesce();
+  if (!model[p].dead_sb[0]) error("superblock 0 not out of use");
+  pool_op(p, ALLOC_OP_RB_OPEN, 0, 0, status, count);
+  if (count != 1) error($sformatf("repair took %0d superblocks, expected 1", count));
+  foreach (blocks[i]) begin
+    if (i < 2) pool_op(p, ALLOC_OP_CLAIM, orders[i], blocks[i], status, base);
+  end
+  // a block freed before the open: the allocator cannot tell it from a live one
+  pool_op(p, ALLOC_OP_CLAIM, 2, 16, status, base);
+  if (status != ALLOC_OK) error($sformatf("claim of freed 16/2: %s", status.name()));
+  // frees into the superblock under rebuild: claimed, unclaimed, covering free rows
+  quiesce();
+  seen = ecc_seen[p];
+  words = free_words[p];
+  acl_defer(p, 0, 3, status);
+  if (status != ALLOC_ECC) error($sformatf("free of claimed 0/3 under rebuild: %s", status.name()));
+  acl_defer(p, 20, 2, status);
+  if (status != ALLOC_ECC) error($sformatf("free of unclaimed 20/2 under rebuild: %s",
+                                           status.name()));
+  acl_defer(p, 32, 5, status);
+  if (status != ALLOC_ECC) error($sformatf("free of free 32/5 under rebuild: %s", status.name()));
+  quiesce();
+  if (ecc_seen[p] != seen) error("a free read a superblock under rebuild");
+  if (dut.acl_count != 0 || free_words[p] != words) error("a free under rebuild changed something");
+  // a free into a superblock in use; its claim before and after the release
+  hold_releases();
+  acl_defer(p, 64, 6, status);
+  if (status != ALLOC_OK) error($sformatf("free of 64/6 in use during the repair: %s",
+                                          status.name()));
+  pool_op(p, ALLOC_OP_CLAIM, 6, 64, status, base);
+  if (status != ALLOC_BAD_BLOCK) error($sformatf("claim of queued 64/6: %s", status.name()));
+  pool_op(p, ALLOC_OP_CLAIM, 0, 70, status, base);
+  if (status != ALLOC_BAD_BLOCK) error($sformatf("claim inside queued 64/6: %s", status.name()));
+  allow_releases();
+  quiesce();
+  pool_op(p, ALLOC_OP_CLAIM, 6, 64, status, base);
+  if (status != ALLOC_BAD_BLOCK) error($sformatf("claim of released 64/6: %s", status.name()));
+  // a free into a superblock in use whose release reads its word unreadable
+  hold_releases();
+  acl_defer(p, 128, 6, status);
+  break_rule_map(2);
+  seen = ecc_seen[p];
+  allow_releases();
+  quiesce();
+  expect_ecc(p, seen, 2, 1'b1);
+  seen = ecc_seen[p];
+  pool_op(p, ALLOC_OP_CLAIM, 6, 128, status, base);
+  if (status != ALLOC_ECC) error($sformatf("claim of 128/6 after its release's error: %s",
+                                           status.name()));
+  quiesce();
+  if (ecc_seen[p] != seen) error("a claim read a superblock left out of the repair");
+  // the end returns superblock 0 less the three claims
+  pool_op(p, ALLOC_OP_RB_END, 0, 0, status, count);
+  if (status != ALLOC_OK || count != 44)
+    error($sformatf("repair end: %s, %0d rows, expected 44", status.name(), count));
+  quiesce();
+  // the claims hold until freed; the unclaimed 20/2 is handed out once (model checks)
+  acl_defer(p, 0, 3, status);
+  if (status != ALLOC_OK) error($sformatf("free of claimed 0/3 after the end: %s", status.name()));
+  acl_defer(p, 16, 2, status);
+  if (status != ALLOC_OK) error($sformatf("free of claimed 16/2 after the end: %s",
+                                          status.name()));
+  quiesce();
+  do pool_op(p, ALLOC_OP_ALLOC, 2, 0, status, base); while (status == ALLOC_OK);
+  do pool_op(p, ALLOC_OP_ALLOC, 0, 0, status, base); while (status == ALLOC_OK);
+  quiesce();
+  if (free_words[p] != 0) error("rule rows in use not full");
+  // superblock 2 comes back whole at the next repair (128/6 was freed)
+  pool_op(p, ALLOC_OP_RB_OPEN, 0, 0, status, count);
+  if (count != 1) error($sformatf("second repair took %0d superblocks, expected 1", count));
+  pool_op(p, ALLOC_OP_RB_END, 0, 0, status, count);
+  if (count != 64) error($sformatf("second repair returned %0d rows, expected 64", count));
+  allow_ecc[p] = 1'b0;
+  quiesce();
+  while (pick_block(p, base, order)) pool_op(p, ALLOC_OP_FREE, order, base, status, base);
+  quiesce();
+  if (free_words[p] != RULE_ROWS) error("rule-row pool not whole at the end");
+  end_test("frees and claims under an ACL repair", e);
+endtask
+
 task automatic run_tests();
   test_sweep();
   test_exhaust();
@@ -1022,4 +1252,6 @@ task automatic run_tests();
   test_acl_double_free();
   test_acl_refree_shape();
   test_acl_refree_dead();
+  test_release_map_ecc();
+  test_repair_frees();
 endtask
