@@ -477,6 +477,8 @@ module alloc_pool_fv
       c_claim_ok : cover (rsp_valid && op_claim && rsp.status == ALLOC_OK);
       c_claim_bad : cover (rsp_valid && op_claim && rsp.status == ALLOC_BAD_BLOCK);
       c_release_dropped : cover (rel_done && block_dead(op_base, op_order));
+      // a release whose own read finds the word unreadable, retired at the write stage
+      c_release_read_uncorr : cover (rel_done && u_pool.read_q && u_pool.uncorr_q);
       c_check_ecc : cover (chk_rsp_valid && chk_rsp_ecc);
       c_rebuild_after_error : cover (swept_q && rebuilt_dead_q);
       c_late_free_ecc : cover (late_rsp && rsp_valid && !op_alloc && rsp.status == ALLOC_ECC);
