@@ -281,9 +281,11 @@ Route commands
 * Allocator map errors: an allocation that reads an unreadable map word takes
   that superblock out of use (logged, RAM id 27 + pool) and allocates from
   another; a free into a superblock out of use changes nothing (for ACL_FREE:
-  ECC_ERROR). Route banks get such superblocks back at the next ROUTE_RECLAIM;
-  ACL pools (12..18) by ACL_REBUILD. While a superblock is out of use,
-  FREE_WORDS of its pool does not count it.
+  ECC_ERROR). A deferred release that reads an unreadable map word takes the
+  superblock out of use in the same way and is dropped. Route banks get such
+  superblocks back at the next ROUTE_RECLAIM; ACL pools (12..18) by
+  ACL_REBUILD. While a superblock is out of use, FREE_WORDS of its pool does
+  not count it.
 * Route commands run one at a time, in order; each completes only after its
   change is visible and the epoch has incremented. A delete that finds its
   bank full is built in the bank's reserved block and moved out later by a
@@ -307,7 +309,9 @@ only when its root flips.
   its ACL_FREE completes OK, so a second ACL_FREE of it is BAD_BLOCK. FREE_WORDS
   counts the block again only at its release. A second ACL_FREE whose
   superblock went out of use after the first completes ECC_ERROR: ECC_ERROR
-  wins over BAD_BLOCK.
+  wins over BAD_BLOCK. A release that finds the block's map word unreadable
+  takes the superblock out of use (logged) and changes nothing else; the block
+  comes back free with the superblock at the next ACL_REBUILD.
 * ACL_WRITE_NODE (level, row, node) and ACL_WRITE_RULE (bank, row, rule) write
   one word; the completion comes when the word is in memory. The host keeps at
   most ACL_STAGE_DEPTH writes per bank outstanding (writes whose completion it
@@ -340,9 +344,15 @@ only when its root flips.
      superblock left out counts 0 and stays out of use until the next start.
 
   ACL_ALLOC during a rebuild allocates only from superblocks in use. A start
-  while the pool's rebuild is open, or an end without one, completes
-  BAD_COMMAND (nothing changes); pool > 6 completes BAD_COMMAND. A block the
-  host freed before the start must not be claimed.
+  while the pool's rebuild is open, or an end without one, completes BAD_COMMAND
+  (nothing changes); pool > 6 completes BAD_COMMAND. A block the host freed
+  before the start must not be claimed: its release is done by the start, so in
+  a superblock taken into the rebuild the claim succeeds and holds the block
+  until it is freed again. While the rebuild is open, an ACL_FREE into a
+  superblock taken into it completes ECC_ERROR without a read (nothing changes):
+  a block claimed there stays allocated, and the host frees it after the end.
+  Any other ACL_FREE runs as usual; its block lies in a superblock in use or
+  taken out of use since the start, so a claim of it is refused as in step 2.
 * ACL commands take effect in order; a command after a FLIP waits until the
   flip's epoch has incremented. Route commands are not held by ACL commands.
 * Completions within the route class come in order, and within the ACL class

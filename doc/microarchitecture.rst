@@ -205,6 +205,14 @@ is that block). ACL_FREE waits until the slot of the next list entry is free,
 at most one release (9 cycles) after the list has room
 (``formal/alloc_acl_pend``: k-induction at 4 and 16 entries).
 
+A release whose map read is uncorrectable is dropped like one into a superblock
+already out of use: the superblock goes out of use (logged, recount), and
+``rel_done`` still comes at the write stage, so the list entry and its pending
+slot retire and a parked allocation wakes. No release reaches a map that an
+ACL repair rewrote: RB_OPEN waits until the pool has no entry queued, and
+while the repair is open the check answers ``ALLOC_ECC`` for a superblock
+under rebuild (it is out of use), so nothing is queued into one.
+
 An allocation that fails while a deferred list holds blocks of that pool (the
 LPM list for a route pool, the ACL list for an ACL pool) waits for their
 release and retries; only then does it answer ``ALLOC_OOM``.
