@@ -1,12 +1,15 @@
 # Joint test of ilx_top and ilx_em_top at reduced sizes (Verilator): `make run` runs both
-# phase sources and a reset of ilx_top alone, and ends with "N passed, M failed". Sources are
-# named relative to this directory, so that a copy of the repository generates the same C++.
+# phase sources, resets of ilx_top alone and random resets of either block, and ends with
+# "N passed, M failed"; `make run.<test>[@<seed>]` runs one. A run listed in
+# dv/known_failures.txt reports without failing. Sources are named relative to this
+# directory, so that a copy of the repository generates the same C++.
 REPO := ../../..
 BUILD_DIR ?= $(abspath $(REPO))/build/dv_em_joint
 VERILATOR ?= verilator
 JOBS ?= 2
 TEST_TIMEOUT ?= 7200
-TESTS ?= em_joint_ilx_top em_joint_own_phase em_joint_top_reset
+TESTS ?= em_joint_ilx_top em_joint_own_phase em_joint_top_reset em_joint_reset_random@1 \
+         em_joint_reset_random@2
 
 # Both blocks' file lists, each shared file once, in list order (packages lead each list).
 RTL_LISTS := $(REPO)/rtl/ilx.f $(REPO)/rtl/ilx_em.f
@@ -41,20 +44,31 @@ $(BIN): $(DEPS)
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD_DIR)/obj $(RTL_SRCS) $(MODELS) $(TB_SRCS) \
 	  -o ../Vilx_em_joint_tb > $(BUILD_DIR)/build.log 2>&1 || (tail -40 $(BUILD_DIR)/build.log; exit 1)
 
-# One run: the log holds the simulator output, the .res file PASS or FAIL.
+# One run, <test> or <test>@<seed> (seed 1 when absent): the log holds the simulator output,
+# the .res file PASS or FAIL.
+run_name = $(firstword $(subst @, ,$1))
+run_seed = $(or $(word 2,$(subst @, ,$1)),1)
 $(LOG_DIR)/%.res: $(BIN) FORCE
 	@mkdir -p $(LOG_DIR)
-	@timeout $(TEST_TIMEOUT) $(BIN) +TEST=$* +verilator+seed+1 +verilator+rand+reset+2 \
+	@t=$(call run_name,$*); s=$(call run_seed,$*); \
+	timeout $(TEST_TIMEOUT) $(BIN) +TEST=$$t +verilator+seed+$$s +verilator+rand+reset+2 \
 	  +verilator+coverage+file+$(LOG_DIR)/$*.dat > $(LOG_DIR)/$*.log 2>&1; \
-	if grep -q "^TEST $* PASSED" $(LOG_DIR)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi; \
+	if grep -q "^TEST $$t PASSED" $(LOG_DIR)/$*.log; then echo PASS > $@; else echo FAIL > $@; fi; \
 	echo "$* $$(cat $@)"; grep -h "^METRIC" $(LOG_DIR)/$*.log || true
 
+run.%: $(LOG_DIR)/%.res ;
+
+KNOWN := $(REPO)/dv/known_failures.txt
 run: $(foreach t,$(TESTS),$(LOG_DIR)/$t.res)
-	@pass=0; fail=0; \
-	for t in $(TESTS); do \
-	  if [ "$$(cat $(LOG_DIR)/$$t.res)" = PASS ]; then pass=$$((pass+1)); \
-	  else fail=$$((fail+1)); echo "FAILED: $$t (log $(LOG_DIR)/$$t.log)"; fi; \
+	@pass=0; fail=0; known=0; \
+	for r in $(TESTS); do \
+	  t=$${r%@*}; \
+	  if [ "$$(cat $(LOG_DIR)/$$r.res)" = PASS ]; then pass=$$((pass+1)); \
+	  elif [ -f $(KNOWN) ] && grep -q "^$$t\b" $(KNOWN); then known=$$((known+1)); \
+	    echo "known failure: $$r ($$(grep "^$$t\b" $(KNOWN) | cut -d' ' -f2-))"; \
+	  else fail=$$((fail+1)); echo "FAILED: $$r (log $(LOG_DIR)/$$r.log)"; fi; \
 	done; \
+	echo "known failures: $$known"; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 .SECONDARY:

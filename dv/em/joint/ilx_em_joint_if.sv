@@ -9,4 +9,14 @@ interface ilx_em_joint_if (
   logic em_key_valid;
   ilx_em_pkg::ilx_em_key_t em_key;
   logic em_room;  // the parser's queue has room
+  // While ilx_em_top is in reset and init the parser may skip it: keys to ilx_top alone.
+  logic top_only;
+  // Copies written between edges, which no agent drives: slot_phase_o and ilx_em_top's key
+  // handshake as the blocks saw them in the cycle that an edge ends.
+  logic phase_seen;
+  logic em_valid_seen;
+  logic em_ready_seen;
+  logic slot_phase;  // slot_phase_o itself, to time its changes
+  time last_rise;  // of clk
+  always @(posedge clk) last_rise = $time;
 endinterface

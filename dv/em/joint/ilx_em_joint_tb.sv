@@ -43,12 +43,16 @@ module ilx_em_joint_tb;
   // Parser: ilx_top takes a key while the queue has room, and the queue holds the exact-match
   // copy until ilx_em_top takes it. Room changes only with the pushing handshake and the queue
   // head only with ilx_em_top's, so both streams keep valid and data until their transfer.
-  // With joint_if.em_only (ilx_top in reset) the test's keys go to ilx_em_top alone.
+  // With joint_if.em_only (ilx_top in reset) the test's keys go to ilx_em_top alone; with
+  // joint_if.top_only (ilx_em_top in reset) ilx_top's keys are not queued for ilx_em_top.
   assign em_queue_room = em_queue_count < EM_QUEUE_DEPTH;
-  assign top_key_valid = tb_if.key_valid && em_queue_room && !joint_if.em_only;
-  assign tb_if.key_ready = top_key_ready && em_queue_room && !joint_if.em_only;
+  assign top_key_valid = tb_if.key_valid && (em_queue_room || joint_if.top_only) &&
+      !joint_if.em_only;
+  assign tb_if.key_ready = top_key_ready && (em_queue_room || joint_if.top_only) &&
+      !joint_if.em_only;
   assign top_key_taken = top_key_valid && top_key_ready;
-  assign em_push = joint_if.em_only ? joint_if.em_key_valid && em_queue_room : top_key_taken;
+  assign em_push = joint_if.em_only ? joint_if.em_key_valid && em_queue_room :
+      top_key_taken && !joint_if.top_only;
   assign em_push_key = joint_if.em_only ? joint_if.em_key : em_key_in;
   assign em_key_valid = em_queue_count != 0;
   assign em_key_taken = em_key_valid && em_key_ready;
@@ -154,7 +158,11 @@ module ilx_em_joint_tb;
     joint_if.top_key_valid <= top_key_valid;
     joint_if.top_key_ready <= top_key_ready;
     joint_if.em_room       <= em_queue_room;
+    joint_if.phase_seen    <= top_slot_phase;
+    joint_if.em_valid_seen <= em_key_valid;
+    joint_if.em_ready_seen <= em_key_ready;
   end
+  assign joint_if.slot_phase = top_slot_phase;
 
   // Monitors of both testbenches, as in their own tops.
   bind ilx_sram_sp_model ilx_tb_mon_tap #(
@@ -216,10 +224,12 @@ module ilx_em_joint_tb;
   ilx_em_tb_pkg::em_env em_tb_env;
   em_joint_pkg::em_joint_test test;
   em_joint_pkg::em_joint_top_reset_test top_reset_test;
+  em_joint_pkg::em_joint_reset_random_test reset_random_test;
   string test_name;
 
   initial begin
     joint_if.em_only = 1'b0;
+    joint_if.top_only = 1'b0;
     joint_if.em_key_valid = 1'b0;
     joint_if.em_key = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "em_joint_ilx_top";
@@ -228,9 +238,12 @@ module ilx_em_joint_tb;
     else if (test_name == "em_joint_top_reset") begin
       top_reset_test = new(test_name);
       test = top_reset_test;
+    end else if (test_name == "em_joint_reset_random") begin
+      reset_random_test = new(test_name);
+      test = reset_random_test;
     end else begin
       $display(
-          "ERROR no test named '%s' (em_joint_ilx_top, em_joint_own_phase, em_joint_top_reset)",
+          "ERROR no test named '%s' (em_joint_ilx_top, em_joint_own_phase, em_joint_top_reset, em_joint_reset_random)",
           test_name);
       $display("TEST %s FAILED", test_name);
       $finish;
