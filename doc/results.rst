@@ -757,6 +757,30 @@ with PHASE_EXT 1 and inserts queued; it requires at most one key refused by ``il
 reset and at least 63 keys in every 64-cycle window. All three runs pass on commit d922704
 (``make -C dv/em/joint run``).
 
+``em_joint_reset_random`` (seeds 1 and 2) resets ``ilx_top`` alone about 50 times per seed
+(``rst_ni`` falling at a random point inside a cycle, at random phases of the slot counter,
+seven times per seed inside the ``slot_phase_o`` pulse; held 1 to 100 cycles) and
+``ilx_em_top`` alone 9 and 12 times, with saturating keys on both streams, both outputs ready
+and commands on both blocks. At every edge: ``slot_phase_o`` as Ilex-LPM interface (Timing)
+gives it, its first pulse at edge SLOT_RATIO + 2 after each release, no change off a clock
+edge; each block refuses a key only in the cycle after a pulse; no result or command taken by
+a block in reset. ``ilx_em_top``'s EPOCH read twice in each reset of ``ilx_top`` does not
+change (a reset window runs from the fall of ``rst_ni`` to the first pulse after its release).
+Both runs pass on commit 79a4b35, with the three above (5 passed, 0 failed):
+
+====================================================================  =============  ========
+figure (seed 1 / seed 2)                                              measured       target
+====================================================================  =============  ========
+``slot_phase_o`` errors; its changes off a clock edge                 0 / 0; 0 / 0   0
+keys refused after no pulse: ``ilx_top``; ``ilx_em_top``              0 / 0; 0 / 0   0
+exact-match keys refused in ``ilx_top``'s reset windows               11 / 10        reported
+exact-match keys offered in those windows                             6,032 / 6,075  reported
+exact-match keys per 64 cycles in ``ilx_top``'s reset (min)           63 / 63        ≥ 63
+``ilx_em_top`` EPOCH checks in ``ilx_top``'s reset, all unchanged     51 / 48        all
+``ilx_top`` results left unchecked, resets with no command in flight  0 / 0          reported
+the same, resets that cut route commands off                          7,655 / 8,648  reported
+====================================================================  =============  ========
+
 The parser feeds ``ilx_top`` directly and ``ilx_em_top`` through a two-key queue: ``ilx_top``
 takes a key only while the queue has room, so each block sees a stream that keeps valid and
 data until its transfer (Ilex-LPM interface, Ports), and both blocks' key-hold checks are on.

@@ -352,7 +352,8 @@ A line and a reason each.
 - **The joint test is not in CI**: `make -C dv/em/joint run` (about 900 CPU s to build)
   passes (run outside CI; 63 of 64 with the slot phase joined, 62 with the block's own
   counter; Ilex-LPM results, Joint test; all three runs, `em_joint_top_reset` among them, on
-  d922704); `dv/test.mk` runs `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
+  d922704, and with `em_joint_reset_random` at seeds 1 and 2 on 79a4b35); `dv/test.mk` runs
+  `dv/em` and `dv/unit/em_*`, not `dv/em/joint`.
 - **Some top-level cases rest on the testbench's timing of the ports**: `em_ecc_drain_path`
   and `em_ecc_midpath` flip a row once the macro model has seen a given number of engine
   reads of a row that the model's plan says no other search reads; `em_reset_rehash` places
