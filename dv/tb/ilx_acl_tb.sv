@@ -114,6 +114,17 @@ package ilx_acl_tb_pkg;
     beat1 = b1;
   endfunction
 
+  // A valid table root of `kind` at `row` (cut-bank-0 row or bucket row).
+  function automatic ilx_acl_root_t acl_root(ilx_acl_kind_e kind, int unsigned row,
+                                             logic [ACTION_W-1:0] default_action);
+    ilx_acl_root_t root = '0;
+    root.valid = 1;
+    root.kind = kind;
+    root.row = CUT_PTR_W'(row);
+    root.default_action = default_action;
+    return root;
+  endfunction
+
   function automatic logic [AXIS_W-1:0] flip_beat(int unsigned table_id, ilx_acl_root_t root);
     /*verilator no_inline_task*/  // called at many sites: one copy
     ilx_cmd_flip_body_t b;

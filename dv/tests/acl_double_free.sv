@@ -69,21 +69,13 @@ package acl_double_free_pkg;
                  ));
     endtask
 
-    function ilx_acl_root_t empty_root(int unsigned table_id);
-      ilx_acl_root_t root = '0;
-      root.valid = 1;
-      root.kind = ACL_KIND_EMPTY;
-      root.default_action = ACTION_W'(16'hE000 | table_id);
-      return root;
-    endfunction
-
     task flip(int unsigned table_id, ilx_acl_root_t root, ref ilx_rule_t rules[$],
               output ilx_cmd c);
       acl.flip(table_id, root, rules, c);
     endtask
 
     task flip_empty(int unsigned table_id, output ilx_cmd c);
-      flip(table_id, empty_root(table_id), none, c);
+      flip(table_id, acl_root(ACL_KIND_EMPTY, 0, ACTION_W'(16'hE000 | table_id)), none, c);
     endtask
 
     // One rule in every rule bank of `row`, so that the bucket is full.
@@ -92,22 +84,56 @@ package acl_double_free_pkg;
       foreach (rules[b]) acl.write_rule(b, row, rules[b]);
     endtask
 
+    // Keys aimed at `rules` and table `table_id` flipped to a root of `kind` at `row`. No wait
+    // here: in Verilator a task that waits starts a random stream of its own, which would
+    // shift the random stimulus of its callers.
+    task flip_live(int unsigned table_id, ilx_acl_kind_e kind, int unsigned row,
+                   ref ilx_rule_t rules[$], output ilx_cmd c);
+      acl_keys.aim(table_id, rules);
+      flip(table_id, acl_root(kind, row, ACTION_W'(16'hD000 | table_id)), rules, c);
+    endtask
+
     // Table `table_id` live as a leaf root at bucket row `row`.
     task load_leaf(int unsigned table_id, int unsigned row, int unsigned seed);
       ilx_rule_t rules[$];
-      ilx_acl_root_t root;
       ilx_cmd c;
       write_bucket(row, seed, rules);
       acl.wait_writes();
-      root = '0;
-      root.valid = 1;
-      root.kind = ACL_KIND_LEAF;
-      root.row = CUT_PTR_W'(row);
-      root.default_action = ACTION_W'(16'hD000 | table_id);
-      acl_keys.aim(table_id, rules);
-      flip(table_id, root, rules, c);
+      flip_live(table_id, ACL_KIND_LEAF, row, rules, c);
       acl.wait_cmd(c);
       tb_info($sformatf("table %0d: leaf root at rule row %0d, epoch %0d", table_id, row, c.epoch));
+    endtask
+
+    // Table A live as a cut root at cut-bank-0 row `root_row`, splitting sport bit 0 into two
+    // leaves (cut bank 1 rows child_base, +1) of bucket `bucket`.
+    task load_cut(int unsigned root_row, int unsigned child_base, int unsigned bucket,
+                  int unsigned seed);
+      ilx_rule_t rules[$];
+      ilx_cut_node_t node;
+      ilx_cmd c;
+      write_bucket(bucket, seed, rules);
+      node = '0;
+      node.kind = ACL_KIND_LEAF;
+      node.child_base = CUT_PTR_W'(bucket);
+      acl.write_node(1, child_base, node);
+      acl.write_node(1, child_base + 1, node);
+      node = '0;
+      node.kind = ACL_KIND_CUT;
+      node.field_a = ACL_FIELD_SPORT;
+      node.lsb_a = 0;
+      node.nbits_a = 1;
+      node.child_base = CUT_PTR_W'(child_base);
+      acl.write_node(0, root_row, node);
+      acl.wait_writes();
+      flip_live(TABLE_A, ACL_KIND_CUT, root_row, rules, c);
+      acl.wait_cmd(c);
+      tb_info($sformatf(
+              "table %0d: cut root at cut row %0d, leaves at cut bank 1 rows %0d, %0d",
+              TABLE_A,
+              root_row,
+              child_base,
+              child_base + 1
+              ));
     endtask
 
     task free_first(int unsigned pool, int unsigned base, int unsigned order);
@@ -339,44 +365,12 @@ package acl_double_free_pkg;
     // table (of the spare table for the second block of table A).
     task pools_case();
       int unsigned root_row, child_base, bucket, quad, big;
-      ilx_rule_t rules_a[$];
-      ilx_cut_node_t node;
-      ilx_acl_root_t root;
-      ilx_cmd c;
       take(0, 0, root_row);
       take(1, 1, child_base);
       take(ACL_POOL_RULE, 0, bucket);
       take(ACL_POOL_RULE, 2, quad);
       take(ACL_POOL_RULE, 6, big);
-      write_bucket(bucket, 35, rules_a);
-      node = '0;
-      node.kind = ACL_KIND_LEAF;
-      node.child_base = CUT_PTR_W'(bucket);
-      acl.write_node(1, child_base, node);
-      acl.write_node(1, child_base + 1, node);
-      node = '0;
-      node.kind = ACL_KIND_CUT;
-      node.field_a = ACL_FIELD_SPORT;
-      node.lsb_a = 0;
-      node.nbits_a = 1;
-      node.child_base = CUT_PTR_W'(child_base);
-      acl.write_node(0, root_row, node);
-      acl.wait_writes();
-      root = '0;
-      root.valid = 1;
-      root.kind = ACL_KIND_CUT;
-      root.row = CUT_PTR_W'(root_row);
-      root.default_action = ACTION_W'(16'hD000 | TABLE_A);
-      acl_keys.aim(TABLE_A, rules_a);
-      flip(TABLE_A, root, rules_a, c);
-      acl.wait_cmd(c);
-      tb_info($sformatf(
-              "table %0d: cut root at cut row %0d, leaves at cut bank 1 rows %0d, %0d",
-              TABLE_A,
-              root_row,
-              child_base,
-              child_base + 1
-              ));
+      load_cut(root_row, child_base, bucket, 35);
       load_leaf(TABLE_B, quad + 1, 36);
       load_leaf(TABLE_C, big + 63, 37);
       pair_behind_flip(TABLE_A, 0, root_row, 0, "cut bank 0, right behind the first");

@@ -286,45 +286,6 @@ package acl_free_pending_pkg;
       tb_error($sformatf("pool %0d: no two order-%0d buddies in 64 allocations", pool, order));
     endtask
 
-    // Table A live as a cut root at cut-bank-0 row `root_row`, splitting sport bit 0 into two
-    // leaves (cut bank 1 rows child_base, +1) of bucket `bucket`.
-    task load_cut(int unsigned root_row, int unsigned child_base, int unsigned bucket,
-                  int unsigned seed);
-      ilx_rule_t rules[$];
-      ilx_cut_node_t node;
-      ilx_acl_root_t root;
-      ilx_cmd c;
-      write_bucket(bucket, seed, rules);
-      node = '0;
-      node.kind = ACL_KIND_LEAF;
-      node.child_base = CUT_PTR_W'(bucket);
-      acl.write_node(1, child_base, node);
-      acl.write_node(1, child_base + 1, node);
-      node = '0;
-      node.kind = ACL_KIND_CUT;
-      node.field_a = ACL_FIELD_SPORT;
-      node.lsb_a = 0;
-      node.nbits_a = 1;
-      node.child_base = CUT_PTR_W'(child_base);
-      acl.write_node(0, root_row, node);
-      acl.wait_writes();
-      root = '0;
-      root.valid = 1;
-      root.kind = ACL_KIND_CUT;
-      root.row = CUT_PTR_W'(root_row);
-      root.default_action = ACTION_W'(16'hD000 | TABLE_A);
-      acl_keys.aim(TABLE_A, rules);
-      flip(TABLE_A, root, rules, c);
-      acl.wait_cmd(c);
-      tb_info($sformatf(
-              "table %0d: cut root at cut row %0d, leaves at cut bank 1 rows %0d, %0d",
-              TABLE_A,
-              root_row,
-              child_base,
-              child_base + 1
-              ));
-    endtask
-
     // ---- a round: one pending free ------------------------------------------------------
     // Table A (live on a tree that reads `blk`) is flipped to an empty root and `blk` freed
     // right behind the flip, so that its release waits for the keys of the old epoch; the
@@ -351,6 +312,22 @@ package acl_free_pending_pkg;
       end
     endtask
 
+    // The round's block and timing, as logged.
+    function string round_str();
+      return $sformatf(
+          "round %0d: pool %0d block %0d/%0d; flip done %0d (epoch %0d), last key of the old epoch %0d; free taken %0d, done %0d",
+          n_rounds,
+          pending.pool,
+          pending.base,
+          pending.order,
+          round_flip.t_done,
+          flip_epoch,
+          last_old,
+          round_free.t_first,
+          round_free.t_done
+      );
+    endfunction
+
     // `first` is the case's first command behind the free: it must reach the block while the
     // block is still pending, else the round did not test what it means to. Whether it also
     // completes before the release is the design's timing, counted only. The watch runs
@@ -370,18 +347,7 @@ package acl_free_pending_pkg;
       watch.stop();
       env.sink.stall_pct = 0;
       if (!release_seen) begin
-        tb_info($sformatf(
-                "round %0d: pool %0d block %0d/%0d; flip done %0d (epoch %0d), last key of the old epoch %0d; free taken %0d, done %0d",
-                n_rounds,
-                pending.pool,
-                pending.base,
-                pending.order,
-                round_flip.t_done,
-                flip_epoch,
-                last_old,
-                round_free.t_first,
-                round_free.t_done
-                ));
+        tb_info(round_str());
         return;
       end
       went_back = 0;
@@ -413,16 +379,8 @@ package acl_free_pending_pkg;
                  POOL_CUT0 + pending.pool
                  ));
       tb_info($sformatf(
-              "round %0d: pool %0d block %0d/%0d; flip done %0d (epoch %0d), last key of the old epoch %0d; free taken %0d, done %0d; FREE_WORDS last pending read %0d, first released read %0d",
-              n_rounds,
-              pending.pool,
-              pending.base,
-              pending.order,
-              round_flip.t_done,
-              flip_epoch,
-              last_old,
-              round_free.t_first,
-              round_free.t_done,
+              "%s; FREE_WORDS last pending read %0d, first released read %0d",
+              round_str(),
               watch.last_pending(),
               watch.first_released()
               ));

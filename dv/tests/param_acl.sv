@@ -58,7 +58,6 @@ package param_acl_pkg;
 
     task load_bucket(int unsigned table_id);
       ilx_rule_t rules[$];
-      ilx_acl_root_t root;
       ilx_status_e st;
       int unsigned row;
       ilx_cmd c;
@@ -73,12 +72,8 @@ package param_acl_pkg;
         acl.write_rule(b, row, rules[$]);
       end
       acl.wait_writes();
-      root = '0;
-      root.valid = 1;
-      root.kind = ACL_KIND_LEAF;
-      root.row = CUT_PTR_W'(row);
-      root.default_action = ACTION_W'(16'hD000 | table_id);
-      acl.flip(table_id, root, rules, c);  // rules in bank order: ties go to the lower bank
+      // rules in bank order: ties go to the lower bank
+      acl.flip(table_id, acl_root(ACL_KIND_LEAF, row, ACTION_W'(16'hD000 | table_id)), rules, c);
       acl.wait_cmd(c);
       tb_info($sformatf("table %0d: %0d rules in bucket row %0d", table_id, rules.size(), row));
     endtask
