@@ -858,6 +858,21 @@ package ilx_acl_tb_pkg;
       g.make(count, rules);
     endfunction
 
+    // Blocks of `pool` taken, largest first, while `spare` (counted down by what is taken)
+    // stays at `leave` rows or more.
+    task take_spare(int unsigned pool, int unsigned spare, int unsigned leave,
+                    ref acl_held_block_t held[$]);
+      for (int order = MAX_ORDER; order >= 0; order--)
+        while (spare >= leave + (1 << order)) begin
+          ilx_status_e st;
+          int unsigned base;
+          acl.alloc(pool, order, st, base);
+          if (st != ST_OK) break;
+          held.push_back('{pool: pool, base: base, order: order});
+          spare -= 1 << order;
+        end
+    endtask
+
     task expect_free_words_acl(int unsigned want[NUM_POOLS], string where);
       int unsigned fw[NUM_POOLS];
       wait_for_quiet();
@@ -872,6 +887,24 @@ package ilx_acl_tb_pkg;
       foreach (want[p]) want[p] = init_free_words(p);
       for (int p = 0; p < NUM_ACL_POOLS; p++)
       want[POOL_CUT0+p] = init_free_words(POOL_CUT0 + p) - acl.held_rows[p];
+    endfunction
+  endclass
+
+  // An ACL test whose keys come from a deep_key_gen aimed at one table.
+  virtual class ilx_deep_acl_test extends ilx_acl_test;
+    int unsigned deep_table;
+    deep_key_gen deep_keys;
+
+    function new(string name, int unsigned table_id);
+      super.new(name);
+      deep_table = table_id;
+    endfunction
+
+    virtual function void configure();
+      super.configure();
+      deep_keys = new($urandom());
+      deep_keys.table_id = deep_table;
+      env.keys.gen = deep_keys;
     endfunction
   endclass
 

@@ -9,20 +9,12 @@ package acl_deep_cut_pkg;
   import ilx_acl_pkg::*;
   import ilx_acl_tb_pkg::*;
 
-  class acl_deep_cut_test extends ilx_acl_test;
-    deep_key_gen deep_keys;
+  class acl_deep_cut_test extends ilx_deep_acl_test;
     localparam int unsigned TABLE_ID = 11;
 
     function new(string name);
-      super.new(name);
+      super.new(name, TABLE_ID);
       max_cycles = 2_000_000;
-    endfunction
-
-    virtual function void configure();
-      super.configure();
-      deep_keys = new($urandom());
-      deep_keys.table_id = TABLE_ID;
-      env.keys.gen = deep_keys;
     endfunction
 
     // The set needs the sixth cut level: check the compiler's tree before it is loaded.

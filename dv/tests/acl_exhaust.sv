@@ -16,19 +16,9 @@ package acl_exhaust_pkg;
     // Take blocks of `pool` (largest first) until fewer than `leave` rows are free.
     task fill_pool(int unsigned pool, int unsigned leave, ref acl_held_block_t held[$]);
       int unsigned fw[NUM_POOLS];
-      int unsigned spare;
       wait_for_quiet();
       env.read_free_words(fw);
-      spare = fw[POOL_CUT0+pool];
-      for (int order = MAX_ORDER; order >= 0; order--)
-        while (spare >= leave + (1 << order)) begin
-          ilx_status_e st;
-          int unsigned base;
-          acl.alloc(pool, order, st, base);
-          if (st != ST_OK) break;
-          held.push_back('{pool: pool, base: base, order: order});
-          spare -= 1 << order;
-        end
+      take_spare(pool, fw[POOL_CUT0+pool], leave, held);
     endtask
 
     task attempt(int unsigned table_id, ref ilx_rule_t rules[$], input string what);

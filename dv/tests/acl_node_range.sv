@@ -9,23 +9,15 @@ package acl_node_range_pkg;
   import ilx_acl_pkg::*;
   import ilx_acl_tb_pkg::*;
 
-  class acl_node_range_test extends ilx_acl_test;
+  class acl_node_range_test extends ilx_deep_acl_test;
     localparam int unsigned TABLE_ID = 21;
-    deep_key_gen deep_keys;
-    int unsigned live_row  [CUT_LEVELS];
+    int unsigned live_row[CUT_LEVELS];
     int unsigned n_bad;
     int unsigned n_good;
 
     function new();
-      super.new("acl_node_range");
+      super.new("acl_node_range", TABLE_ID);
       max_cycles = 2_000_000;
-    endfunction
-
-    virtual function void configure();
-      super.configure();
-      deep_keys = new($urandom());
-      deep_keys.table_id = TABLE_ID;
-      env.keys.gen = deep_keys;
     endfunction
 
     static function ilx_cut_node_t cut_word(

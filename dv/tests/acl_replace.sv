@@ -21,21 +21,11 @@ package acl_replace_pkg;
     task squeeze(ref ilx_rule_t rules[$], ref acl_held_block_t filler[$]);
       ilx_acl_compiler comp;
       int unsigned fw[NUM_POOLS];
-      int unsigned spare;
       comp = new(acl.rules_per_bucket, TB_CUT_DEPTH, TB_RULE_ROWS);
       if (!comp.compile(rules, '0)) return;
       wait_for_quiet();
       env.read_free_words(fw);
-      spare = fw[POOL_RULE] - comp.bucket_rows();
-      for (int order = MAX_ORDER; order >= 0; order--)
-        while (spare >= (1 << order)) begin
-          ilx_status_e st;
-          int unsigned base;
-          acl.alloc(ACL_POOL_RULE, order, st, base);
-          if (st != ST_OK) break;
-          filler.push_back('{pool: ACL_POOL_RULE, base: base, order: order});
-          spare -= 1 << order;
-        end
+      take_spare(ACL_POOL_RULE, fw[POOL_RULE] - comp.bucket_rows(), 0, filler);
     endtask
 
     virtual task run();
