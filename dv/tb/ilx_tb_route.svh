@@ -101,6 +101,14 @@ virtual class ilx_route_test extends ilx_test;
                ));
   endtask
 
+  // Both families of every VRF in `vrfs` flushed to no default.
+  task flush_tables(logic [VRF_W-1:0] vrfs[$]);
+    foreach (vrfs[i]) begin
+      flush_expect(vrfs[i], 0, 0, 0, ST_OK);
+      flush_expect(vrfs[i], 1, 0, 0, ST_OK);
+    end
+  endtask
+
   // Lookups keep running while the new state becomes visible to keys of later epochs.
   task settle(int unsigned cycles = 200);
     env.wait_cycles(cycles);
@@ -128,6 +136,14 @@ virtual class ilx_route_test extends ilx_test;
         tb_error($sformatf("%s: FREE_WORDS[%0d] = %0d, expected %0d", where, p, fw[p], want[p]));
   endtask
 
+  // FREE_WORDS of pools first..last back at their values after init.
+  task expect_init_free_words(string where, int unsigned first = 0,
+                              int unsigned last = NUM_LPM_POOLS - 1);
+    int unsigned fw0[NUM_POOLS];
+    for (int p = 0; p < NUM_POOLS; p++) fw0[p] = init_free_words(p);
+    expect_free_words(fw0, where, first, last);
+  endtask
+
   // Random prefix with an internet-like length mix, placed in a few clusters.
   function int unsigned pick_len(bit af);
     int unsigned r = tb_rand(0, 99);
@@ -150,6 +166,30 @@ virtual class ilx_route_test extends ilx_test;
     base = clusters[af][tb_rand(0, clusters[af].size()-1)];
     if (len <= cl_len) return prefix_mask(base, len);
     return prefix_mask(prefix_mask(base, cl_len) | (tb_rand64() >> cl_len), len);
+  endfunction
+
+  // One command of a churn mix in (vrf, af), not waited for, from a draw r of 0..99: below
+  // new_below a new route (or when the table has none), below change_below a next-hop
+  // change of one of its routes, else a delete of one; lookups are steered at it.
+  function ilx_cmd churn_route(logic [VRF_W-1:0] vrf, bit af, int unsigned r,
+                               int unsigned new_below, int unsigned change_below);
+    int unsigned lens[$];
+    logic [63:0] prefixes[$];
+    logic [NH_W-1:0] hops[$];
+    ilx_cmd c;
+    if (r >= new_below) env.model.routes_of(vrf, af, lens, prefixes, hops);
+    if (r < new_below || lens.size() == 0) begin
+      int unsigned len = pick_len(af);
+      logic [63:0] p = pick_prefix(af, len);
+      env.keys.gen.add_target(vrf, af, len, p);
+      c = env.host.insert(vrf, af, len, p, NH_W'(tb_rand(1, 20'hFFFFF)));
+    end else begin
+      int unsigned k = tb_rand(0, lens.size() - 1);
+      if (r < change_below) c = env.host.insert(vrf, af, lens[k], prefixes[k], hops[k] ^ 20'h1);
+      else c = env.host.delete(vrf, af, lens[k], prefixes[k]);
+      env.keys.gen.push_under(vrf, af, lens[k], prefixes[k], 2);
+    end
+    return c;
   endfunction
 
   // Load n routes per family over the given VRFs; returns when all have completed.

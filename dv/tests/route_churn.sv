@@ -27,22 +27,8 @@ package route_churn_pkg;
       int unsigned r = tb_rand(0, 99);
       bit af = tb_chance(30);
       logic [VRF_W-1:0] vrf = vrfs[tb_rand(0, vrfs.size()-1)];
-      int unsigned lens[$];
-      logic [63:0] prefixes[$];
-      logic [NH_W-1:0] hops[$];
       ilx_cmd c;
-      if (r >= 45) env.model.routes_of(vrf, af, lens, prefixes, hops);
-      if (r < 45 || lens.size() == 0) begin
-        int unsigned len = pick_len(af);
-        logic [63:0] p = pick_prefix(af, len);
-        env.keys.gen.add_target(vrf, af, len, p);
-        c = env.host.insert(vrf, af, len, p, NH_W'(tb_rand(1, 20'hFFFFF)));
-      end else begin
-        int unsigned k = tb_rand(0, lens.size() - 1);
-        if (r < 60) c = env.host.insert(vrf, af, lens[k], prefixes[k], hops[k] ^ 20'h1);
-        else c = env.host.delete(vrf, af, lens[k], prefixes[k]);
-        env.keys.gen.push_under(vrf, af, lens[k], prefixes[k], 2);
-      end
+      c = churn_route(vrf, af, r, 45, 60);
       c.allow_oom = 1;  // the reduced banks may fill; an OUT_OF_MEMORY must change nothing
       return c;
     endfunction
@@ -108,17 +94,10 @@ package route_churn_pkg;
       settle(300);
       env.check_free_words("after churn");
       // Flush every table: the allocator must be back to its initial state.
-      foreach (vrfs[i]) begin
-        flush_expect(vrfs[i], 0, 0, 0, ST_OK);
-        flush_expect(vrfs[i], 1, 0, 0, ST_OK);
-      end
+      flush_tables(vrfs);
       flush_expect(DEEP_VRF, 1, 0, 0, ST_OK);
       settle(300);
-      begin
-        int unsigned fw0[NUM_POOLS];
-        for (int p = 0; p < NUM_POOLS; p++) fw0[p] = init_free_words(p);
-        expect_free_words(fw0, "after flushing every table");
-      end
+      expect_init_free_words("after flushing every table");
     endtask
   endclass
 

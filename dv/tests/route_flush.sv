@@ -50,15 +50,8 @@ package route_flush_pkg;
         env.check_free_words($sformatf("round %0d after flushes under traffic", round));
       end
       // Everything flushed: the allocator must be back to its initial state.
-      for (int v = 1; v <= 3; v++) begin
-        flush_expect(VRF_W'(v), 0, 0, 0, ST_OK);
-        flush_expect(VRF_W'(v), 1, 0, 0, ST_OK);
-      end
-      begin
-        int unsigned fw0[NUM_POOLS];
-        for (int p = 0; p < NUM_POOLS; p++) fw0[p] = init_free_words(p);
-        expect_free_words(fw0, "after flushing every table", 0, NUM_POOLS - 1);
-      end
+      flush_tables('{1, 2, 3});
+      expect_init_free_words("after flushing every table", 0, NUM_POOLS - 1);
     endtask
   endclass
 

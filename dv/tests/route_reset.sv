@@ -12,11 +12,9 @@ package route_reset_pkg;
 
     task check_clean();
       logic [31:0] v;
-      int unsigned fw0[NUM_POOLS];
       env.apb.rd(REG_EPOCH, v);
       if (v != 0) tb_error($sformatf("EPOCH %0d after reset", v));
-      for (int p = 0; p < NUM_POOLS; p++) fw0[p] = init_free_words(p);
-      expect_free_words(fw0, "after reset", 0, NUM_POOLS - 1);
+      expect_init_free_words("after reset", 0, NUM_POOLS - 1);
     endtask
 
     virtual task run();

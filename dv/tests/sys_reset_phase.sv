@@ -38,23 +38,9 @@ package sys_reset_phase_pkg;
     function ilx_cmd churn_cmd();
       bit af = tb_chance(30);
       logic [VRF_W-1:0] vrf = vrfs[tb_rand(0, vrfs.size()-1)];
-      int unsigned lens[$];
-      logic [63:0] prefixes[$];
-      logic [NH_W-1:0] hops[$];
       int unsigned r = tb_rand(0, 99);
       ilx_cmd c;
-      env.model.routes_of(vrf, af, lens, prefixes, hops);
-      if (r < 50 || lens.size() == 0) begin
-        int unsigned len = pick_len(af);
-        logic [63:0] p = pick_prefix(af, len);
-        env.keys.gen.add_target(vrf, af, len, p);
-        c = env.host.insert(vrf, af, len, p, NH_W'(tb_rand(1, 20'hFFFFF)));
-      end else begin
-        int unsigned k = tb_rand(0, lens.size() - 1);
-        if (r < 65) c = env.host.insert(vrf, af, lens[k], prefixes[k], hops[k] ^ 20'h1);
-        else c = env.host.delete(vrf, af, lens[k], prefixes[k]);
-        env.keys.gen.push_under(vrf, af, lens[k], prefixes[k], 2);
-      end
+      c = churn_route(vrf, af, r, 50, 65);
       c.allow_oom = 1;
       return c;
     endfunction
@@ -115,16 +101,9 @@ package sys_reset_phase_pkg;
         settle(200);
       end
       // The allocator after the last round: flushed, every pool back to its free size.
-      foreach (vrfs[i]) begin
-        flush_expect(vrfs[i], 0, 0, 0, ST_OK);
-        flush_expect(vrfs[i], 1, 0, 0, ST_OK);
-      end
+      flush_tables(vrfs);
       settle(200);
-      begin
-        int unsigned fw0[NUM_POOLS];
-        for (int p = 0; p < NUM_POOLS; p++) fw0[p] = init_free_words(p);
-        expect_free_words(fw0, "after the last reset and flush", 0, NUM_POOLS - 1);
-      end
+      expect_init_free_words("after the last reset and flush", 0, NUM_POOLS - 1);
     endtask
   endclass
 
