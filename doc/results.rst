@@ -276,37 +276,38 @@ Synthesis and timing
 ``make synth``: Yosys with read_slang onto ASAP7 RVT cells, hierarchy kept and each unit mapped
 by ABC alone, SRAM macros as blackboxes; then OpenROAD at 2,500 ps at the WC and BC corners with
 the port delays of ``syn/constraints.sdc`` (late 500 ps, early 35 ps in and −50 ps out, BUFx2
-drive, 3.9 fF load), ideal clock, no wires. Run on commit 1431614 (the release's RTL with the
-deferred ACL free and the slot-phase reset mended): 102 minutes of Yosys and 27 of OpenROAD
-timing beside layout runs and simulations (load 9 to 15 on 8 cores). Not rerun at full size
-since the pending ACL-free slots moved into a module of their own (commit 8f92bc8); the reduced
-netlist of ``make gls`` (Gate level) is from the RTL after it.
+drive, 3.9 fF load), ideal clock, no wires. ``make synth SYNTH_TOP=ilx_top`` (the first half of
+plain ``make synth``) on commit ae85f2a (the RTL as it stands: the deferred ACL free with its
+pending slots in their own module, the slot-phase reset mended): 52 minutes of Yosys and 12 of
+OpenROAD timing, 7.1 GB peak, beside a layout run and simulations.
 
 +--------------------------------------------------------+----------------------+------------------+
 | figure (full-size default build)                       | measured             | target           |
 +========================================================+======================+==================+
-| cells / SRAM macros                                    | 1,053,307 / 1,045    | reported         |
+| cells / SRAM macros                                    | 1,053,065 / 1,045    | reported         |
 +--------------------------------------------------------+----------------------+------------------+
-| area, cells and macros (before buffering)              | 2,825,524 µm²        | reported         |
+| area, cells and macros (before buffering)              | 2,825,522 µm²        | reported         |
 +--------------------------------------------------------+----------------------+------------------+
-| worst setup slack WC / BC, after gain buffering        | +835.8 / +1,459.8 ps | ≥ 0              |
+| worst setup slack WC / BC, after gain buffering        | +822.4 / +1,459.8 ps | ≥ 0              |
 +--------------------------------------------------------+----------------------+------------------+
 | worst hold slack WC / BC, after gain buffering         | +2.6 / −6.4 ps       | ≥ 0 after repair |
 +--------------------------------------------------------+----------------------+------------------+
-| worst setup slack WC / BC, after hold repair           | +835.8 / +1,459.8 ps | ≥ 0              |
+| worst setup slack WC / BC, after hold repair           | +822.4 / +1,459.8 ps | ≥ 0              |
 +--------------------------------------------------------+----------------------+------------------+
 | worst hold slack WC / BC, after hold repair            | +30.5 / +0.5 ps      | ≥ 0              |
 +--------------------------------------------------------+----------------------+------------------+
 | worst setup slack WC / BC, as mapped (high-fanout nets | −103,815.7 /         | reported         |
-| unbuffered, ports driven by a BUFx2)                   | −42,358.3 ps         |                  |
+| unbuffered, ports driven by a BUFx2)                   | −42,358.6 ps         |                  |
 +--------------------------------------------------------+----------------------+------------------+
 | worst hold slack WC / BC, as mapped                    | +2.6 / −6.4 ps       | ≥ 0 after repair |
 +--------------------------------------------------------+----------------------+------------------+
 
-Gain buffering put 227,463 buffers on 160,447 nets; hold repair put in 404 hold buffers, on
+Gain buffering put 227,750 buffers on 160,682 nets; hold repair put in 404 hold buffers, on
 paths from the block's input ports straight into macros (the worst at WC after repair:
 ``cmd_tdata_i[35]`` into the command FIFO's register file, +30.5 ps). The worst hold path at BC
 is the result stage's flop into the result FIFO's register-file write data (+0.5 ps).
+The worst setup path at WC runs from ``ilx_regs``' ACL command queue into the superblock logic
+of ACL pool 18 (``u_alloc/g_pool[18].u_pool/u_sb``, +822.4 ps).
 The cell counts by unit below are of the earlier run on commit 13fd9b5 (1,049,692 cells).
 
 Where the cells go (commit 13fd9b5, cells of each top-level unit with everything below it, from

@@ -163,7 +163,7 @@ last column where the run is on record; release 1.0 is ac27da8):
 | RTL lines / branches; test-plan cover points | 99.4% / 99.1%; 107 of 107 | ≥ 90%; all | `make coverage` (2135035) |
 | one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (2135035) |
 | proofs (allocator, its pending ACL frees, deferred-free lists, route scratch) | 14 of 14 | all | `make formal` (2135035) |
-| full-size setup WC / BC, hold WC / BC, before placement | +835.8 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (1431614) |
+| full-size setup WC / BC, hold WC / BC, before placement | +822.4 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (ae85f2a) |
 | units routed clean with setup and hold met at every port, reduced sizes | 16 of 19 (`ilx_acl_bucket`, `ilx_commit`, `ilx_lpm_upd_ctrl` not run with this SDC) | 19 | `make pnr` (d28c3dd to c08a572) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (a9084a9) |
 | `.ci/run` (both blocks): eight cores / held to two | 21 / 81 minutes | ≤ 30 / ≤ 100 | `.ci/run` (7750ef2 / eddc9a0) |
@@ -234,7 +234,7 @@ A line and a reason each.
 - **Port setup budgets are not complementary between units**: each unit's outputs are checked
   to 2,000 ps after the clock and its inputs take 500 ps, so a path from one unit into another
   is checked after layout by no run; `make synth` of the whole block, before placement and with
-  no wires, meets setup with +835.8 ps at WC.
+  no wires, meets setup with +822.4 ps at WC.
 - **The early input delay, 35 ps, is above the least clock-to-Q of a DFFHQNx1 at BC** (33.7 ps
   at 10 ps of clock slew, 32.2 ps at the table's least): port hold is checked up to 2.8 ps
   short of the worst case.
@@ -267,7 +267,7 @@ A line and a reason each.
   models needed over 7 GB and had not finished Verilating after 21 minutes.
 - **Full-size timing is before placement only** (`make synth`): hierarchical mapping, ideal
   clock, no wires; as mapped, unbuffered high-fanout nets miss setup by 103.8 ns at WC
-  (1431614).
+  (ae85f2a).
 - **`make -C dv perf` has not passed whole**: `route_perf` passes (2135b10, on the release's
   RTL, not rerun since); `fit_full` has no result, as the second full-size load prints nothing
   until it ends and both runs stopped first (one early, one at a 4-hour time-out);
