@@ -2,9 +2,13 @@
 # included by dv/Makefile.
 EXTRA_TB_SRCS += $(TB_DIR)/ilx_acl_pkg.sv $(TB_DIR)/ilx_ref_acl.sv $(TB_DIR)/ilx_table_pkg.sv \
                  $(TB_DIR)/ilx_acl_tb.sv $(TB_DIR)/ilx_table_tb.sv
-EXTRA_TEST_SRCS += $(wildcard $(REPO)/dv/tests/acl_*.sv $(REPO)/dv/tests/ecc_*.sv \
-                              $(REPO)/dv/tests/regs_*.sv $(REPO)/dv/tests/cmd_*.sv \
-                              $(REPO)/dv/tests/fit_*.sv)
+# acl_alloc_random builds on the packages of acl_double_free and acl_free_pending, so it
+# comes after them.
+ACL_RANDOM_SRC := $(REPO)/dv/tests/acl_alloc_random.sv
+EXTRA_TEST_SRCS += $(filter-out $(ACL_RANDOM_SRC), \
+                     $(wildcard $(REPO)/dv/tests/acl_*.sv $(REPO)/dv/tests/ecc_*.sv \
+                                $(REPO)/dv/tests/regs_*.sv $(REPO)/dv/tests/cmd_*.sv \
+                                $(REPO)/dv/tests/fit_*.sv)) $(ACL_RANDOM_SRC)
 EXTRA_TESTS += regs_access cmd_hostile ecc_inject ecc_log ecc_acl_map fit_layout fit_load \
                acl_replace acl_exhaust acl_commit_churn acl_replace_rpb4 acl_deep_cut \
                acl_deep_cut_rpb4 acl_node_range ecc_result_fifo ecc_cmd_fifo ecc_cpl_fifo \
@@ -14,7 +18,8 @@ EXTRA_TESTS += regs_access cmd_hostile ecc_inject ecc_log ecc_acl_map fit_layout
                acl_double_free_pools acl_double_free_tree acl_double_free_rpb4 \
                acl_free_pending_rebuild acl_free_pending_claim acl_free_pending_claim_ecc \
                acl_free_pending_claim_ecc_behind \
-               acl_free_pending_overlap acl_free_pending_alloc acl_free_pending_alloc_stall
+               acl_free_pending_overlap acl_free_pending_alloc acl_free_pending_alloc_stall \
+               acl_alloc_random acl_alloc_random_stall acl_alloc_random_slot16
 PERF_TESTS += fit_full
 
 # The small build carries full-size ACL memories (8 rules per bucket); 4 rules per bucket
