@@ -1,6 +1,6 @@
-// Random ACL allocator probe at the ports (Ilex-LPM interface, ACL commands and Registers):
-// ACL_ALLOC, ACL_FREE of held, freed, misaligned, overlapping and unknown blocks, ACL_FLIP to
-// trees in held blocks, ACL_REBUILD and ACL_CLAIM, checked against a model of ownership.
+// Random ACL allocator probe at the ports (Ilex-LPM interface, ACL commands, Registers): ALLOC,
+// FREE of held, freed, misaligned and unknown blocks, FLIP to trees in held blocks, REBUILD and
+// CLAIM against an ownership model; one run adds correctable errors in the allocator maps.
 package acl_alloc_random_pkg;
   import ilx_pkg::*;
   import ilx_tb_pkg::*;
@@ -119,6 +119,10 @@ package acl_alloc_random_pkg;
     int unsigned n_reuse;  // allocations into freed blocks not yet known released
     int unsigned n_scrub;
     int unsigned n_window_reads;  // reads while a block freed behind a flip may not count yet
+    // ---- correctable map errors (variant "ecc") ----
+    string map_path[NUM_ACL_POOLS];  // allocator map RAM of each ACL pool, "" when not found
+    longint unsigned flipped_at[NUM_ACL_POOLS][int unsigned];  // word with one bit flipped
+    int unsigned n_flips;
 
     function new(string name, string scenario_i);
       super.new(name, scenario_i);
@@ -1030,6 +1034,52 @@ package acl_alloc_random_pkg;
       bg_active--;
     endtask
 
+    // One bit at a time in a map word (a superblock): a word gets another only after a write
+    // has been seen to it since, so that every error stays correctable. Correctable errors
+    // change no answer (interface specification, Errors on lookup; ECC log).
+    function void find_maps();
+      int unsigned found = 0;
+      for (int p = 0; p < int'(NUM_ACL_POOLS); p++) begin
+        string paths[$];
+        string suffix = $sformatf("u_alloc.g_pool[%0d].u_map", POOL_CUT0 + p);
+        paths = ilx_sram_fault_pkg::find_ram(suffix);
+        if (paths.size() == 0) paths = ilx_sram_fault_pkg::find_flop_ram(suffix);
+        map_path[p] = "";
+        if (paths.size() != 1 || ram_log.watch(paths[0]) == 0) begin
+          tb_info($sformatf("pool %0d: no allocator map RAM with an access tap, not flipped", p));
+          continue;
+        end
+        map_path[p] = paths[0];
+        found++;
+      end
+      if (found == 0) tb_error("no ACL allocator map RAM found to flip bits in");
+    endfunction
+
+    task flipper();
+      bg_active++;
+      while (bg_run) begin
+        int unsigned p, word;
+        env.wait_cycles(tb_rand(100, 800));
+        for (int q = 0; q < int'(NUM_ACL_POOLS); q++)
+        if (map_path[q] != "") begin
+          ilx_ram_access_t acc[$];
+          ram_log.accesses(map_path[q], acc);
+          foreach (acc[i])
+          if (acc[i].write && flipped_at[q].exists(acc[i].word) &&
+              acc[i].cycle > flipped_at[q][acc[i].word] + 2)
+            flipped_at[q].delete(acc[i].word);
+        end
+        ram_log.clear();
+        p = tb_rand(0, NUM_ACL_POOLS - 1);
+        word = tb_rand(0, pool_rows(p) / SUPERBLOCK - 1);
+        if (map_path[p] == "" || flipped_at[p].exists(word)) continue;
+        ilx_sram_fault_pkg::flip(map_path[p], word, tb_rand(0, 127));
+        flipped_at[p][word] = tb_cycle;
+        n_flips++;
+      end
+      bg_active--;
+    endtask
+
     // ================================================================================
     // Run
     // ================================================================================
@@ -1051,6 +1101,7 @@ package acl_alloc_random_pkg;
       logic [31:0] v;
       begin_counts();
       if (scenario == "slot16") set_slot_ratio(16);
+      if (scenario == "ecc") find_maps();
       probing = 1;
       bg_run = 1;
       fork
@@ -1058,6 +1109,10 @@ package acl_alloc_random_pkg;
         scrubber();
         traffic();
       join_none
+      if (scenario == "ecc")
+        fork
+          flipper();
+        join_none
       for (int s = 0; s < int'(n_steps) && !tb_stop_request; s++) begin
         step();
         if (s % CHECK_EVERY == CHECK_EVERY - 1) begin
@@ -1090,14 +1145,44 @@ package acl_alloc_random_pkg;
       env.apb.rd(REG_EPOCH, v);
       if (epoch_t'(v) != model_epoch)
         tb_error($sformatf("EPOCH = %0d, expected %0d (one per ACL_FLIP)", v, model_epoch));
-      env.apb.rd(REG_ECC_CORR_COUNT, v);
-      if (v != 0) tb_error($sformatf("ECC_CORR_COUNT = %0d with no error injected", v));
+      if (scenario != "ecc") begin
+        env.apb.rd(REG_ECC_CORR_COUNT, v);
+        if (v != 0) tb_error($sformatf("ECC_CORR_COUNT = %0d with no error injected", v));
+      end
       env.apb.rd(REG_ECC_UNCORR_COUNT, v);
-      if (v != 0) tb_error($sformatf("ECC_UNCORR_COUNT = %0d with no error injected", v));
+      if (v != 0)
+        tb_error($sformatf("ECC_UNCORR_COUNT = %0d with no uncorrectable error injected", v));
       check_counts("after the probe");
       // No block lost: every pool fills to its last row and empties again.
       acl.track_blocks = 1;
       for (int p = 0; p < int'(NUM_ACL_POOLS); p++) audit_pool(p, "after the probe");
+      if (scenario == "ecc") begin
+        ecc_record_t rec;
+        // The fills read every map word, so each word still flipped has been read.
+        env.apb.rd(REG_ECC_CORR_COUNT, v);
+        ecc_head(0, rec);
+        tb_info($sformatf(
+                "%0d map bits flipped; ECC_CORR_COUNT %0d; corrected-log head %s",
+                n_flips,
+                v,
+                record_str(
+                    rec
+                )
+                ));
+        if (n_flips != 0 && v == 0) tb_error("map bits flipped, ECC_CORR_COUNT still 0");
+        if (n_flips != 0 && !(rec.valid && !rec.uncorr && rec.ram_id >= RAM_ID_MAP0 + POOL_CUT0 &&
+                              rec.ram_id < RAM_ID_MAP0 + NUM_POOLS))
+          tb_error($sformatf(
+                   "corrected-log head %s, expected a record of an ACL allocator map (RAM %0d..%0d)",
+                   record_str(
+                       rec
+                   ),
+                   RAM_ID_MAP0 + POOL_CUT0,
+                   RAM_ID_MAP0 + NUM_POOLS - 1
+                   ));
+        env.apb.rd(REG_ECC_UNCORR_COUNT, v);
+        if (v != 0) tb_error($sformatf("ECC_UNCORR_COUNT = %0d after single-bit flips", v));
+      end
       foreach (n_kind[k]) tb_info($sformatf("  %s: %0d", k, n_kind[k]));
       tb_info($sformatf(
               "%0d probe commands, %0d ACL writes, %0d FREE_WORDS reads (%0d while a block freed behind a flip could not count yet), %0d allocations into freed blocks not yet known released, %0d rows rewritten",
@@ -1115,4 +1200,5 @@ package acl_alloc_random_pkg;
   acl_alloc_random_test acl_alloc_random_inst = new("acl_alloc_random", "ready");
   acl_alloc_random_test acl_alloc_random_stall_inst = new("acl_alloc_random_stall", "stall");
   acl_alloc_random_test acl_alloc_random_slot16_inst = new("acl_alloc_random_slot16", "slot16");
+  acl_alloc_random_test acl_alloc_random_ecc_inst = new("acl_alloc_random_ecc", "ecc");
 endpackage

@@ -19,7 +19,8 @@ EXTRA_TESTS += regs_access cmd_hostile ecc_inject ecc_log ecc_acl_map fit_layout
                acl_free_pending_rebuild acl_free_pending_claim acl_free_pending_claim_ecc \
                acl_free_pending_claim_ecc_behind \
                acl_free_pending_overlap acl_free_pending_alloc acl_free_pending_alloc_stall \
-               acl_alloc_random acl_alloc_random_stall acl_alloc_random_slot16
+               acl_alloc_random acl_alloc_random_stall acl_alloc_random_slot16 \
+               acl_alloc_random_ecc
 PERF_TESTS += fit_full
 
 # The small build carries full-size ACL memories (8 rules per bucket); 4 rules per bucket
