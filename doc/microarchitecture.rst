@@ -190,7 +190,8 @@ Deferred free
 An entry ``{pool, base, order, epoch}`` is queued with the epoch in force
 after the visible write that superseded it (for ACL_FREE: the epoch when the
 command runs). It is released to its pool when
-``current_epoch != entry.epoch || !key_older_inflight``. Lists are FIFOs in
+``current_epoch != entry.epoch || !key_older_inflight`` (under V2 the epoch
+leaves entry.epoch only once no key older than it is in flight). Lists are FIFOs in
 epoch order: LPM list 32 deep (``alloc_upd_dfl_space`` tells the free room;
 the route engine waits before its visible write until the room covers its
 superseded blocks), ACL list 16 deep. ACL_FREE is checked against the map
