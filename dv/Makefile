@@ -43,7 +43,8 @@ ROUTE_TESTS := route_smoke route_cases_v4 route_cases_v6 route_stall_delete rout
                route_reclaim_next_delete route_reclaim_next_absent route_reclaim_next_flush \
                route_reclaim_next_same_nh_keys route_reclaim_next_new_nh_keys \
                route_reclaim_next_new_route_keys route_reclaim_next_delete_keys \
-               route_reclaim_next_absent_keys route_reclaim_next_flush_keys
+               route_reclaim_next_absent_keys route_reclaim_next_flush_keys \
+               route_reclaim_random route_reclaim_random@2 route_reclaim_random_dense
 TESTS ?= $(ROUTE_TESTS)
 ALL_TESTS = $(TESTS) $(EXTRA_TESTS)
 PERF_TESTS ?= route_perf
