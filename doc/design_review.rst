@@ -220,14 +220,15 @@ P2    major     ROUTE_RECLAIM, then a REPLACED insert with    The checker counts
 P3    major     ilx_top reset alone between clock edges:      The phase flop has no asynchronous reset: it  slot_gen unit test (resets between edges);
                 slot_phase_o rose at once, with no clock      is cleared at every clock edge in reset and   slot-phase monitor in every top-level run;
                 edge, and stayed high through the reset, so   changes only at edges.                        top sys_reset_phase; joint
-                ilx_em_top (PHASE_EXT 1) reserved every                                                     em_joint_top_reset (not in make test); the
-                cycle and its reserved flop saw an                                                          monitor fails any change off a clock edge,
-                asynchronous edge.                                                                          a fall as rst_ni drops too (resets inside
-                                                                                                            a pulse in sys_reset_phase)
+                ilx_em_top (PHASE_EXT 1) reserved every                                                     em_joint_top_reset and
+                cycle and its reserved flop saw an                                                          em_joint_reset_random (not in make test);
+                asynchronous edge.                                                                          the monitor fails any change off a clock
+                                                                                                            edge, a fall as rst_ni drops too (resets
+                                                                                                            inside a pulse in sys_reset_phase)
 P4    major     make pnr port delays of 500 ps late and       Early delays of their own (35 ps in, -50 ps   make pnr, units run with this SDC (Ilex-LPM
-                early: every hold check at a port had 500 ps  out), a driving cell and a load, counted      results, Layout: 16 of 19 pass; the other
-                of margin, so no port path's hold was         from the clock at one of the unit's flops.    three in README, Known issues)
-                checked (e.g. the cut stage's bank address
+                early: every hold check at a port had 500 ps  out), a driving cell and a load, counted      results, Layout: 19 of 19 pass)
+                of margin, so no port path's hold was         from the clock at one of the unit's
+                checked (e.g. the cut stage's bank address    registers.
                 and write data from input ports).
 ====  ========  ============================================  ============================================  ============================================
 

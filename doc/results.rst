@@ -381,10 +381,13 @@ cores each beside simulations and synthesis (load 9 to 20 on 8 cores): the first
 commit d28c3dd (before the deferred ACL free and the slot-phase reset were mended; neither mend
 touches these units' RTL), the deferred-free list on 600c288, the completion FIFO harness on
 aefc679, the ECC logs on a9770cd, the node stage and pool 0 on c08a572 (the allocator's
-pending-slot module, added since, is in ``ilx_alloc``'s glue, in neither sub-unit). Hold WNS is
-the worst over every path of the unit, port paths and reset removal included. These runs were
-judged before ``make pnr`` counted ports without delays and endpoints with no check (their
-reports hold no such count):
+pending-slot module, added since, is in ``ilx_alloc``'s glue, in neither sub-unit). Those
+sixteen were judged before ``make pnr`` counted ports without delays and endpoints with no check
+(their reports hold no such count). The last three rows ran one at a time with six cores,
+beside simulations and synthesis: ``ilx_commit`` and ``ilx_lpm_upd_ctrl`` on commit b085539 with
+the check of 9325c14, ``ilx_acl_bucket`` on 213ec4d (counts of ports without delays and of
+endpoints with no check all 0). Hold WNS is the worst over every path of the unit, port paths
+and reset removal included:
 
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
 | unit                        | cells  | setup WNS WC | hold WNS WC / | router | unrouted | run    |
@@ -447,6 +450,16 @@ reports hold no such count):
 | ``ilx_alloc_pool`` (pool 0, | 8,510  | +1,040.3 /   | +30.7 / +11.9 | 0      | 0        | 32 min |
 | 1,024 words, scratch block) |        | +1,290.0 ps  | ps            |        |          |        |
 +-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_commit`` (30%, 8      | 25,620 | +251.4 /     | +22.5 / +2.7  | 0      | 0        | 28 min |
+| macros)                     |        | +942.3 ps    | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_lpm_upd_ctrl`` (18%)  | 25,860 | +520.1 /     | +24.8 / +12.5 | 0      | 0        | 27 min |
+|                             |        | +1,271.8 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_acl_bucket`` (35%, 8  | 37,174 | +572.3 /     | +55.4 / +9.0  | 0      | 0        | 98 min |
+| macros; hold margin 30 ps   |        | +1,024.0 ps  | ps            |        |          |        |
+| after CTS)                  |        |              |               |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
 
 In ``ilx_acl_cut_stage`` the cut bank's address, write enable and write data come from input
 ports through a mux and the SECDED encoder into the macros (in the block, flops of the previous
@@ -463,45 +476,25 @@ BC; without the margin it missed by 9.6 ps (TNS −69.6 ps, aefc679). The ECC
 logs' is a read pointer into its register file, +15.4 ps; with a 20 ps margin its write pointer
 missed by 1.3 ps (8b5d3c3). The completion FIFO harness's least is an output (``count_o``,
 +18.1 ps); its register file's write data and address meet hold with more.
+``ilx_commit``'s least hold margin at BC is a port-to-port path, a command input through one
+hold buffer to the ACL root write output (``regs_commit_cmd_i[22]`` to
+``commit_acl_root_wr_o[22]``, +2.7 ps against the 35 ps and −50 ps early delays); the route
+engine control's is a request output from its flop (``alloc_req_o[123]``, +12.5 ps). Their
+detailed routing took 18 and 16 minutes (6,692 and 7,366 violations after the first
+iteration, 0 after the last; 12.2 and 13.1 GB peak). The ACL bucket's least is a rule-bank
+macro's write data from its flop (+9.0 ps at BC); CTS clocks the macros from leaf buffers
+shared with the flops beside their clock pins and its hold repair after CTS put in 811 hold
+buffers. Its detailed routing went from 13,389 violations after the first iteration to 39 after
+the fifth, all in one spot of about 2 by 3 µm where port buffers crowd the die edge beside a
+macro's pin side, and to 0 after the fourteenth; it took 57 minutes of routing (it was held
+stopped for 21 more while a full-size synthesis used the memory) and 19.2 GB at the peak.
 
-Units without a passing run
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Three units have no passing run; none has been run to its end with this SDC, so their figures
-below leave out hold at the ports.
-
-``ilx_acl_bucket``: its runs on the release's RTL (b512e5a, bba2a06, d5b1ea9) took the rule-bank
-macros' clock from CTS's separate macro tree, one leaf buffer over a long wire, about 170 ps late
-at BC. With no hold margin after CTS, 989 write-data endpoints were up to 67 ps short after
-global route and the flow's repair there was stopped after 76 minutes; with 60 ps, one endpoint
-was 5.8 ps short after global route and detailed routing was stopped at 30% of its first
-iteration (3,558 violations, 14.4 GB) for time and memory; with 75 ps, CTS's hold repair reached
-the resizer's buffer limit (7,439 hold buffers, ``RSZ-0060``). The configuration now clocks the
-macros from leaf buffers beside them with a 30 ps margin. Its first run with that (commit
-c08a572, 40%) stopped in detailed placement: one write-data flop found no legal site
-(``DPL-0036``). At 35% (commit eddc9a0) CTS built one tree for the 3,977 sinks, macros among
-them, in clusters of at most 30 sinks and 20 µm; its repair after CTS put in 811 hold buffers
-(1,938 endpoints within the margin); after global route setup WC +574.9 ps and hold at BC
-+4.0 ps on a rule-bank macro's write data, with no violation for the flow's repair. Its
-detailed routing ended iteration 0 with 13,389 violations after 33 minutes (16.8 GB peak) and
-was stopped at 20% of iteration 1 (17.2 GB) for time.
-
-``ilx_commit`` (22,928 cells, 30%, commit 2135b10) met setup (+445.4 ps WC) and hold (+181.5 /
-+38.4 ps) after global route, with no hold violation at CTS or global route; detailed routing
-ended iteration 0 with 6,813 violations after 90 minutes (9.8 GB peak) and was stopped at 40% of
-iteration 1 (5,316 violations), 144 minutes in, for time. It holds the slot generator, whose
-phase flop has changed since (no asynchronous reset; cleared in reset).
-
-``ilx_lpm_upd_ctrl`` (23,024 cells, 18% so that its 5,084 pins fit the die edge, commit 02e45e7)
-met setup (+448 ps WC) and hold (+277 / +41 ps) after global route; its detailed routing ended
-iteration 0 with 7,103 violations after 82 minutes (11.1 GB) and was stopped at 40% of iteration
-1 (5,577 violations, 11.7 GB) for time, with about one core of its four on the shared machine.
-
-The detailed router needs 8 to 17 GB for units of 11,000 to 35,000 cells at these low
-utilizations (its memory grows with the die) and one to two hours of three or four cores for
-the larger ones, so at most two run at a time on this machine's 23 GB; a third job's memory
-(a simulation build, a mutant) can still push the router out (the first node-stage run on
-aefc679 was killed by the out-of-memory killer in its second detailed-routing iteration).
+The detailed router needs 8 to 19 GB for units of 11,000 to 37,000 cells at these low
+utilizations (its memory grows with the die), so at most two run at a time on this machine's
+23 GB, and the ACL bucket alone; a third job's memory (a simulation build, a mutant) can still
+push the router out (the first node-stage run on aefc679 was killed by the out-of-memory killer
+in its second detailed-routing iteration). With three or four cores on a loaded machine the
+larger units did not finish detailed routing in two hours; with six cores each of them did.
 ``ilx_regs`` whole (34,742 cells, 4,130 port bits) met setup and hold after global route in two
 runs and did not finish detailed routing (14.3 and 10.5 GB); it goes by its sub-units.
 

@@ -164,7 +164,7 @@ last column where the run is on record; release 1.0 is ac27da8):
 | one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (2135035) |
 | proofs (allocator, its pending ACL frees, deferred-free lists, route scratch) | 14 of 14 | all | `make formal` (2135035) |
 | full-size setup WC / BC, hold WC / BC, before placement | +822.4 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (ae85f2a) |
-| units routed clean with setup and hold met at every port, reduced sizes | 16 of 19 (`ilx_acl_bucket`, `ilx_commit`, `ilx_lpm_upd_ctrl` not run with this SDC) | 19 | `make pnr` (d28c3dd to c08a572) |
+| units routed clean with setup and hold met at every port, reduced sizes | 19 of 19 | 19 | `make pnr` (d28c3dd to 213ec4d) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (a9084a9) |
 | `.ci/run` (both blocks): eight cores / held to two | 21 / 81 minutes | ≤ 30 / ≤ 100 | `.ci/run` (7750ef2 / eddc9a0) |
 
@@ -217,20 +217,16 @@ A line and a reason each.
 
 `ilx_top`
 
-- **make pnr: three units have no passing run** (Ilex-LPM results, Layout): `ilx_acl_bucket`,
-  `ilx_commit` and `ilx_lpm_upd_ctrl` did not finish detailed routing in their runs with the
-  earlier SDC (one to two and a half hours each, 9 to 17 GB for the router, at most two routers
-  on the machine), and have not been run to their end with the current one. The ACL bucket
-  with its new clock-tree settings (macros clocked from leaf buffers beside them) stopped in
-  detailed placement at 40% (c08a572); at 35% (eddc9a0) it met setup and hold after global
-  route (hold +4.0 ps at BC), and its detailed routing, at 13,389 violations after the first
-  iteration and 17 GB, was stopped for time.
+- **Sixteen of the 19 passing layout runs predate `make pnr`'s counts of ports without delays
+  and endpoints with no check** (Ilex-LPM results, Layout): they were not rerun; the three
+  run since (`ilx_commit`, `ilx_lpm_upd_ctrl`, `ilx_acl_bucket`) count 0 of each.
 - **Hold is met by less than 1 ps at BC in `ilx_lpm_node_stage`** (+0.9 ps, its bank's write
   data from an input port into a macro), with the flow's hold repairs keeping 20 ps in hand;
   without that margin the same path missed by 9.6 ps after detailed routing.
 - **The SDC has no clock uncertainty or derate**: setup and hold are signed off at zero slack,
   with nothing for jitter or on-chip variation; after layout the least hold margin at BC is
-  +0.9 ps in `ilx_lpm_node_stage` and +4.4 ps in `ilx_lpm_result_stage`.
+  +0.9 ps in `ilx_lpm_node_stage`, +2.7 ps in `ilx_commit` and +4.4 ps in
+  `ilx_lpm_result_stage`.
 - **Port setup budgets are not complementary between units**: each unit's outputs are checked
   to 2,000 ps after the clock and its inputs take 500 ps, so a path from one unit into another
   is checked after layout by no run; `make synth` of the whole block, before placement and with
