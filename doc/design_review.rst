@@ -208,12 +208,16 @@ P1    critical  A second ACL_FREE of a rule row right behind  ilx_alloc keeps ea
                                                                                                             allocations of every order behind a
                                                                                                             pending free); proof alloc_acl_pend;
                                                                                                             checkers ilx_alloc_chk,
-                                                                                                            ilx_alloc_acl_pend_chk
+                                                                                                            ilx_alloc_acl_pend_chk; random
+                                                                                                            acl_alloc_random and its _stall,
+                                                                                                            _slot16, _ecc runs
 P2    major     ROUTE_RECLAIM, then a REPLACED insert with    The checker counts only visible VRF writes,   lpm_upd unit test (reclaim, then insert,
                 no visible write (or an ACL_FLIP during the   as it does for node words.                    with a flip under its request); top
                 next command): the route engine's checker                                                   route_reclaim_same_nh,
                 took the reclaim walk's VRF reads for a                                                     route_reclaim_insert_flip,
-                visible write and fired on legal input.                                                     route_reclaim_next_*. The same mix-up
+                visible write and fired on legal input.                                                     route_reclaim_next_*, random
+                                                                                                            route_reclaim_random (two seeds) and
+                                                                                                            _dense. The same mix-up
                                                                                                             in ilx_em_upd_chk (an epoch step after a
                                                                                                             read) and a missing ECC_ERROR in
                                                                                                             a_cpl_invisible are mended too.
