@@ -131,6 +131,9 @@ ILX_HOLD_SLACK_MARGIN_ilx_regs_ecc_log = 40
 # margin, it missed hold at BC by 9.6 ps after detailed routing.
 ILX_HOLD_SLACK_MARGIN_ilx_lpm_node_stage = 20
 ILX_HOLD_SLACK_MARGIN_ilx_regs_cpl_fifo = 20
+# The exact-match registers' ECC log has the same write-pointer path into its register file
+# (+12.2 ps at BC after global route in a run with the earlier SDC).
+ILX_HOLD_SLACK_MARGIN_ilx_em_regs = 40
 ifneq ($(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT)),)
 export HOLD_SLACK_MARGIN = $(ILX_HOLD_SLACK_MARGIN_$(ILX_UNIT))
 endif
