@@ -63,7 +63,7 @@ completion accepted. The command times, the ACL replacement and ROUTE_RECLAIM ti
 mixed run's latency are from ``.ci/run`` on a clean clone of commit 0535f59, the mixed run's
 acceptance and the 8,192-entry ROUTE_RECLAIM from one of commit 3f0622a; the other figures are
 from earlier runs of ``make test`` whose commit is not on record. Every figure with a target is
-checked in each run, and every run passed on 2135035 (Coverage, proofs, mutants).
+checked in each run, and every run passed on e067665 (Coverage, proofs, mutants).
 
 +-------------------------+---------------------------------------------+---------------+----------+
 | run                     | figure                                      | measured      | target   |
@@ -169,7 +169,7 @@ deepest level of each family, on the full-size build), has no recorded run. The 
 Coverage, proofs, mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-From ``.ci/run`` on a clean clone of commit 2135035, on eight cores (CI time). Per-file figures
+From ``.ci/run`` on a clean clone of commit e067665, on eight cores (CI time). Per-file figures
 and the method are in Ilex-LPM code coverage (Figures), from the run of e2da5f2.
 
 =================  ================================  ===========================  ==================
@@ -178,7 +178,7 @@ target             figure                            measured                   
 ``make coverage``  ilx_top: line / branch coverage   99.4% / 99.1%                ≥ 90%
                    of ``rtl/ilx.f`` (branches
                    merged over instances)
-``make coverage``  ilx_top: branch coverage per      84.5%                        reported
+``make coverage``  ilx_top: branch coverage per      84.8%                        reported
                    instance (printed, not gated)
 ``make coverage``  ilx_top: test-plan cover points   107 of 107                   all
                    hit
@@ -216,15 +216,15 @@ CI time
 
 Limits: 30 minutes on eight cores, 100 minutes held to two (CI's own limit is 120 minutes).
 
-Both blocks on eight cores, commit 7750ef2 (``CI=true bash .ci/run`` with an empty environment
-on a clean clone, nothing else running): passed, 174 runs, 19 formal tasks (14 proofs of
-``ilx_top``, 3 of the exact-match engine, 2 witnesses), 40 mutants (38 killed, m05 and m30
-waived), both coverage gates; 1,277 s (21 minutes) from the clone, of which the test step
-1,262 s wall and 9,351 CPU s (``ilx_top``'s three builds 1,417 and 120 runs 2,580; the
-exact-match block's three builds 460 and 34 runs 345; twenty unit builds 947 and their runs
-363; proofs 1,342; mutants 1,663; lint, elaboration and make 230) and coverage 10 s; 6.7 GB in
-``build/`` at the end; the largest job 1.9 GB resident. The same on 2135035 (the same tests)
-beside a layout run and ``make gls``: 1,744 s (29 minutes).
+Both blocks on eight cores, commit e067665 (``.ci/run`` with an empty environment on a clean
+clone, nothing else running): passed, 181 runs, 19 formal tasks (14 proofs of ``ilx_top``, 3
+of the exact-match engine, 2 witnesses), 40 mutants (38 killed, m05 and m30 waived), both
+coverage gates; 825 s (14 minutes) from the clone, of which the test step 814 s wall and
+6,007 CPU s (``ilx_top``'s three builds 821 and 127 runs 2,217; the exact-match block's three
+builds 283 and 34 runs 160; twenty unit builds 550 and their runs 186; proofs 738; mutants
+919; lint, elaboration and make 129) and coverage 6 s; 6.7 GB in ``build/`` at the end; the
+largest job 1.9 GB resident. On commit 7750ef2 (174 runs, the same proofs and mutants) on
+another machine of the same kind the same took 1,277 s (21 minutes), test step 9,351 CPU s.
 
 Both blocks held to two cores (``taskset -c 0,1`` on ``.ci/run`` with an empty environment,
 clean clone of commit eddc9a0, whose tests are 2135035's; the other six cores ran a layout run

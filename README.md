@@ -159,10 +159,10 @@ last column where the run is on record; release 1.0 is ac27da8):
 | full size: synthetic table loaded, routes / OUT_OF_MEMORY | 150,000 / 0 | 150,000 / 0 | `make -C dv perf` (2135b10): `route_perf` |
 | full size: route command time on the loaded table, mean / worst | 261 / 2,313 cycles | ≤ 4,000 / ≤ 40,000 | `make -C dv perf` (2135b10): `route_perf` |
 | full size: fullest node bank / result bank after the load | 76.4% / 76.9% | ≤ 85% | `make -C dv perf` (2135b10): `route_perf` |
-| unit and top-level runs passing, both blocks | 174 | all | `make test` (2135035) |
-| RTL lines / branches; test-plan cover points | 99.4% / 99.1%; 107 of 107 | ≥ 90%; all | `make coverage` (2135035) |
-| one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (2135035) |
-| proofs (allocator, its pending ACL frees, deferred-free lists, route scratch) | 14 of 14 | all | `make formal` (2135035) |
+| unit and top-level runs passing, both blocks | 181 | all | `make test` (e067665) |
+| RTL lines / branches; test-plan cover points | 99.4% / 99.1%; 107 of 107 | ≥ 90%; all | `make coverage` (e067665) |
+| one-line RTL faults killed | 28 of 30, 2 waived | at most 2 waived | `make mutants` (e067665) |
+| proofs (allocator, its pending ACL frees, deferred-free lists, route scratch) | 14 of 14 | all | `make formal` (e067665) |
 | full-size setup WC / BC, hold WC / BC, before placement | +822.4 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (ae85f2a) |
 | units routed clean with setup and hold met at every port, reduced sizes | 19 of 19 | 19 | `make pnr` (d28c3dd to 213ec4d) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (a9084a9) |
@@ -179,11 +179,11 @@ is on record):
 | insert time at 67.5%: mean / worst | 127.13 / 448 cycles | ≤ 500 / ≤ 4,000 | `make -C dv/em run` (3940c18): `em_load_targets_1k` |
 | fill at the first TABLE_FULL, random keys | 93.93%, 94.32% | reported (aim ≥ 95%) | `make -C dv/em run` (3940c18): `em_load_targets_1k`, `em_table_full` |
 | EM_REHASH of each way in turn at 67.5%: status, time | all OK; 74,327–83,099 cycles | all OK; time reported | `make -C dv/em run` (3940c18): `em_rehash_each_way` |
-| block runs passing at 1K rows | 34 of 34 | all | `make test` (2135035) |
-| update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make formal` (2135035) |
-| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 107 of 111 (4 known misses, known issues) | ≥ 90%; all | `make coverage` (2135035) |
+| block runs passing at 1K rows | 34 of 34 | all | `make test` (e067665) |
+| update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make formal` (e067665) |
+| line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 107 of 111 (4 known misses, known issues) | ≥ 90%; all | `make coverage` (e067665) |
 | units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
-| one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (2135035) |
+| one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (e067665) |
 | full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,358, 214; +824.3 / +1,462.0 ps, +30.5 / +0.2 ps | ≥ 0 | `make synth` (8b5d3c3) |
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b26fada) |
 
@@ -294,7 +294,7 @@ A line and a reason each.
   completion as a visible change; a point can read unhit when it was hit, never the reverse.
 - **Mutants m05 and m30 are waived by argument**, not proved with eqy or mcy: m05 is equivalent
   only in the whole block (in-flight counts zero out of reset); m30 writes a field nothing reads.
-- **Branch coverage per instance is 84.5%** (2135035; printed, not gated): at the top level
+- **Branch coverage per instance is 84.8%** (e067665; printed, not gated): at the top level
   CLAIM and repairs reach only the few ACL pools that `ecc_acl_rebuild*`, `ecc_acl_claim_again`
   and `acl_free_pending_*` repair, and one-test builds add mostly unexercised instances.
 - **`dv/unit/lpm_upd` and `dv/unit/secded` run without random initial state** (`secded` with
