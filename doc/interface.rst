@@ -333,26 +333,30 @@ only when its root flips.
      out of use. ``data`` = superblocks taken into the rebuild (0 is legal).
   2. ACL_CLAIM marks one block the host still uses as allocated. BAD_BLOCK
      (nothing changes) when the pool has no rebuild open, the block is not
-     aligned or out of range, lies in a superblock in use, or overlaps a
-     block already claimed; ECC_ERROR when its map word reads back
-     uncorrectable (the superblock stays out of use and is left out at the
-     end). Every later claim of an aligned block in that superblock, or in one
-     taken out of use after the start, completes ECC_ERROR without a read
-     (nothing changes, nothing logged).
+     aligned or runs past the pool's end (its base too), lies in a superblock
+     in use, or overlaps a block already claimed; ECC_ERROR when its map word
+     reads back uncorrectable (the superblock stays out of use and is left out
+     at the end). Every later claim of an aligned block in that superblock, or
+     in one taken out of use after the start, completes ECC_ERROR without a
+     read (nothing changes, nothing logged).
   3. ACL_REBUILD end puts the rebuilt superblocks back in use; FREE_WORDS
      counts their free words again. ``data`` = those free words (rows); a
      superblock left out counts 0 and stays out of use until the next start.
+     The end reads each rebuilt superblock's map word back (an error is
+     logged as on any map read); one that reads uncorrectable is left out.
 
   ACL_ALLOC during a rebuild allocates only from superblocks in use. A start
-  while the pool's rebuild is open, or an end without one, completes BAD_COMMAND
-  (nothing changes); pool > 6 completes BAD_COMMAND. A block the host freed
-  before the start must not be claimed: its release is done by the start, so in
-  a superblock taken into the rebuild the claim succeeds and holds the block
-  until it is freed again. While the rebuild is open, an ACL_FREE into a
-  superblock taken into it completes ECC_ERROR without a read (nothing changes):
-  a block claimed there stays allocated, and the host frees it after the end.
-  Any other ACL_FREE runs as usual; its block lies in a superblock in use or
-  taken out of use since the start, so a claim of it is refused as in step 2.
+  while the pool's rebuild is open, or an end without one, completes
+  BAD_COMMAND (nothing changes). ACL_REBUILD or ACL_CLAIM with pool > 6, and
+  ACL_CLAIM with order > 6, complete BAD_COMMAND, checked before anything
+  else. A block the host freed before the start must not be claimed: its
+  release is done by the start, so in a superblock taken into the rebuild the
+  claim succeeds and holds the block until it is freed again. While the
+  rebuild is open, an ACL_FREE into a superblock taken into it completes
+  ECC_ERROR without a read (nothing changes): a block claimed there stays
+  allocated, and the host frees it after the end. Any other ACL_FREE runs as
+  usual; its block lies in a superblock in use or taken out of use since the
+  start, so a claim of it is refused as in step 2.
 * ACL commands take effect in order; a command after a FLIP waits until the
   flip's epoch has incremented. Route commands are not held by ACL commands.
 * Completions within the route class come in order, and within the ACL class
