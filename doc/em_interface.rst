@@ -100,8 +100,8 @@ Timing
   the pipe never stalls. Results leave in key order; no key is lost or
   duplicated.
 * ``key_ready_o`` is low before init is done, with no credit, and in a
-  *reserved cycle*: a slot cycle while the block has update work (a command
-  taken from the command FIFO and not yet completed).
+  *reserved cycle*: a slot cycle after a cycle in which the block had update
+  work (a command taken from the command FIFO and not yet completed).
 * Slot cycles: CONTROL.PHASE_EXT = 0: one cycle in every CONTROL.SLOT_RATIO
   cycles, at a fixed phase of the block's own free-running counter.
   PHASE_EXT = 1: cycle t+1 for every cycle t in which ``slot_phase_i`` is
@@ -524,10 +524,13 @@ addr     name             access  content
 ======== ================ ======= =================================================
 
 Reset values: CONTROL as listed, IRQ_ENABLE 0, EPOCH, counters, ENTRIES and
-the ECC logs 0 or empty, SEED the reset seeds. CONTROL with SLOT_RATIO
-outside 16..256 is refused (pslverr); a write takes effect at the next slot
-cycle. With PHASE_EXT 1 and ``slot_phase_i`` held low the block reserves no
-cycle, so under saturating keys its commands make no progress. ENTRIES counts inserts of new keys minus
+the ECC logs 0 or empty, SEED the reset seeds. CONTROL with SLOT_RATIO outside
+16..256 is refused (pslverr). SLOT_RATIO takes effect as in ilx_top (at the
+own counter's next reload), PHASE_EXT in the cycle after the write: a switch
+while a command runs can put two reserved cycles within SLOT_RATIO cycles,
+below the 63 keys in 64 that hold with PHASE_EXT steady. With PHASE_EXT 1 and
+``slot_phase_i`` held low the block reserves no cycle, so under saturating
+keys its commands make no progress. ENTRIES counts inserts of new keys minus
 deletes, flushed entries and cleared valid rows; a cleared uncorrectable row
 counts against the kind as read (which may be wrong), and a skipped row of a
 flush stays counted until it is cleared.

@@ -126,10 +126,12 @@ Timing
   the default SLOT_RATIO 64 that is at least 63 keys in
   every 64 cycles under route churn and ACL commits.
 * Slot cycles are one in every SLOT_RATIO cycles of a free-running counter
-  (period exact; a new SLOT_RATIO takes effect from the next slot cycle); the
-  reserved cycle is a slot cycle with work pending. ``slot_phase_o`` (from a
-  flop) is high in the cycle before every slot cycle, so ``ilx_em_top`` can
-  reserve the same one. It changes only at rising clock edges and is low from
+  (period exact). The counter reloads at each slot cycle with the SLOT_RATIO
+  in force in the cycle before it, so a write takes effect from the next slot
+  cycle, or one period later when it lands in the cycle before a slot cycle.
+  The reserved cycle is a slot cycle with work pending in the cycle before it.
+  ``slot_phase_o`` (from a flop) is high in the cycle before every slot cycle,
+  so ``ilx_em_top`` can reserve the same one. It changes only at rising clock edges and is low from
   the second edge after rst_ni falls. After reset it first rises at edge
   SLOT_RATIO + 2, counting the first edge with rst_ni high as edge 1 (two are
   the reset synchronizer's).
