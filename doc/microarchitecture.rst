@@ -140,9 +140,12 @@ The default depths are 16K, 12K, 12K, 32K, 24K, 16K, 12K, 24K, 8K, 8K, 8K
 (172K words; eleven equal banks were 176K). Node pointers (``child_base``,
 probe and update addresses) are 15 bits, ``clog2`` of the deepest bank at the
 largest NODE_DEPTH; ``root_ptr`` keeps 14 bits (bank 0 only). A stage uses the
-low ``clog2(depth(k))`` bits; every address that reaches it lies inside its
-bank (arrays come from that bank's allocator), so the wrapper never sees a
-row past its last tile (12K: 48 rows of 256-word macros; 24K: 96).
+low ``clog2(depth(k))`` bits; every address that an intact word gives lies
+inside its bank (arrays come from that bank's allocator), so the wrapper sees
+no row past its last tile (12K: 48 rows of 256-word macros; 24K: 96). A node
+word with three or more bits flipped, which SECDED can miscorrect, can carry
+a pointer past it; that read returns an unspecified word (X in simulation),
+as a miscorrected pointer inside the bank returns a wrong one.
 
 Bank update ports
 -----------------

@@ -241,7 +241,18 @@ A line and a reason each.
 - **`slot_phase_o` can go metastable at a reset**: its flop takes the synchronized reset as a
   synchronous clear, and that reset asserts asynchronously; a reset that lands in the setup or
   hold window of the clock edge before a pulse leaves the flop one clock period to resolve
-  before `ilx_em_top` samples it (no synchronizer on the assertion edge).
+  before `ilx_em_top` samples it (no synchronizer on the assertion edge). Likewise a release
+  of `rst_ni` within the synchronizer's setup window puts the first pulse one edge later than
+  the interface's count.
+- **NODE_DEPTH scales the node banks past 1K to 16K words**: each level's bank is a fixed number
+  of quarters of NODE_DEPTH, from 512 words (banks 8 to 10 at NODE_DEPTH 1K) to 32K (bank 3 at
+  16K); the requirements' node bank depth range of 1K to 16K is here NODE_DEPTH's (Plan review,
+  D2, D4).
+- **Per-level shares run out on some legal tables far below the sized route count** (a later
+  review, by reasoning; not run): at 4,096 VRFs, IPv4 routes under two /6s and one IPv6 route
+  past /12 in every VRF need 12,288 words of banks 1 and 2 (12,224 free each); IPv6 /61 to /64
+  routes in more than 8,128 distinct /60s overflow bank 10; bank 0 holds only roots, so at most
+  8,288 of its 16,384 words are ever used.
 - **Parts of the block are not laid out**: each parent's own glue (among it `ilx_alloc`'s
   pending ACL-free slots), `ilx_regs`' command FIFO and command queues, and all but one
   instance of a repeated unit, since the block goes by sub-units and `ilx_regs` whole outgrew
