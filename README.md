@@ -253,6 +253,9 @@ A line and a reason each.
   past /12 in every VRF need 12,288 words of banks 1 and 2 (12,224 free each); IPv6 /61 to /64
   routes in more than 8,128 distinct /60s overflow bank 10; bank 0 holds only roots, so at most
   8,288 of its 16,384 words are ever used.
+- **A miscorrected node word can point past a bank's last row** (Ilex-LPM microarchitecture,
+  Node bank depths): three or more flipped bits can make SECDED give a wrong pointer, and in the 12K
+  and 24K banks one past the last tile reads an unspecified word (X in simulation).
 - **Parts of the block are not laid out**: each parent's own glue (among it `ilx_alloc`'s
   pending ACL-free slots), `ilx_regs`' command FIFO and command queues, and all but one
   instance of a repeated unit, since the block goes by sub-units and `ilx_regs` whole outgrew
