@@ -238,11 +238,14 @@ status name           when
 6      BAD_COMMAND    framing error, unknown opcode, ACL field out of range
                       (ACL_WRITE_RULE: bank >= RULES_PER_BUCKET, so 4..7 in
                       the 4-rule build, or row >= RULE_ROWS; nothing written.
-                      ACL_FREE: pool > 6, order > 6 or a base past the pool,
-                      checked before BAD_BLOCK and ECC_ERROR)
+                      ACL_FREE: pool > 6, order > 6 or a base past the pool;
+                      ACL_CLAIM: pool > 6 or order > 6; checked before
+                      BAD_BLOCK and ECC_ERROR)
 7      ECC_ERROR      route command that met an uncorrectable word; nothing
                       changed. ACL_FREE into a superblock whose allocator
-                      map word is unreadable (nothing changes). ACL_CLAIM
+                      map word is unreadable, or, while its pool's rebuild
+                      is open, into one taken into it (nothing changes).
+                      ACL_CLAIM
                       whose map word is unreadable, or into a superblock
                       left out of the rebuild (nothing changes). A command
                       packet with an uncorrectable beat (not executed).
@@ -250,8 +253,9 @@ status name           when
                       staged: the row is written as no rule (valid 0, the
                       rest as read); the host writes it again
 8      BAD_BLOCK      ACL_FREE of anything but an exact allocated block;
-                      ACL_CLAIM with no rebuild open, into a superblock in
-                      use, or overlapping a claimed block
+                      ACL_CLAIM with no rebuild open, of a block not
+                      aligned or past the pool, into a superblock in use, or
+                      overlapping a claimed block
 ====== ============== =========================================================
 
 Route commands
@@ -304,7 +308,8 @@ only when its root flips.
 
 * ACL_ALLOC (pool, order) returns the base of a free aligned block, or
   OUT_OF_MEMORY. A block freed but not yet released counts as free: an
-  ACL_ALLOC that finds room only there waits for the release and returns it.
+  ACL_ALLOC that finds room only there waits for the release and returns it,
+  or OUT_OF_MEMORY when that release finds the map word unreadable.
 * ACL_FREE (pool, base, order) returns the block once no key that started
   before the command can still read it. BAD_BLOCK for anything but an exact
   allocated block (nothing changes); a block counts as free from the moment

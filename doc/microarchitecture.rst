@@ -257,24 +257,29 @@ its pool.
 FREE_WORDS counts the superblocks in use only. A read that takes a superblock
 out of use sets a recount: before any other work the pool scans every map
 word in use (one a cycle through the correction stages; ``NUM_SB`` + 7 cycles)
-and loads the counter with their free words; the answer of the operation that
-found the error waits for the recount (an allocation picks again after it).
+and loads the counter with their free words; a word that reads uncorrectable in
+the recount goes out of use too (logged) and is not counted. The answer of the
+operation that found the error waits for the recount (an allocation picks
+again after it).
 
 ACL repair (pools 12..18, ``ALLOC_OP_RB_OPEN``, ``ALLOC_OP_RB_END``, CLAIM):
 
 ============  ====================================================================
 step          pool
 ============  ====================================================================
-RB_OPEN       waits until no deferred free of the pool is queued; scans the flags
+RB_OPEN       not taken at the port while a deferred free of the pool is queued
+              (its releases run meanwhile); scans the flags
               and writes an empty map word to every superblock out of use, marking
               it rebuilt (still out of use); answers the count
-CLAIM         only into a rebuilt superblock of an open repair, else
-              ``ALLOC_BAD_BLOCK``; an unreadable word answers ``ALLOC_ECC`` and
-              drops the rebuilt mark; into a superblock out of use and not
-              rebuilt, ``ALLOC_ECC`` with no read; FREE_WORDS unchanged
-RB_END        scans the rebuilt superblocks: each that reads back clean is in use
-              again with its summary; adds their free words to FREE_WORDS and
-              answers that sum
+CLAIM         with no repair open, ``ALLOC_BAD_BLOCK`` with no read; with one
+              open, only into a rebuilt superblock, else ``ALLOC_BAD_BLOCK``;
+              an unreadable word answers ``ALLOC_ECC`` and drops the rebuilt
+              mark; into a superblock out of use and not rebuilt,
+              ``ALLOC_ECC`` with no read; FREE_WORDS unchanged
+RB_END        scans the rebuilt superblocks: each whose word is not
+              uncorrectable (a corrected one is logged and used as corrected)
+              is in use again with its summary; adds their free words to
+              FREE_WORDS and answers that sum
 ============  ====================================================================
 
 An open while open, or an end without one, goes down the operation stages,
