@@ -72,8 +72,8 @@ Second review
 A later review of the plan worked five more cases through it (S1 to S5),
 reading only the requirements and the plan. Each held for the plan as it stood;
 the table gives what the design does now and what shows it. S6 was recorded
-with the ACL pool repair that fixes it; no record shows that it had such a
-review (README, Known issues).
+with the ACL pool repair that fixes it; the repair's review is under Review of
+later changes.
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  failing case                                  fix                                           covered by
@@ -144,8 +144,7 @@ Node bank depths per level
 Node banks changed from eleven of NODE_DEPTH words to a fixed share per level
 (quarters 4 3 3 8 6 4 3 6 2 2 2, Ilex-LPM microarchitecture, Node bank
 depths). The change was worked through the cases below; each holds as stated.
-No record shows that it had a review by reviewers with no part in it (README,
-Known issues).
+Its later review is under Review of later changes.
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  case                                          what holds                                    covered by
@@ -192,8 +191,8 @@ Faults found at the ports of release 1.0
 ----------------------------------------
 
 Each was found at the ports or in the constraints of the released block and mended; the table
-gives the fix and what shows it. No record shows that the fixes had a review by reviewers with
-no part in them (README, Known issues).
+gives the fix and what shows it. The pending ACL frees (P1) and the slot-phase flop (P3) had a
+later review (Review of later changes).
 
 ====  ========  ============================================  ============================================  ============================================
 id    severity  failing case                                  fix                                           covered by
@@ -234,6 +233,94 @@ P4    major     make pnr port delays of 500 ps late and       Early delays of th
                 of margin, so no port path's hold was         from the clock at one of the unit's
                 checked (e.g. the cut stage's bank address    registers.
                 and write data from input ports).
+====  ========  ============================================  ============================================  ============================================
+
+Review of later changes
+-----------------------
+
+Two later changes were each given to reviewers with no part in them, with only the
+requirements, the plan and the change's own text (the interface and microarchitecture
+sections it touched): the pending ACL frees with the ACL pool repair (S6, P1; two readings),
+and the slot-phase flop with the per-level node bank depths (P3, D1 to D4). They worked the
+cases through step by step and reported only faults they could show. Cases they worked that
+hold: two frees of one block back to back, a free of a block around or inside a pending one,
+frees with the slots or the list full, a flip between a free and its release, a rebuild
+start with frees pending, claims of pending, freed and allocated blocks, frees and
+allocations during a rebuild, reset mid-operation; resets of either block at every phase of
+the slot counter, pulse width and spacing, SLOT_RATIO limits, both blocks' update-slot
+accounting; every bank depth, superblock count, free-word figure and pointer width
+recomputed. None of the faults is in the logic; each is a gap in the text or a limit of the
+design:
+
+====  ========  ============================================  ============================================  ============================================
+id    severity  failing case                                  fix or reason for none                        covered by
+====  ========  ============================================  ============================================  ============================================
+L1    minor     rst_ni falls in the setup window of the edge  None: the flop has no asynchronous reset, so  none (metastability is not simulated)
+                before a slot_phase_o pulse: the counter's    it changes only at edges; the assertion edge
+                asynchronous reset drops the phase flop's     has no synchronizer (README, Known issues).
+                input there, so the flop can go metastable
+                for one period before ilx_em_top samples it.
+L2    major     CONTROL.PHASE_EXT written with ilx_top in     Exact-match block interface, Registers:       text only; no test switches PHASE_EXT during
+                reset: read as taking effect at the next      PHASE_EXT takes effect in the cycle after     a command
+                slot cycle, a switch back to the own counter  the write (the register drives the select);
+                never lands, and commands hang under          a switch during a command can reserve two
+                saturating keys; a switch to 1 while a        cycles within SLOT_RATIO.
+                command runs can reserve two cycles within
+                64.
+L3    major     NODE_DEPTH 16K gives bank 3 32K words and     None: 1K to 16K is NODE_DEPTH's range, the    lint, elab and the top-level suite at
+                banks 4 and 7 24K; NODE_DEPTH 1K gives banks  banks are shares of it (D2, D4; README,       NODE_DEPTH 1K and 16K builds
+                8 to 10 512: bank depths outside the          Known issues).
+                requirements' 1K to 16K.
+L4    major     4,096 VRFs, each with IPv4 routes under two   None: the shares are sized for the Synthetic  not run
+                /6s and one IPv6 route past /12: banks 1 and  route table (R13, D3); such tables get
+                2 need 12,288 words each and have 12,224      OUT_OF_MEMORY with nothing changed (README,
+                free; IPv6 /61 to /64 routes in more than     Known issues).
+                8,128 distinct /60s overflow bank 10; bank 0
+                never uses more than 8,288 of its 16,384
+                words.
+L5    minor     A SLOT_RATIO write whose access lands in the  Ilex-LPM interface, Timing: the counter       text only
+                cycle before a slot cycle takes effect one    reloads at each slot cycle with the ratio in
+                period later than 'from the next slot         force the cycle before.
+                cycle'.
+L6    minor     The cycle in which update work is sampled     Both interfaces: the reserved cycle follows   text only
+                for a reserved cycle is not given: work       a cycle with work pending.
+                taken or finished in the phase cycle.
+L7    minor     CONTROL.PHASE_EXT resets to 0, while the      None: alone out of reset the block needs its  em_params_phase_ext; joint tests
+                exact-match plan makes the external phase     own counter (with PHASE_EXT 1 and no pulse,
+                the usual mode.                               commands make no progress under saturating
+                                                              keys); a parser feeding both blocks sets the
+                                                              bit.
+L8    minor     A node word with three or more flipped bits   None: the read returns an unspecified word,   not run
+                that SECDED miscorrects can point past the    as a miscorrected pointer inside the bank
+                last tile of a 12K or 24K bank.               returns a wrong one (Ilex-LPM
+                                                              microarchitecture, Node bank depths; README,
+                                                              Known issues).
+L9    minor     ACL_CLAIM with a base past the pool or order  Ilex-LPM interface, ACL commands and the      text only
+                7: BAD_BLOCK by the claim step, BAD_COMMAND   status table: pool or order > 6 is
+                by the field rule.                            BAD_COMMAND, checked first; a base past the
+                                                              pool is BAD_BLOCK.
+L10   minor     ACL_REBUILD end meets a rebuilt superblock    Ilex-LPM interface, ACL commands, and         text only
+                whose map word reads back with an error:      microarchitecture, Allocator: logged as any
+                what is logged, counted and left out is not   map read; an uncorrectable one is left out,
+                given.                                        a corrected one goes back in use.
+L11   minor     An ACL_ALLOC waits for the release of the     Ilex-LPM interface, ACL commands:             alloc unit test (a release that reads an
+                only room, and that release finds the map     OUT_OF_MEMORY in that case.                   unreadable map word)
+                word unreadable: 'waits and returns it'
+                against an OUT_OF_MEMORY.
+L12   minor     ACL_CLAIM with no repair open into a          Ilex-LPM microarchitecture, Allocator:        text only
+                superblock out of use: BAD_BLOCK or           BAD_BLOCK with no read, as the interface
+                ECC_ERROR.                                    says.
+L13   minor     The recount after one bad map word meets a    Ilex-LPM microarchitecture, Allocator: it     text only
+                second one: whether it is counted, logged or  goes out of use too, is logged and is not
+                taken out of use is not given.                counted.
+L14   minor     RB_OPEN waits for the pool's queued frees     None in the design: RB_OPEN is not taken at   alloc unit test and top
+                while being the pool's one operation, so the  the pool's port while a free is queued, and   acl_free_pending_rebuild
+                releases it waits for could never run.        the releases run meanwhile; the
+                                                              microarchitecture now says so.
+L15   minor     The status table's ECC_ERROR and BAD_BLOCK    Ilex-LPM interface, status table: both        text only
+                rows leave out ACL_FREE into a superblock     added.
+                under an open rebuild and ACL_CLAIM of an
+                unaligned block or one past the pool.
 ====  ========  ============================================  ============================================  ============================================
 
 Exact-match block

@@ -265,11 +265,6 @@ A line and a reason each.
   without that rule.
 - **The ECC log's damaged-record status and `HEAD0` damaged bit** are interface additions that
   no plan review has worked through.
-- **Later architecture changes have no recorded review of the kind the requirements ask for**
-  (reviewers with no part in the change, given only the requirements and the plan): the
-  per-level node bank depths, the ACL pool repair, the pending ACL frees and the slot-phase
-  flop (Plan review, D1–D4, S6, P1, P3). The Plan review records their cases, fixes and tests
-  only.
 - **The layout harnesses repeat what they stand in for**: `syn/ilx_result_stage_fifo.sv`
   repeats `ilx_top`'s 12-line result merge and `syn/ilx_regs_cpl_fifo.sv` two of `ilx_regs`'
   constants (three completion sources, depth 16), so a change there is made in both.
