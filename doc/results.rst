@@ -227,12 +227,14 @@ largest job 1.9 GB resident. On commit 7750ef2 (174 runs, the same proofs and mu
 another machine of the same kind the same took 1,277 s (21 minutes), test step 9,351 CPU s.
 
 Both blocks held to two cores (``taskset -c 0,1`` on ``.ci/run`` with an empty environment,
-clean clone of commit eddc9a0, whose tests are 2135035's; the other six cores ran a layout run
-in detailed routing and ``make gls``, load 8 to 12): passed, 174 runs, 19 formal tasks, 40
-mutants (38 killed, 2 waived), both coverage gates; 4,837 s (81 minutes) from the clone, of
-which the test step 4,816 s wall and 9,580 CPU s (``ilx_top``'s builds 1,514 and runs 2,914;
-the exact-match block's builds 405 and runs 413; unit builds 903 and runs 376; proofs 1,318;
-mutants 1,470; the rest 262) and coverage 12 s; the largest job 1.9 GB resident.
+clean clone of commit c9cf3b3, whose tests are e067665's; the other six cores ran layout runs
+of ``ilx_em_upd_ctrl`` and ``ilx_em_regs``): passed, 181 runs, 19 formal tasks, 40 mutants (38
+killed, 2 waived), both coverage gates; 3,380 s (56 minutes) from the clone, of which the test
+step 3,367 s wall and 6,683 CPU s (``ilx_top``'s builds 881 and runs 2,479; the exact-match
+block's builds 254 and runs 189; unit builds 585 and runs 208; proofs 912; mutants 1,017; the
+rest 154) and coverage 8 s; the largest job 1.9 GB resident. On commit eddc9a0 (174 runs) on
+another machine of the same kind, beside a layout run and ``make gls``, the same took 4,837 s
+(81 minutes).
 
 The same held to two cores on commit 8b5d3c3, before the cuts below (the other six cores ran
 two layout runs, synthesis and simulations at load 10 to 20): passed, 167 runs, 7,700 s (128 minutes), over

@@ -166,7 +166,7 @@ last column where the run is on record; release 1.0 is ac27da8):
 | full-size setup WC / BC, hold WC / BC, before placement | +822.4 / +1,459.8 ps, +30.5 / +0.5 ps | ≥ 0 | `make synth` (ae85f2a) |
 | units routed clean with setup and hold met at every port, reduced sizes | 19 of 19 | 19 | `make pnr` (d28c3dd to 213ec4d) |
 | reduced netlist: smoke test, X check | pass, pass | pass | `make gls` (a9084a9) |
-| `.ci/run` (both blocks): eight cores / held to two | 21 / 81 minutes | ≤ 30 / ≤ 100 | `.ci/run` (7750ef2 / eddc9a0) |
+| `.ci/run` (both blocks): eight cores / held to two | 14 / 56 minutes | ≤ 30 / ≤ 100 | `.ci/run` (e067665 / c9cf3b3) |
 
 `ilx_em_top` (reduced build: EM_ROWS 1K, SLOT_RATIO 64; commit in the last column where the run
 is on record):
