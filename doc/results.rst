@@ -674,11 +674,12 @@ new key written into ``path[1]`` instead of ``path[0]``) fails ``em_upd.insert``
 Full size
 ~~~~~~~~~
 
-``make -C dv/em perf -j2`` on commit e82829c: build ``rows16k`` (EM_ROWS 16K, EM_SEARCH 128,
+``make -C dv/em perf -j2`` on commit 3236c90 (the block's RTL as it stands), held to two cores
+beside a layout run on the other six: build ``rows16k`` (EM_ROWS 16K, EM_SEARCH 128,
 SLOT_RATIO 64; -O2, no coverage, assertions on, random initial state), seed 1, saturating keys
-with the output ready unless a gap is named. The build took 15 minutes wall; the machine was
-shared (load 17 to 21 on the six cores left to these runs), so a run got a quarter to nearly
-all of a core; the simulator ran some 13,000 cycles per CPU second.
+with the output ready unless a gap is named. Every figure below is the same as in the run on
+commit e82829c, before the command FIFO moved into the shared ``ilx_cmd_intake`` and the slot
+generator's phase flop changed.
 
 ===================  ============================================  ====================  ===========
 run                  figure                                        measured              target
@@ -718,16 +719,14 @@ run                  figure                                        measured     
                      time; entries moved                           12,004
 ===================  ============================================  ====================  ===========
 
-All three runs passed: ``em_perf`` 34.7 M cycles (2,519 CPU s, 111 minutes wall; 34.1 M keys,
-each result checked by the scoreboard), ``em_load_targets`` 7.7 M (624 CPU s, 42 minutes),
-``em_params_16k`` 8.4 M (726 CPU s, 44 minutes), two at a time; latency with the output ready
-7 in each. A drain at 16K rows moves some 15,000 entries at about 4.6 update slots each, one
+All four runs passed, 18 minutes wall in all with the build: ``em_perf`` 34.7 M cycles (1,012
+CPU s; 34.1 M keys, each result checked by the scoreboard), ``em_load_targets`` 7.7 M (291 CPU
+s), ``em_params_16k`` 8.4 M (311 CPU s), ``em_params_rows16k`` 135 K (8 CPU s: the 16K build's
+rows and matrices through collision chains of one to three moves and a full cluster, latency
+at most 9 with 10% output stalls); latency with the output ready 7 in each of the others. A drain at 16K rows moves some 15,000 entries at about 4.6 update slots each, one
 slot in 64 cycles under saturating keys; with 40% key gaps (free cycles are update slots) the
 same drain takes a tenth of the time.
 
-``em_params_rows16k`` joined ``make -C dv/em perf`` after this run and has not run there. The
-block's RTL has changed since e82829c (the command FIFO in the shared ``ilx_cmd_intake``, the
-slot generator's phase flop); ``make -C dv/em perf`` was not rerun.
 
 Joint test
 ~~~~~~~~~~

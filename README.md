@@ -188,8 +188,7 @@ is on record):
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b26fada) |
 
 `ilx_em_top` full size (build `rows16k`: EM_ROWS 16K, EM_SEARCH 128, SLOT_RATIO 64; saturating
-keys, output ready; `make -C dv/em perf` on commit e82829c; the block's RTL has changed since
-(command FIFO in the shared `ilx_cmd_intake`, the slot generator's phase flop), not rerun):
+keys, output ready; `make -C dv/em perf` on commit 3236c90, the same figures as on e82829c):
 
 | figure | measured | target | make target: run |
 |---|---|---|---|
@@ -201,7 +200,7 @@ keys, output ready; `make -C dv/em perf` on commit e82829c; the block's RTL has 
 | fill at the first TABLE_FULL, random keys | 92.79% (after the synthetic table and the rehashes); 91.31% (after the random-key load) | reported (aim ≥ 95%) | `make -C dv/em perf`: `em_perf`; `em_load_targets`, `em_params_16k` |
 | keys accepted per 64 cycles during the load, inserts, deletes and rehashes | 63 | ≥ 63 | `make -C dv/em perf`: `em_perf` |
 | latency with the output ready, every kind | 7 | ≤ 12 | `make -C dv/em perf`: every run |
-| runs passing | 3 of 3 (`em_params_rows16k`, added to perf since, not run) | all | `make -C dv/em perf` (e82829c) |
+| runs passing | 4 of 4 | all | `make -C dv/em perf` (3236c90) |
 
 Both blocks (`make -C dv/em/joint run` on commit d922704: `ilx_top` at the reduced `make test`
 build, `ilx_em_top` at 1K rows; one key stream, both updating, saturating keys, outputs ready):
@@ -312,11 +311,6 @@ A line and a reason each.
 `ilx_em_top`
 
 - **Release 1.1 not made**: the block's units have no passing layout run (below).
-- **`make -C dv/em perf` has not run on the current RTL**: its three runs passed on e82829c,
-  before the command FIFO moved into the shared `ilx_cmd_intake` and the slot generator's
-  phase flop changed, so the full-size figures above predate both; `em_params_rows16k`, in
-  it since, has not run there (it passed in `make -C dv/em run` on c9af16f). The runs take
-  about two hours and were not repeated.
 - **Four cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
   `joint_accept_63_64` and `both_reserved_same_cycle` (the joint test is not in make test),
   `rows_16k` (the 16K build runs only in `make -C dv/em perf`), `search_list_exhausted` (a
