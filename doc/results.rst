@@ -842,12 +842,12 @@ Layout
 ~~~~~~
 
 ``make pnr`` takes the block unit by unit (``EM_PNR_UNITS`` in the Makefile) from the same
-``syn/config.mk`` and ``syn/constraints.sdc`` as ``ilx_top``'s units, WC and BC corners (every
-run below is with the SDC before its early delays, driving cell and load: 500 ps late and early
-delays on every port, so no hold check at the ports), at ``EM_REDUCED_PARAMS`` (``syn/reduced.mk``: EM_ROWS 1K,
-EM_SEARCH 64; the hash unit at 64 rows). No unit is past 40,000 cells at these sizes, so none
-needed a smaller size. Cells after the flow's synthesis (its ``synth`` goal alone, commit
-e82829c, the hash unit after 6efdc9e; ``synth_stat.txt``):
+``syn/config.mk`` and ``syn/constraints.sdc`` as ``ilx_top``'s units (early and late port
+delays, driving cell and load; ``ilx_top`` Layout), WC and BC corners, at
+``EM_REDUCED_PARAMS`` (``syn/reduced.mk``: EM_ROWS 1K, EM_SEARCH 64; the hash unit at 64 rows).
+No unit is past 40,000 cells at these sizes, so none needed a smaller size. Cells after the
+flow's synthesis (its ``synth`` goal alone, commit e82829c, the hash unit after 6efdc9e;
+``synth_stat.txt``):
 
 ==========================  ======  ======  =========  =========  ===========
 unit                        cells   macros  area µm²   port bits  utilization
@@ -859,25 +859,49 @@ unit                        cells   macros  area µm²   port bits  utilization
 ``ilx_em_hash`` (64 rows)   37,260  0       5,286      838        40%
 ==========================  ======  ======  =========  =========  ===========
 
-Runs, one at a time, ``make pnr PNR_UNITS= EM_PNR_UNITS=<unit>``, on a machine shared with other
-builds (load 16 to 27 on its 6 free cores):
+Runs on commit c9cf3b3 (the block's RTL as it stands), ``make pnr PNR_UNITS=
+EM_PNR_UNITS=<unit>``, one at a time with six cores, beside ``.ci/run`` held to two cores and
+simulations; the check counts ports without delays and endpoints with no check (all 0):
 
-* ``ilx_em_pipe`` (commit e82829c, 2 µm macro halo): stopped in the power grid after 21
-  minutes (``PDN-0179``, an M2 rail channel left between way macros that the macro placer put 4
-  µm apart). The pipe now takes a 5 µm halo (commit 6efdc9e); not run again.
-* ``ilx_em_regs`` (commit f44a559; the later commits change no setting of this unit): not
-  finished. 22,269 cells after synthesis, 14 macros, 5,274 µm² after CTS (43%); pins placed (1,870 of 4,648 slots), CTS hold repair 4 buffers;
-  after global route (``5_global_route.rpt``) setup WC +845.7 ps, hold BC +12.2 ps, no
-  violation for the flow's repair. Its least hold margin is the ECC log's write pointer into
-  its register file, the kind of path that ``ilx_regs_ecc_log`` needs a 40 ps hold margin for.
-  Detailed routing ended iteration 0 with 6,072 violations (24 minutes, 9.4 GB peak) and was
-  stopped at 30% of iteration 1 (4,433 violations) for time, 2 h 4 min after the run began.
-* ``ilx_em_hash``: the flow's synthesis stopped at its inferred-memory check (the five matrices,
-  flops by design, seen as a 6,816-bit memory); the unit now passes that check with a limit of
-  8,192 bits (commit 6efdc9e) and synthesizes; no layout run.
-* ``ilx_em_upd_ctrl``, ``ilx_em_upd_search``: no layout run (time).
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| unit                        | cells  | setup WNS WC | hold WNS WC / | router | unrouted | run    |
+|                             |        | / BC         | BC            | DRC    | nets     | time   |
++=============================+========+==============+===============+========+==========+========+
+| ``ilx_em_upd_ctrl`` (18%)   | 26,886 | +785.9 /     | +41.9 / +13.8 | 0      | 0        | 37 min |
+|                             |        | +1,104.7 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_em_regs`` (14 macros; | 27,571 | +706.5 /     | +47.2 / +30.9 | 0      | 0        | 29 min |
+| hold margin 40 ps)          |        | +1,396.2 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_em_upd_search`` (20%) | 35,241 | +140.6 /     | +44.7 / +16.4 | 0      | 0        | 46 min |
+|                             |        | +1,260.2 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
+| ``ilx_em_hash`` (64 rows)   | 37,921 | +1,100.9 /   | +24.6 / +10.2 | 0      | 0        | 36 min |
+|                             |        | +1,551.1 ps  | ps            |        |          |        |
++-----------------------------+--------+--------------+---------------+--------+----------+--------+
 
-No exact-match unit has a passing ``make pnr`` run.
+Least hold margins at BC, each an output from its flop: the update control's completion
+(+13.8 ps), the search unit's read count (+16.4 ps), the hash unit's response to the update
+engine (+10.2 ps); the registers' is the completion FIFO's read pointer into its register file
+(+30.9 ps, with the 40 ps margin that ``ilx_regs_ecc_log`` needs for the same kind of path). The
+search unit's worst setup path is inside it, from its process state into the stored entries
+(+140.6 ps at WC). Detailed routing took 17 to 28 minutes, 10.7 to 15.5 GB at the peak.
+
+``ilx_em_pipe`` (20 way macros, 5 µm halo) has no passing run. At 40% (c9cf3b3; core 387 µm
+wide) the power grid was built; after global route setup at WC was −59.6 ps (16 endpoints the
+flow's repair left: a way request input, ``upd_pipe_way_req_i``, through about 1 ns of wire and
+buffers across the core into a way macro) and hold at BC −0.9 ps (an ECC event output); its
+detailed router was killed by the out-of-memory killer at 23.7 GB after 11 minutes.
+A second run with the pipe at 50% (c9cf3b3's tree with ``ILX_CORE_UTILIZATION_ilx_em_pipe =
+50``, not kept in the configuration; core 344 µm wide) was left at −21.7 ps setup at WC and
+−10.4 ps hold at BC after global route (two setup endpoints; the same kind of path, way
+request inputs into way macros, whose clock the macro tree brings late), and its detailed
+router, with four threads and nothing else on the machine, reached 23 GB within its first
+iteration (9,808 violations at 60% of it), the machine's limit.
+
+Not laid out: ``ilx_em_top``'s own glue (reset synchronizer, slot generator, result FIFO)
+and ``ilx_em_upd``'s (45,489 cells whole even at EM_SEARCH 16; it goes by its search and
+control units).
 
 Mutants
 ~~~~~~~

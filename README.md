@@ -182,7 +182,7 @@ is on record):
 | block runs passing at 1K rows | 34 of 34 | all | `make test` (e067665) |
 | update-engine proofs (bounded, Ilex-LPM results, Exact-match proofs); witnesses of a move and a drain | 3 of 3 pass; 2 of 2 reached (cycles 41, 40) | all | `make formal` (e067665) |
 | line / branch coverage of `rtl/ilx_em.f`; test-plan cover points | 99.2% / 97.2%; 107 of 111 (4 known misses, known issues) | ≥ 90%; all | `make coverage` (e067665) |
-| units routed clean with timing met, reduced sizes | 0 of 5 | 5 | `make pnr` |
+| units routed clean with setup and hold met at every port, reduced sizes | 4 of 5 (`ilx_em_pipe` not) | 5 | `make pnr` (c9cf3b3) |
 | one-line RTL faults m31–m40 killed | 10 of 10, none waived | all (the table's two waivers are used) | `make mutants` (e067665) |
 | full size (EM_ROWS 16K): cells, macros; setup WC / BC, hold WC / BC, before placement | 225,358, 214; +824.3 / +1,462.0 ps, +30.5 / +0.2 ps | ≥ 0 | `make synth` (8b5d3c3) |
 | reduced netlist (EM_ROWS 1K, EM_SEARCH 64): smoke test, X check | pass, pass | pass | `make gls` (b26fada) |
@@ -310,7 +310,8 @@ A line and a reason each.
 
 `ilx_em_top`
 
-- **Release 1.1 not made**: the block's units have no passing layout run (below).
+- **Release 1.1 not made**: one of the block's five layout units, `ilx_em_pipe`, has no passing
+  run (below).
 - **Four cover points of the block are not hit by make test** (`dv/coverage/cover_known_misses.txt`):
   `joint_accept_63_64` and `both_reserved_same_cycle` (the joint test is not in make test),
   `rows_16k` (the 16K build runs only in `make -C dv/em perf`), `search_list_exhausted` (a
@@ -339,12 +340,11 @@ A line and a reason each.
 - **The proofs take a hash model, not `ilx_em_hash`**: the reset seeds' rows without the
   55-cycle seed expansion, any fixed rows for a loaded seed; the expansion itself is shown by
   the `em_hash` unit test only.
-- **make pnr has no passing exact-match unit** (Ilex-LPM results, `ilx_em_top` Layout): the
-  pipe's one run stopped in the power grid (macros too close; the halo is now 5 um, not rerun),
-  `ilx_em_regs` met timing after global route and was stopped in detailed routing for time
-  (its least hold margin, +12.2 ps at BC, is on the ECC log's register-file write address, as
-  in `ilx_regs_ecc_log`); `ilx_em_hash`, `ilx_em_upd_search` and `ilx_em_upd_ctrl` have no
-  layout run yet.
+- **make pnr: `ilx_em_pipe` has no passing run** (Ilex-LPM results, `ilx_em_top` Layout): its
+  20 way macros make a core of 387 um at 40%, where way request inputs reach the macros through
+  about 1 ns of wire (setup WC -59.6 ps after global route) and the detailed router outgrew the
+  machine (killed at 23.7 GB); at 50%, -21.7 ps setup and -10.4 ps hold after global route and
+  23 GB in the router's first iteration. The other four exact-match units pass.
 - **The block's gate-level test is a directed smoke test** (zero-delay cells): no lookup runs
   during a command, and no insert searches or moves; flush, rehash, row clear and ECC cases
   are not run on the netlist.
