@@ -212,11 +212,11 @@ bits    field    meaning
 23:8    tag      of the command
 55:24   epoch    route commands and ACL_FLIP: the epoch after their visible
                  write; otherwise the epoch when the command completed
-87:56   data     ACL_ALLOC: base of the block; ROUTE_RECLAIM: words of the
-                 arrays it marked allocated (node and result banks; arrays in a
-                 reserved delete block are not counted); ACL_REBUILD start:
-                 superblocks taken into the rebuild; ACL_REBUILD end: words
-                 (rows) returned to use; otherwise 0
+87:56   data     with status OK, ACL_ALLOC: base of the block; ROUTE_RECLAIM:
+                 words of the arrays it marked allocated (node and result banks;
+                 arrays in a reserved delete block are not counted); ACL_REBUILD
+                 start: superblocks taken into the rebuild; ACL_REBUILD end:
+                 words (rows) returned to use; otherwise 0
 88      ecc      the completion word was uncorrectable in the completion FIFO:
                  every other field is as read and may be wrong, so the outcome
                  of the command is unknown to the host
