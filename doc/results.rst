@@ -897,7 +897,8 @@ A second run with the pipe at 50% (c9cf3b3's tree with ``ILX_CORE_UTILIZATION_il
 −10.4 ps hold at BC after global route (two setup endpoints; the same kind of path, way
 request inputs into way macros, whose clock the macro tree brings late), and its detailed
 router, with four threads and nothing else on the machine, reached 23 GB within its first
-iteration (9,808 violations at 60% of it), the machine's limit.
+iteration (9,808 violations at 60% of it), the machine's limit, made no progress there for
+14 minutes and was stopped.
 
 Not laid out: ``ilx_em_top``'s own glue (reset synchronizer, slot generator, result FIFO)
 and ``ilx_em_upd``'s (45,489 cells whole even at EM_SEARCH 16; it goes by its search and

@@ -344,7 +344,8 @@ A line and a reason each.
   20 way macros make a core of 387 um at 40%, where way request inputs reach the macros through
   about 1 ns of wire (setup WC -59.6 ps after global route) and the detailed router outgrew the
   machine (killed at 23.7 GB); at 50%, -21.7 ps setup and -10.4 ps hold after global route and
-  23 GB in the router's first iteration. The other four exact-match units pass.
+  23 GB in the router's first iteration, where it stalled and was stopped. The other four
+  exact-match units pass.
 - **The block's gate-level test is a directed smoke test** (zero-delay cells): no lookup runs
   during a command, and no insert searches or moves; flush, rehash, row clear and ECC cases
   are not run on the netlist.
